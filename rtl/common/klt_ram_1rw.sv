@@ -1,0 +1,31 @@
+module klt_ram_1rw #(
+    parameter  int unsigned Depth   = 64,
+    parameter  int unsigned Width   = 32,
+    localparam int unsigned AddrW   = (Depth > 1) ? $clog2(Depth) : 1,
+    localparam int unsigned Latency = klt_pkg::klt_ram_latency(Depth, Width)
+) (
+    input  logic             clk_i,
+    input  logic             en_i,
+    input  logic             we_i,
+    input  logic [AddrW-1:0] addr_i,
+    input  logic [Width-1:0] wdata_i,
+    output logic [Width-1:0] rdata_o
+);
+
+  logic [Width-1:0] mem_q[Depth];
+  logic [Width-1:0] rdata_q;
+
+  always_ff @(posedge clk_i) begin
+    if (en_i && we_i) mem_q[addr_i] <= wdata_i;
+    if (en_i && !we_i) rdata_q <= mem_q[addr_i];
+  end
+
+  if (Latency == 1) begin : g_lat1
+    assign rdata_o = rdata_q;
+  end else begin : g_lat2
+    logic [Width-1:0] rdata_d2_q;
+    always_ff @(posedge clk_i) rdata_d2_q <= rdata_q;
+    assign rdata_o = rdata_d2_q;
+  end
+
+endmodule

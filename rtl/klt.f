@@ -1,0 +1,21 @@
+rtl/pkg/klt_pkg.sv
+rtl/common/klt_ram_1r1w.sv
+rtl/common/klt_ram_1rw.sv
+rtl/common/klt_fifo.sv
+rtl/common/klt_sync.sv
+rtl/common/klt_rst_sync.sv
+rtl/common/klt_sat_counter.sv
+rtl/timebase/klt_timebase.sv
+rtl/fe/klt_port_fe.sv
+rtl/parser/klt_parser.sv
+rtl/flow/klt_flow_table.sv
+rtl/merger/klt_merger.sv
+rtl/tables/klt_feed_store.sv
+rtl/tables/klt_order_table.sv
+rtl/binner/klt_binner.sv
+rtl/hist/klt_hist_engine.sv
+rtl/tracker/klt_pct_tracker.sv
+rtl/convert/klt_convert.sv
+rtl/export/klt_export.sv
+rtl/regs/klt_regs.sv
+rtl/top/klt_top.sv

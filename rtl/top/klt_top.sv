@@ -1,0 +1,423 @@
+module klt_top
+  import klt_pkg::*;
+#(
+    parameter klt_cfg_t Cfg = KltCfgDefault,
+    parameter type axil_req_t = klt_axil_req_t,
+    parameter type axil_rsp_t = klt_axil_rsp_t,
+    parameter type axi_req_t = klt_axi_req_t,
+    parameter type axi_rsp_t = klt_axi_rsp_t
+) (
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
+    input  logic      [Cfg.NumPorts-1:0][63:0] xgmii_rxd_i,
+    input  logic      [Cfg.NumPorts-1:0][ 7:0] xgmii_rxc_i,
+    input  logic                               pps_i,
+    input  axil_req_t                          axil_req_i,
+    output axil_rsp_t                          axil_rsp_o,
+    output axi_req_t                           axi_req_o,
+    input  axi_rsp_t                           axi_rsp_i,
+    output logic                               irq_o
+);
+
+  localparam int unsigned NumPorts = Cfg.NumPorts;
+
+  logic rst_n;
+
+  // time base
+  klt_tb_cfg_t tb_cfg;
+  klt_tb_out_t tb;
+  klt_tb_status_t tb_status;
+  logic apply_pending;
+
+  // front ends
+  klt_port_cfg_t [NumPorts-1:0] port_cfg;
+  logic [NumPorts-1:0] fe_word_valid;
+  klt_fword_t [NumPorts-1:0] fe_word;
+  klt_fstart_t [NumPorts-1:0] fe_start;
+  logic [NumPorts-1:0] fe_verdict_valid;
+  klt_fverdict_t [NumPorts-1:0] fe_verdict;
+  klt_fe_cnt_t [NumPorts-1:0] fe_cnt;
+  logic init_done;
+
+  // parsers and flow table
+  logic [NumPorts-1:0] lk_req_valid;
+  logic [NumPorts-1:0] lk_req_ready;
+  klt_lookup_req_t [NumPorts-1:0] lk_req;
+  logic [NumPorts-1:0] lk_rsp_valid;
+  klt_lookup_rsp_t lk_rsp;
+  logic [NumPorts-1:0] wb_valid;
+  logic [NumPorts-1:0] wb_ready;
+  klt_tcp_wb_t [NumPorts-1:0] wb;
+  logic [NumPorts-1:0] ev_valid;
+  logic [NumPorts-1:0] ev_ready;
+  klt_event_t [NumPorts-1:0] ev;
+  klt_key_t [NumPorts-1:0] watermark;
+  klt_parser_cnt_t [NumPorts-1:0] parser_cnt;
+  klt_rule_t [MaxRules-1:0] rules;
+  klt_profile_t [7:0] profiles;
+  logic apply_now;
+
+  // merger and tables
+  logic merged_valid;
+  klt_merged_t merged;
+  klt_merger_cnt_t merger_cnt;
+  klt_table_cfg_t table_cfg;
+  logic feed_valid;
+  klt_feed_out_t feed_out;
+  klt_feed_cnt_t [MaxChannels-1:0] feed_cnt;
+  logic feed_init_done;
+  logic meas_valid;
+  klt_meas_t meas;
+  logic rec_valid;
+  klt_record_t rec;
+  klt_order_cnt_t order_cnt;
+  logic order_init_done;
+
+  // binner, histogram engine, tracker, conversion
+  logic binned_valid;
+  klt_binned_t binned;
+  klt_pct_cfg_t pct_cfg;
+  klt_thresh_t [MaxStreams-1:0][NumPctFmt-1:0] thresh;
+  logic probe_valid;
+  logic probe_ready;
+  klt_probe_t probe;
+  logic hupd_valid;
+  klt_hupd_t hupd;
+  logic [MaxStreams-1:0][NumPctFmt-1:0][BinW-1:0] snap_markers;
+  logic scan_valid;
+  logic scan_ready;
+  klt_scan_res_t scan;
+  logic conv_valid;
+  klt_conv_res_t conv;
+  logic snap_valid;
+  logic snap_ready;
+  klt_snap_beat_t snap;
+  logic live_req_valid;
+  logic [StreamW-1:0] live_req_stream;
+  logic live_rsp_valid;
+  klt_stats_t live_rsp;
+  klt_hist_cnt_t hist_cnt;
+  logic hist_init_done;
+  logic alarm_valid;
+  klt_alarm_t alarm;
+  logic [MaxStreams-1:0][NumPctFmt-1:0] alarm_set;
+  klt_tracker_cnt_t tracker_cnt;
+  logic host_marker_valid;
+  logic [StreamW-1:0] host_marker_stream;
+  logic [PctIdxW-1:0] host_marker_pct;
+  logic host_conv_valid;
+  logic host_conv_ready;
+  klt_conv_req_t host_conv;
+  logic host_conv_rsp_valid;
+  klt_conv_val_t host_conv_rsp;
+  logic res_rd_valid;
+  logic [11:0] res_rd_addr;
+  logic res_rd_rvalid;
+  logic [31:0] res_rd_data;
+
+  // export
+  klt_export_cfg_t export_cfg;
+  klt_ring_status_t [2:0] ring_status;
+  logic dma_idle;
+  logic [2:0] ring_error;
+  klt_export_cnt_t export_cnt;
+
+  klt_rst_sync u_rst_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
+  klt_timebase #(
+      .Cfg(Cfg)
+  ) u_timebase (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .pps_i          (pps_i),
+      .cfg_i          (tb_cfg),
+      .apply_pending_i(apply_pending),
+      .tb_o           (tb),
+      .status_o       (tb_status)
+  );
+
+  assign init_done = feed_init_done && order_init_done && hist_init_done;
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_port
+    klt_port_fe #(
+        .Cfg (Cfg),
+        .Port(p)
+    ) u_port_fe (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_n),
+        .xgmii_rxd_i    (xgmii_rxd_i[p]),
+        .xgmii_rxc_i    (xgmii_rxc_i[p]),
+        .tb_i           (tb),
+        .cfg_i          (port_cfg[p]),
+        .init_done_i    (init_done),
+        .word_valid_o   (fe_word_valid[p]),
+        .word_o         (fe_word[p]),
+        .start_o        (fe_start[p]),
+        .verdict_valid_o(fe_verdict_valid[p]),
+        .verdict_o      (fe_verdict[p]),
+        .cnt_o          (fe_cnt[p])
+    );
+
+    klt_parser #(
+        .Cfg (Cfg),
+        .Port(p)
+    ) u_parser (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_n),
+        .tb_i           (tb),
+        .word_valid_i   (fe_word_valid[p]),
+        .word_i         (fe_word[p]),
+        .start_i        (fe_start[p]),
+        .verdict_valid_i(fe_verdict_valid[p]),
+        .verdict_i      (fe_verdict[p]),
+        .lk_req_valid_o (lk_req_valid[p]),
+        .lk_req_ready_i (lk_req_ready[p]),
+        .lk_req_o       (lk_req[p]),
+        .lk_rsp_valid_i (lk_rsp_valid[p]),
+        .lk_rsp_i       (lk_rsp),
+        .wb_valid_o     (wb_valid[p]),
+        .wb_ready_i     (wb_ready[p]),
+        .wb_o           (wb[p]),
+        .ev_valid_o     (ev_valid[p]),
+        .ev_ready_i     (ev_ready[p]),
+        .ev_o           (ev[p]),
+        .watermark_o    (watermark[p]),
+        .cnt_o          (parser_cnt[p])
+    );
+  end
+
+  klt_flow_table #(
+      .Cfg(Cfg)
+  ) u_flow_table (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .tb_i       (tb),
+      .rules_i    (rules),
+      .profiles_i (profiles),
+      .apply_now_i(apply_now),
+      .watermark_i(watermark),
+      .req_valid_i(lk_req_valid),
+      .req_ready_o(lk_req_ready),
+      .req_i      (lk_req),
+      .rsp_valid_o(lk_rsp_valid),
+      .rsp_o      (lk_rsp),
+      .wb_valid_i (wb_valid),
+      .wb_ready_o (wb_ready),
+      .wb_i       (wb)
+  );
+
+  klt_merger #(
+      .Cfg(Cfg)
+  ) u_merger (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .tb_i       (tb),
+      .ev_valid_i (ev_valid),
+      .ev_ready_o (ev_ready),
+      .ev_i       (ev),
+      .watermark_i(watermark),
+      .out_valid_o(merged_valid),
+      .out_o      (merged),
+      .cnt_o      (merger_cnt)
+  );
+
+  klt_feed_store #(
+      .Cfg(Cfg)
+  ) u_feed_store (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .tb_i       (tb),
+      .cfg_i      (table_cfg),
+      .in_valid_i (merged_valid),
+      .in_i       (merged),
+      .out_valid_o(feed_valid),
+      .out_o      (feed_out),
+      .init_done_o(feed_init_done),
+      .cnt_o      (feed_cnt)
+  );
+
+  klt_order_table #(
+      .Cfg(Cfg)
+  ) u_order_table (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .tb_i        (tb),
+      .cfg_i       (table_cfg),
+      .in_valid_i  (feed_valid),
+      .in_i        (feed_out),
+      .meas_valid_o(meas_valid),
+      .meas_o      (meas),
+      .rec_valid_o (rec_valid),
+      .rec_o       (rec),
+      .init_done_o (order_init_done),
+      .cnt_o       (order_cnt)
+  );
+
+  klt_binner #(
+      .Cfg(Cfg)
+  ) u_binner (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .in_valid_i (meas_valid),
+      .in_i       (meas),
+      .out_valid_o(binned_valid),
+      .out_o      (binned)
+  );
+
+  klt_hist_engine #(
+      .Cfg(Cfg)
+  ) u_hist_engine (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .in_valid_i       (binned_valid),
+      .in_i             (binned),
+      .pct_cfg_i        (pct_cfg),
+      .apply_now_i      (apply_now),
+      .snap_timeout_i   (export_cfg.snap_timeout),
+      .probe_valid_i    (probe_valid),
+      .probe_ready_o    (probe_ready),
+      .probe_i          (probe),
+      .hupd_valid_o     (hupd_valid),
+      .hupd_o           (hupd),
+      .markers_i        (snap_markers),
+      .scan_valid_o     (scan_valid),
+      .scan_ready_i     (scan_ready),
+      .scan_o           (scan),
+      .conv_valid_i     (conv_valid),
+      .conv_i           (conv),
+      .snap_valid_o     (snap_valid),
+      .snap_ready_i     (snap_ready),
+      .snap_o           (snap),
+      .live_req_valid_i (live_req_valid),
+      .live_req_stream_i(live_req_stream),
+      .live_rsp_valid_o (live_rsp_valid),
+      .live_rsp_o       (live_rsp),
+      .init_done_o      (hist_init_done),
+      .cnt_o            (hist_cnt)
+  );
+
+  klt_pct_tracker #(
+      .Cfg(Cfg)
+  ) u_pct_tracker (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_n),
+      .hupd_valid_i        (hupd_valid),
+      .hupd_i              (hupd),
+      .probe_valid_o       (probe_valid),
+      .probe_ready_i       (probe_ready),
+      .probe_o             (probe),
+      .pct_cfg_i           (pct_cfg),
+      .thresh_i            (thresh),
+      .apply_now_i         (apply_now),
+      .markers_o           (snap_markers),
+      .alarm_valid_o       (alarm_valid),
+      .alarm_o             (alarm),
+      .alarm_set_o         (alarm_set),
+      .host_marker_valid_i (host_marker_valid),
+      .host_marker_stream_i(host_marker_stream),
+      .host_marker_pct_i   (host_marker_pct),
+      .host_conv_valid_o   (host_conv_valid),
+      .host_conv_ready_i   (host_conv_ready),
+      .host_conv_o         (host_conv),
+      .cnt_o               (tracker_cnt)
+  );
+
+  klt_convert #(
+      .Cfg(Cfg)
+  ) u_convert (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .scan_valid_i    (scan_valid),
+      .scan_ready_o    (scan_ready),
+      .scan_i          (scan),
+      .res_valid_o     (conv_valid),
+      .res_o           (conv),
+      .host_valid_i    (host_conv_valid),
+      .host_ready_o    (host_conv_ready),
+      .host_i          (host_conv),
+      .host_rsp_valid_o(host_conv_rsp_valid),
+      .host_rsp_o      (host_conv_rsp),
+      .res_rd_valid_i  (res_rd_valid),
+      .res_rd_addr_i   (res_rd_addr),
+      .res_rd_rvalid_o (res_rd_rvalid),
+      .res_rd_data_o   (res_rd_data)
+  );
+
+  klt_export #(
+      .Cfg      (Cfg),
+      .axi_req_t(axi_req_t),
+      .axi_rsp_t(axi_rsp_t)
+  ) u_export (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .cfg_i        (export_cfg),
+      .rec_valid_i  (rec_valid),
+      .rec_i        (rec),
+      .snap_valid_i (snap_valid),
+      .snap_ready_o (snap_ready),
+      .snap_i       (snap),
+      .alarm_valid_i(alarm_valid),
+      .alarm_i      (alarm),
+      .axi_req_o    (axi_req_o),
+      .axi_rsp_i    (axi_rsp_i),
+      .status_o     (ring_status),
+      .idle_o       (dma_idle),
+      .error_o      (ring_error),
+      .cnt_o        (export_cnt)
+  );
+
+  klt_regs #(
+      .Cfg       (Cfg),
+      .axil_req_t(axil_req_t),
+      .axil_rsp_t(axil_rsp_t)
+  ) u_regs (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_n),
+      .axil_req_i          (axil_req_i),
+      .axil_rsp_o          (axil_rsp_o),
+      .tb_i                (tb),
+      .tb_status_i         (tb_status),
+      .tb_cfg_o            (tb_cfg),
+      .apply_pending_o     (apply_pending),
+      .apply_now_o         (apply_now),
+      .port_cfg_o          (port_cfg),
+      .rules_o             (rules),
+      .profiles_o          (profiles),
+      .table_cfg_o         (table_cfg),
+      .pct_cfg_o           (pct_cfg),
+      .thresh_o            (thresh),
+      .export_cfg_o        (export_cfg),
+      .init_done_i         (init_done),
+      .fe_cnt_i            (fe_cnt),
+      .parser_cnt_i        (parser_cnt),
+      .merger_cnt_i        (merger_cnt),
+      .feed_cnt_i          (feed_cnt),
+      .order_cnt_i         (order_cnt),
+      .hist_cnt_i          (hist_cnt),
+      .tracker_cnt_i       (tracker_cnt),
+      .export_cnt_i        (export_cnt),
+      .ring_status_i       (ring_status),
+      .ring_error_i        (ring_error),
+      .dma_idle_i          (dma_idle),
+      .alarm_set_i         (alarm_set),
+      .live_req_valid_o    (live_req_valid),
+      .live_req_stream_o   (live_req_stream),
+      .live_rsp_valid_i    (live_rsp_valid),
+      .live_rsp_i          (live_rsp),
+      .host_marker_valid_o (host_marker_valid),
+      .host_marker_stream_o(host_marker_stream),
+      .host_marker_pct_o   (host_marker_pct),
+      .host_conv_valid_i   (host_conv_rsp_valid),
+      .host_conv_i         (host_conv_rsp),
+      .res_rd_valid_o      (res_rd_valid),
+      .res_rd_addr_o       (res_rd_addr),
+      .res_rd_rvalid_i     (res_rd_rvalid),
+      .res_rd_data_i       (res_rd_data),
+      .irq_o               (irq_o)
+  );
+
+endmodule
