@@ -1,0 +1,173 @@
+#!/usr/bin/env python3
+"""Build and run the testbenches listed in dv/**/tests.txt with Verilator.
+
+A tests.txt holds two kinds of lines:
+  build <name> <verilator arguments and C++ sources>
+  test  <name> <build> [timeout=<s>] [plusargs...]
+A test passes when it exits 0, prints 'TEST PASSED' and prints no
+'%Error' or failed assertion. Tests named in dv/known_issues.txt are run
+and reported, but their failure does not fail the suite.
+"""
+import argparse
+import concurrent.futures as cf
+import fnmatch
+import os
+import pathlib
+import re
+import shlex
+import subprocess
+import sys
+import time
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+BUILD = ROOT / "build" / "test"
+FAIL_RE = re.compile(r"%Error|Assertion failed|%Fatal|TEST FAILED")
+
+
+def read_lists(areas):
+    builds, tests = {}, []
+    files = sorted((ROOT / "dv").glob("**/tests.txt"))
+    for path in files:
+        rel = path.parent.relative_to(ROOT)
+        if areas and not any(str(rel).startswith(a.rstrip("/")) for a in areas):
+            continue
+        for raw in path.read_text().splitlines():
+            line = raw.split("#", 1)[0].strip()
+            if not line:
+                continue
+            words = shlex.split(line)
+            if words[0] == "build":
+                builds[words[1]] = (path.parent, words[2:])
+            elif words[0] == "test":
+                tests.append((words[1], words[2], words[3:]))
+            else:
+                raise SystemExit(f"{path}: cannot parse '{raw}'")
+    return builds, tests
+
+
+def known_issues():
+    path = ROOT / "dv" / "known_issues.txt"
+    known = {}
+    if path.exists():
+        for raw in path.read_text().splitlines():
+            line = raw.strip()
+            if line and not line.startswith("#"):
+                name, _, reason = line.partition(" ")
+                known[name] = reason.strip()
+    return known
+
+
+def build(name, where, args, coverage):
+    out = BUILD / name
+    out.mkdir(parents=True, exist_ok=True)
+    sources = [a for a in args if a.endswith((".cpp", ".cc"))]
+    cmd = ["verilator", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--assert",
+           "--x-assign", "unique", "--x-initial", "unique", "-j", "2",
+           "--Mdir", str(out / "obj"), "-o", str(out / "sim"),
+           "-CFLAGS", "-O1", "+incdir+" + str(ROOT / "include")]
+    if sources:
+        cmd += ["--cc", "--exe", "--build"]
+    else:
+        cmd += ["--binary", "--timing"]
+    if coverage:
+        cmd += ["--coverage-line", "--coverage-user", "-DKLT_COVERAGE"]
+    cmd += args
+    t0 = time.time()
+    proc = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True)
+    (out / "build.log").write_text(proc.stdout + proc.stderr)
+    ok = proc.returncode == 0 and (out / "sim").exists()
+    return name, ok, time.time() - t0
+
+
+def run(test, bname, extra, seed, coverage):
+    timeout = 600
+    plus = []
+    for word in extra:
+        if word.startswith("timeout="):
+            timeout = int(word.split("=", 1)[1])
+        else:
+            plus.append(word)
+    out = BUILD / bname
+    log = BUILD / "logs" / f"{test}.log"
+    log.parent.mkdir(parents=True, exist_ok=True)
+    cmd = [str(out / "sim"), "+verilator+rand+reset+2", f"+verilator+seed+{seed}",
+           f"+seed={seed}"] + plus
+    if coverage:
+        cmd.append(f"+verilator+coverage+file+{BUILD / 'cov' / (test + '.dat')}")
+        (BUILD / "cov").mkdir(exist_ok=True)
+    t0 = time.time()
+    try:
+        proc = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True,
+                              timeout=timeout)
+        text = proc.stdout + proc.stderr
+        rc = proc.returncode
+    except subprocess.TimeoutExpired as exc:
+        text = (exc.stdout or b"").decode(errors="replace") if isinstance(exc.stdout, bytes) else (exc.stdout or "")
+        text += f"\nwall-clock time-out after {timeout} s\n"
+        rc = -1
+    log.write_text(text)
+    ok = rc == 0 and "TEST PASSED" in text and not FAIL_RE.search(text)
+    return test, ok, time.time() - t0, log
+
+
+def main():
+    ap = argparse.ArgumentParser()
+    ap.add_argument("-k", "--pattern", default="*")
+    ap.add_argument("--area", action="append", default=[])
+    ap.add_argument("--seed", type=int, default=1)
+    ap.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 2)
+    ap.add_argument("--coverage", action="store_true")
+    opts = ap.parse_args()
+
+    builds, tests = read_lists(opts.area)
+    tests = [t for t in tests if fnmatch.fnmatch(t[0], opts.pattern)]
+    needed = sorted({t[1] for t in tests})
+    missing = [b for b in needed if b not in builds]
+    known = known_issues()
+
+    built = {}
+    with cf.ThreadPoolExecutor(max_workers=max(1, opts.jobs // 2)) as pool:
+        futs = [pool.submit(build, b, *builds[b], opts.coverage) for b in needed if b in builds]
+        for fut in cf.as_completed(futs):
+            name, ok, secs = fut.result()
+            built[name] = ok
+            print(f"build {name}: {'ok' if ok else 'FAILED'} ({secs:.0f} s)", flush=True)
+            if not ok:
+                print((BUILD / name / "build.log").read_text()[-3000:])
+    for b in missing:
+        print(f"build {b}: FAILED (not defined)")
+        built[b] = False
+
+    results = {}
+    runnable = [t for t in tests if built.get(t[1])]
+    for t in tests:
+        if not built.get(t[1]):
+            results[t[0]] = False
+            print(f"FAIL {t[0]} (build {t[1]} failed)")
+    with cf.ThreadPoolExecutor(max_workers=opts.jobs) as pool:
+        futs = [pool.submit(run, t[0], t[1], t[2], opts.seed, opts.coverage) for t in runnable]
+        for fut in cf.as_completed(futs):
+            name, ok, secs, log = fut.result()
+            results[name] = ok
+            tag = "PASS" if ok else ("KNOWN" if name in known else "FAIL")
+            print(f"{tag} {name} ({secs:.1f} s)", flush=True)
+            if not ok:
+                lines = log.read_text().splitlines()
+                print("\n".join("    " + l for l in lines[-15:]))
+
+    gating = {k: v for k, v in results.items() if k not in known}
+    known_run = {k: v for k, v in results.items() if k in known}
+    for name, ok in sorted(known_run.items()):
+        state = "passes now" if ok else "fails"
+        print(f"known issue {name}: {state} ({known[name]})")
+    passed = sum(1 for v in gating.values() if v)
+    failed = sum(1 for v in gating.values() if not v)
+    if not results:
+        print("no tests selected")
+        failed = 1
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
