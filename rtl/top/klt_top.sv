@@ -70,6 +70,8 @@ module klt_top
   klt_meas_t meas;
   logic rec_valid;
   klt_record_t rec;
+  logic binned_rec_valid;
+  klt_record_t binned_rec;
   klt_order_cnt_t order_cnt;
   logic order_init_done;
 
@@ -265,7 +267,11 @@ module klt_top
       .in_valid_i (meas_valid),
       .in_i       (meas),
       .out_valid_o(binned_valid),
-      .out_o      (binned)
+      .out_o      (binned),
+      .rec_valid_i(rec_valid),
+      .rec_i      (rec),
+      .rec_valid_o(binned_rec_valid),
+      .rec_o      (binned_rec)
   );
 
   klt_hist_engine #(
@@ -355,8 +361,8 @@ module klt_top
       .clk_i        (clk_i),
       .rst_ni       (rst_n),
       .cfg_i        (export_cfg),
-      .rec_valid_i  (rec_valid),
-      .rec_i        (rec),
+      .rec_valid_i  (binned_rec_valid),
+      .rec_i        (binned_rec),
       .snap_valid_i (snap_valid),
       .snap_ready_o (snap_ready),
       .snap_i       (snap),
