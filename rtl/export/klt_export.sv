@@ -1,0 +1,545 @@
+module klt_export
+  import klt_pkg::*;
+#(
+    parameter klt_cfg_t Cfg = KltCfgFull,
+    parameter type axi_req_t = klt_axi_req_t,
+    parameter type axi_rsp_t = klt_axi_rsp_t
+) (
+    input  logic                   clk_i,
+    input  logic                   rst_ni,
+    input  klt_export_cfg_t        cfg_i,
+    input  logic                   rec_valid_i,
+    input  klt_record_t            rec_i,
+    input  logic                   snap_valid_i,
+    output logic                   snap_ready_o,
+    input  klt_snap_beat_t         snap_i,
+    input  logic                   alarm_valid_i,
+    input  klt_alarm_t             alarm_i,
+    output axi_req_t               axi_req_o,
+    input  axi_rsp_t               axi_rsp_i,
+    output klt_ring_status_t [2:0] status_o,
+    output logic                   idle_o,
+    output logic             [2:0] error_o,
+    output klt_export_cnt_t        cnt_o
+);
+
+  localparam int unsigned NumRings = 3;
+  localparam int unsigned RingRecord = 0;
+  localparam int unsigned RingSnap = 1;
+  localparam int unsigned RingAlarm = 2;
+  localparam int unsigned RingW = 2;
+  localparam int unsigned EntryW = AxiDataW;
+  localparam int unsigned EntryShift = 5;
+  localparam int unsigned PageBeats = 4096 >> EntryShift;
+  localparam int unsigned MaxBurst = Cfg.AxiMaxBurst;
+  localparam int unsigned MaxOutstanding = Cfg.AxiMaxOutstanding;
+  localparam int unsigned BurstW = $clog2(MaxBurst + 1);
+  localparam int unsigned OutstandingW = $clog2(MaxOutstanding + 1);
+  localparam int unsigned SnapFifoDepth = 2 * MaxBurst;
+  localparam int unsigned SegDepth = 4096 / EntryW;
+  localparam int unsigned MaxFifoDepth =
+      (Cfg.RecordFifoDepth > SnapFifoDepth) ?
+      ((Cfg.RecordFifoDepth > Cfg.AlarmFifoDepth) ? Cfg.RecordFifoDepth : Cfg.AlarmFifoDepth) :
+      ((SnapFifoDepth > Cfg.AlarmFifoDepth) ? SnapFifoDepth : Cfg.AlarmFifoDepth);
+  localparam int unsigned FillW = $clog2(MaxFifoDepth + 1);
+  localparam int unsigned GatherWait = 8;
+  localparam int unsigned LongWait = 64;
+  localparam int unsigned WaitW = $clog2(LongWait + 1);
+  localparam int unsigned WcmdW = RingW + BurstW;
+  localparam logic [1:0] RespOkay = 2'b00;
+  localparam logic [1:0] BurstIncr = 2'b01;
+  localparam logic [2:0] BeatSize = 3'(EntryShift);
+  localparam logic [3:0] CacheNormal = 4'b0011;
+  localparam logic [2:0] ProtData = 3'b010;
+
+  // alarm entry: the key and time bits 79:64 do not fit in one beat and are left out
+  typedef struct packed {
+    logic [3:0] reserved;
+    logic [63:0] ident;
+    logic [63:0] ts;
+    logic [MsgIdxW-1:0] msg_idx;
+    logic [IntervalW-1:0] interval;
+    logic [CountW-1:0] count;
+    klt_bin_t marker;
+    klt_bin_t threshold;
+    logic [PctIdxW-1:0] pct;
+    logic [StreamW-1:0] stream;
+  } alarm_entry_t;
+
+  logic active_q;
+
+  // ring inputs
+  logic [NumRings-1:0] enable;
+  logic [NumRings-1:0][EntryW-1:0] push_data;
+  logic [NumRings-1:0] offer;
+  logic [NumRings-1:0] push;
+  logic [NumRings-1:0] drop;
+  logic [NumRings-1:0] fifo_ready;
+  logic [NumRings-1:0] fifo_valid;
+  logic [NumRings-1:0] fifo_pop;
+  logic [NumRings-1:0] fifo_flush;
+  logic [NumRings-1:0][EntryW-1:0] fifo_data;
+  logic [NumRings-1:0][FillW-1:0] fifo_fill;
+  alarm_entry_t alarm_entry;
+
+  // ring indices and state
+  logic [NumRings-1:0][31:0] issue_q;
+  logic [NumRings-1:0][31:0] producer_q;
+  logic [NumRings-1:0][31:0] space_base_q;
+  logic [NumRings-1:0] stopped_q;
+  logic [NumRings-1:0] flushing_q;
+  logic [NumRings-1:0][1:0] error_resp_q;
+  logic [NumRings-1:0][FillW-1:0] reserved_q;
+  logic [NumRings-1:0][WaitW-1:0] wait_q;
+
+  // burst limits, one cycle behind the issue index
+  logic [NumRings-1:0] limit_valid_q;
+  logic [NumRings-1:0][BurstW-1:0] limit_q;
+  logic [NumRings-1:0][AxiAddrW-1:0] addr_q;
+  logic [NumRings-1:0] full_q;
+
+  // burst choice
+  logic [NumRings-1:0][FillW-1:0] avail;
+  logic [NumRings-1:0] want;
+  logic [NumRings-1:0] issue;
+  logic issue_any;
+  logic [RingW-1:0] issue_ring;
+  logic [BurstW-1:0] issue_len;
+  logic [AxiAddrW-1:0] issue_addr;
+  logic [OutstandingW-1:0] outstanding_q;
+
+  // address channel
+  logic aw_valid_q;
+  logic [RingW-1:0] aw_ring_q;
+  logic [AxiAddrW-1:0] aw_addr_q;
+  logic [BurstW-1:0] aw_len_q;
+
+  // data channel
+  logic wcmd_valid;
+  logic [WcmdW-1:0] wcmd_data;
+  logic [RingW-1:0] wcmd_ring;
+  logic [BurstW-1:0] wcmd_len;
+  logic wcmd_pop;
+  logic wcmd_ready;
+  logic [OutstandingW-1:0] wcmd_fill;
+  logic [BurstW-1:0] beat_q;
+  logic w_load;
+  logic w_valid_q;
+  logic w_last_q;
+  logic [RingW-1:0] w_ring_q;
+  logic [EntryW-1:0] w_data_q;
+  logic [EntryW-1:0] load_data;
+  logic load_valid;
+
+  // response channel
+  logic b_ready_q;
+  logic b_fire;
+  logic [RingW-1:0] b_ring;
+  logic [NumRings-1:0] b_hit;
+  logic [NumRings-1:0] len_valid;
+  logic [NumRings-1:0] len_ready;
+  logic [NumRings-1:0][BurstW-1:0] len_data;
+  logic [NumRings-1:0][OutstandingW-1:0] len_fill;
+  logic [NumRings-1:0] error_set;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) active_q <= 1'b0;
+    else active_q <= 1'b1;
+  end
+
+  // entries offered to each ring
+  always_comb begin
+    alarm_entry = '0;
+    alarm_entry.ident = alarm_i.ident;
+    alarm_entry.ts = alarm_i.ts[63:0];
+    alarm_entry.msg_idx = alarm_i.msg_idx;
+    alarm_entry.interval = alarm_i.interval;
+    alarm_entry.count = alarm_i.count;
+    alarm_entry.marker = alarm_i.marker;
+    alarm_entry.threshold = alarm_i.threshold;
+    alarm_entry.pct = alarm_i.pct;
+    alarm_entry.stream = alarm_i.stream;
+
+    for (int r = 0; r < NumRings; r++) enable[r] = cfg_i.ring[r].enable;
+
+    push_data[RingRecord] = rec_i;
+    push_data[RingSnap] = snap_i.data;
+    push_data[RingAlarm] = alarm_entry;
+
+    offer[RingRecord] = rec_valid_i && cfg_i.kind_en[rec_i.kind] && cfg_i.outcome_en[rec_i.outcome];
+    offer[RingSnap] = snap_valid_i;
+    offer[RingAlarm] = alarm_valid_i;
+  end
+
+  // records and alarms are dropped when they cannot queue, snapshots wait for room
+  always_comb begin
+    for (int r = 0; r < NumRings; r++) begin
+      if (r == RingSnap) begin
+        push[r] = active_q && offer[r] && enable[r] && !stopped_q[r] && fifo_ready[r];
+        drop[r] = active_q && offer[r] && enable[r] && stopped_q[r];
+      end else begin
+        push[r] = offer[r] && enable[r] && !stopped_q[r] && !full_q[r] && fifo_ready[r];
+        drop[r] = offer[r] && enable[r] && !push[r];
+      end
+      fifo_flush[r] = !enable[r] && (reserved_q[r] == '0);
+    end
+    snap_ready_o = active_q && (!enable[RingSnap] || stopped_q[RingSnap] || fifo_ready[RingSnap]);
+  end
+
+  for (genvar r = 0; r < NumRings; r++) begin : g_ring
+    localparam int unsigned Depth = (r == RingRecord) ? Cfg.RecordFifoDepth :
+        (r == RingSnap) ? SnapFifoDepth : Cfg.AlarmFifoDepth;
+    localparam int unsigned DepthW = $clog2(Depth + 1);
+
+    logic [DepthW-1:0] count;
+
+    klt_export_queue #(
+        .Width   (EntryW),
+        .Depth   (Depth),
+        .SegDepth(SegDepth)
+    ) u_entry_queue (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .flush_i     (fifo_flush[r]),
+        .push_valid_i(push[r]),
+        .push_ready_o(fifo_ready[r]),
+        .push_data_i (push_data[r]),
+        .pop_valid_o (fifo_valid[r]),
+        .pop_ready_i (fifo_pop[r]),
+        .pop_data_o  (fifo_data[r]),
+        .count_o     (count)
+    );
+
+    assign fifo_fill[r] = FillW'(count);
+
+    // lengths of the ring's outstanding bursts, in issue order
+    klt_fifo #(
+        .Width(BurstW),
+        .Depth(MaxOutstanding)
+    ) u_len_fifo (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .flush_i     (1'b0),
+        .push_valid_i(issue[r]),
+        .push_ready_o(len_ready[r]),
+        .push_data_i (issue_len),
+        .pop_valid_o (len_valid[r]),
+        .pop_ready_i (b_hit[r]),
+        .pop_data_o  (len_data[r]),
+        .count_o     (len_fill[r])
+    );
+
+    // burst limit at the issue index: ring end, 4 KB page, free space, longest burst
+    logic [31:0] size;
+    logic [31:0] index;
+    logic [31:0] to_end;
+    logic [31:0] space;
+    logic [31:0] used;
+    logic [37:0] low_sum;
+    logic [AxiAddrW-1:0] addr;
+    logic [6:0] page_beat;
+    logic [7:0] to_page;
+    logic [BurstW-1:0] limit;
+
+    always_comb begin
+      size = 32'd1 << cfg_i.ring[r].size_log2;
+      index = issue_q[r] & (size - 32'd1);
+      to_end = size - index;
+      space = space_base_q[r] - issue_q[r];
+      used = producer_q[r] - cfg_i.ring[r].consumer;
+
+      // the upper address half only increments, so it is selected by the carry
+      low_sum = {1'b0, cfg_i.ring[r].base[36:0]} + {1'b0, index, 5'b0};
+      addr[36:0] = low_sum[36:0];
+      addr[AxiAddrW-1:37] = low_sum[37] ? cfg_i.ring[r].base[AxiAddrW-1:37] + 1'b1 :
+          cfg_i.ring[r].base[AxiAddrW-1:37];
+
+      page_beat = cfg_i.ring[r].base[11:5] + index[6:0];
+      to_page = 8'(PageBeats) - {1'b0, page_beat};
+
+      limit = BurstW'(MaxBurst);
+      if (to_end < 32'(limit)) limit = BurstW'(to_end);
+      if (to_page < 8'(limit)) limit = BurstW'(to_page);
+      if (space < 32'(limit)) limit = BurstW'(space);
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        limit_valid_q[r] <= 1'b0;
+        limit_q[r] <= '0;
+        full_q[r] <= 1'b0;
+        space_base_q[r] <= '0;
+      end else begin
+        limit_valid_q[r] <= !issue[r];
+        limit_q[r] <= limit;
+        full_q[r] <= (used == size);
+        space_base_q[r] <= cfg_i.ring[r].consumer + size;
+      end
+    end
+
+    always_ff @(posedge clk_i) addr_q[r] <= addr;
+
+    // ring state
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        issue_q[r] <= '0;
+        producer_q[r] <= '0;
+        stopped_q[r] <= 1'b0;
+        flushing_q[r] <= 1'b0;
+        error_resp_q[r] <= RespOkay;
+        reserved_q[r] <= '0;
+        wait_q[r] <= '0;
+      end else begin
+        if (issue[r]) issue_q[r] <= issue_q[r] + 32'(issue_len);
+        else if (flushing_q[r] && len_fill[r] == '0) issue_q[r] <= producer_q[r];
+
+        if (b_hit[r] && !flushing_q[r] && axi_rsp_i.b_resp == RespOkay) begin
+          producer_q[r] <= producer_q[r] + 32'(len_data[r]);
+        end
+
+        if (error_set[r]) begin
+          stopped_q[r] <= enable[r];
+          flushing_q[r] <= 1'b1;
+          error_resp_q[r] <= axi_rsp_i.b_resp;
+        end else begin
+          if (!enable[r]) stopped_q[r] <= 1'b0;
+          if (flushing_q[r] && len_fill[r] == '0) flushing_q[r] <= 1'b0;
+        end
+
+        reserved_q[r] <= reserved_q[r] + (issue[r] ? FillW'(issue_len) : '0) - FillW'(fifo_pop[r]);
+
+        if (issue[r] || avail[r] == '0) wait_q[r] <= '0;
+        else if (wait_q[r] != WaitW'(LongWait)) wait_q[r] <= wait_q[r] + 1'b1;
+      end
+    end
+
+    assign error_set[r] = b_hit[r] && !flushing_q[r] && (axi_rsp_i.b_resp != RespOkay);
+    assign b_hit[r] = b_fire && (b_ring == RingW'(r));
+  end
+
+  // burst choice: a full burst at once, a partial one after a wait
+  always_comb begin
+    for (int r = 0; r < NumRings; r++) begin
+      logic timed;
+      avail[r] = fifo_fill[r] - reserved_q[r];
+      timed = (wait_q[r] >= WaitW'(GatherWait) && outstanding_q < OutstandingW'(MaxOutstanding / 2))
+          || wait_q[r] == WaitW'(LongWait);
+      want[r] = enable[r] && !stopped_q[r] && !flushing_q[r] && limit_valid_q[r] &&
+          limit_q[r] != '0 && avail[r] != '0 && (avail[r] >= FillW'(limit_q[r]) || timed);
+    end
+
+    issue = '0;
+    if (active_q && (!aw_valid_q || axi_rsp_i.aw_ready) &&
+        outstanding_q < OutstandingW'(MaxOutstanding)) begin
+      if (want[RingAlarm]) issue[RingAlarm] = 1'b1;
+      else if (want[RingRecord]) issue[RingRecord] = 1'b1;
+      else if (want[RingSnap]) issue[RingSnap] = 1'b1;
+    end
+    issue_any  = |issue;
+
+    issue_ring = '0;
+    issue_len  = '0;
+    issue_addr = '0;
+    for (int r = 0; r < NumRings; r++) begin
+      if (issue[r]) begin
+        issue_ring = RingW'(r);
+        issue_addr = addr_q[r];
+        issue_len  = (avail[r] < FillW'(limit_q[r])) ? BurstW'(avail[r]) : limit_q[r];
+      end
+    end
+  end
+
+  // address channel
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_valid_q <= 1'b0;
+      aw_ring_q  <= '0;
+      aw_addr_q  <= '0;
+      aw_len_q   <= '0;
+    end else if (issue_any) begin
+      aw_valid_q <= 1'b1;
+      aw_ring_q  <= issue_ring;
+      aw_addr_q  <= issue_addr;
+      aw_len_q   <= issue_len;
+    end else if (axi_rsp_i.aw_ready) begin
+      aw_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) outstanding_q <= '0;
+    else outstanding_q <= outstanding_q + OutstandingW'(issue_any) - OutstandingW'(b_fire);
+  end
+
+  // data beats follow the bursts in issue order
+  klt_fifo #(
+      .Width(WcmdW),
+      .Depth(MaxOutstanding)
+  ) u_wcmd_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_valid_i(issue_any),
+      .push_ready_o(wcmd_ready),
+      .push_data_i ({issue_ring, issue_len}),
+      .pop_valid_o (wcmd_valid),
+      .pop_ready_i (wcmd_pop),
+      .pop_data_o  (wcmd_data),
+      .count_o     (wcmd_fill)
+  );
+
+  assign {wcmd_ring, wcmd_len} = wcmd_data;
+
+  always_comb begin
+    load_data  = '0;
+    load_valid = 1'b0;
+    for (int r = 0; r < NumRings; r++) begin
+      if (wcmd_ring == RingW'(r)) begin
+        load_data  = fifo_data[r];
+        load_valid = fifo_valid[r];
+      end
+    end
+  end
+
+  // a queue of several segments may still be moving the burst's next entry to its head
+  assign w_load   = wcmd_valid && (!w_valid_q || axi_rsp_i.w_ready) && load_valid;
+  assign wcmd_pop = w_load && (beat_q == wcmd_len - 1'b1);
+
+  always_comb begin
+    for (int r = 0; r < NumRings; r++) fifo_pop[r] = w_load && (wcmd_ring == RingW'(r));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_valid_q <= 1'b0;
+      w_last_q <= 1'b0;
+      w_ring_q <= '0;
+      beat_q <= '0;
+    end else if (w_load) begin
+      w_valid_q <= 1'b1;
+      w_last_q <= wcmd_pop;
+      w_ring_q <= wcmd_ring;
+      beat_q <= wcmd_pop ? '0 : beat_q + 1'b1;
+    end else if (axi_rsp_i.w_ready) begin
+      w_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (w_load) w_data_q <= load_data;
+  end
+
+  // responses: the id names the ring
+  assign b_fire = b_ready_q && axi_rsp_i.b_valid;
+  assign b_ring = axi_rsp_i.b_id[RingW-1:0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) b_ready_q <= 1'b0;
+    else b_ready_q <= 1'b1;
+  end
+
+  always_comb begin
+    axi_req_o = '0;
+    axi_req_o.aw.id = AxiIdW'(aw_ring_q);
+    axi_req_o.aw.addr = aw_addr_q;
+    axi_req_o.aw.len = 8'(aw_len_q - 1'b1);
+    axi_req_o.aw.size = BeatSize;
+    axi_req_o.aw.burst = BurstIncr;
+    axi_req_o.aw.cache = CacheNormal;
+    axi_req_o.aw.prot = ProtData;
+    axi_req_o.aw_valid = aw_valid_q;
+    axi_req_o.w.data = w_data_q;
+    axi_req_o.w.strb = '1;
+    axi_req_o.w.last = w_last_q;
+    axi_req_o.w_valid = w_valid_q;
+    axi_req_o.b_ready = b_ready_q;
+    axi_req_o.ar_valid = 1'b0;
+    axi_req_o.r_ready = b_ready_q;
+  end
+
+  // status and counters
+  always_comb begin
+    for (int r = 0; r < NumRings; r++) begin
+      status_o[r].producer = producer_q[r];
+      status_o[r].stopped = stopped_q[r];
+      status_o[r].error_resp = error_resp_q[r];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      idle_o  <= 1'b1;
+      error_o <= '0;
+      cnt_o   <= '0;
+    end else begin
+      idle_o <= (outstanding_q + OutstandingW'(issue_any) - OutstandingW'(b_fire)) == '0;
+      error_o <= error_set;
+      cnt_o.ring_drop <= drop;
+      for (int r = 0; r < NumRings; r++) begin
+        cnt_o.ring_write[r] <= w_valid_q && axi_rsp_i.w_ready && (w_ring_q == RingW'(r));
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  initial begin
+    if ($bits(klt_record_t) != EntryW) $error("record must be one bus beat");
+    if ($bits(alarm_entry_t) != EntryW) $error("alarm entry must be one bus beat");
+  end
+
+  // axi handshakes hold their payload
+  a_aw_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      aw_valid_q && !axi_rsp_i.aw_ready |=> aw_valid_q && $stable(
+      {aw_ring_q, aw_addr_q, aw_len_q}
+  ));
+  a_w_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      w_valid_q && !axi_rsp_i.w_ready |=> w_valid_q && $stable(
+      {w_data_q, w_last_q}
+  ));
+  a_wcmd_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_any |-> wcmd_ready);
+  a_wcmd_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wcmd_fill <= outstanding_q);
+  a_outstanding_limit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      outstanding_q <= OutstandingW'(MaxOutstanding));
+  a_b_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      b_fire |-> b_ring < RingW'(NumRings) && len_valid[b_ring]);
+
+  // bursts stay inside a 4 KB page and carry beats already queued
+  a_page_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      aw_valid_q |-> 8'(aw_addr_q[11:5]) + 8'(aw_len_q) <= 8'(PageBeats));
+  a_burst_length :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      issue_any |-> issue_len != '0 && issue_len <= BurstW'(MaxBurst));
+  a_pop_has_data :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) w_load |-> |(fifo_pop & fifo_valid));
+  for (genvar r = 0; r < NumRings; r++) begin : g_ring_sva
+    logic [31:0] inflight_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) inflight_q <= '0;
+      else
+        inflight_q <= inflight_q + (issue[r] ? 32'(issue_len) : '0) - (b_hit[r] ? 32'(len_data[r]) : '0);
+    end
+
+    // entries between producer and issue index belong to outstanding bursts
+    a_inflight :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !flushing_q[r] |-> issue_q[r] - producer_q[r] == inflight_q);
+    a_reserved_queued :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) reserved_q[r] <= fifo_fill[r]);
+    a_no_issue_disabled :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) issue[r] |-> enable[r]);
+    a_len_room :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) issue[r] |-> len_ready[r]);
+    a_push_has_room :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) push[r] |-> fifo_ready[r]);
+  end
+`endif
+
+endmodule

@@ -1,0 +1,380 @@
+module klt_merger
+  import klt_pkg::*;
+#(
+    parameter klt_cfg_t Cfg = KltCfgFull
+) (
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
+    input  klt_tb_out_t                        tb_i,
+    input  logic            [Cfg.NumPorts-1:0] ev_valid_i,
+    output logic            [Cfg.NumPorts-1:0] ev_ready_o,
+    input  klt_event_t      [Cfg.NumPorts-1:0] ev_i,
+    input  klt_key_t        [Cfg.NumPorts-1:0] watermark_i,
+    output logic                               out_valid_o,
+    output klt_merged_t                        out_o,
+    output klt_merger_cnt_t                    cnt_o
+);
+
+  localparam int unsigned NumPorts = Cfg.NumPorts;
+  localparam int unsigned NumCand = NumPorts + 1;
+  localparam int unsigned TokenIdx = NumPorts;
+  localparam int unsigned SkewColumns = 2 * Cfg.MergerSkewCycles;
+  localparam int unsigned SlotW = $clog2(Cfg.ScrubPeriod);
+  localparam int unsigned PortRankW = $clog2(NumPorts + 1);
+
+  // modulo 2^32 order of keys
+  function automatic logic key_lt(klt_key_t a, klt_key_t b);
+    klt_key_t diff;
+    diff = a - b;
+    return diff[KeyW-1];
+  endfunction
+
+  function automatic logic key_lags(klt_key_t tap, klt_key_t wm);
+    klt_key_t diff;
+    diff = tap - wm;
+    return !diff[KeyW-1] && (diff > KeyW'(SkewColumns));
+  endfunction
+
+  logic active_q;
+
+  // head prefetch
+  klt_event_t head_q[NumPorts];
+  klt_event_t next_q[NumPorts];
+  logic [1:0] fill_q[NumPorts];
+  logic [NumPorts-1:0] head_valid;
+  logic [NumPorts-1:0] push;
+
+  // watermarks, one cycle old
+  klt_key_t wm_q[NumPorts];
+  klt_key_t tap_q;
+  logic [NumPorts-1:0] lag;
+  logic [NumPorts-1:0] left_out;
+
+  // held boundary token
+  logic token_valid_q;
+  klt_token_t token_q;
+
+  // release state
+  logic last_valid_q;
+  klt_key_t last_q;
+  logic [PortRankW-1:0] last_rank_q;
+  logic [PortRankW-1:0] pick_rank;
+  logic [SlotW-1:0] slot_q;
+  logic [IntervalW-1:0] interval_q;
+  logic [MsgIdxW-1:0] msg_idx_q;
+
+  // floor of unreleased keys, a heap with the ports as leaves
+  logic [2*NumPorts-1:1] node_valid_q;
+  klt_key_t node_key_q[2*NumPorts];
+  logic floor_valid;
+  klt_key_t floor_key;
+  logic floor_past_token;
+  logic raise;
+
+  // candidates
+  logic [NumCand-1:0] cand_valid;
+  klt_key_t cand_key[NumCand];
+  logic [NumCand-1:0][NumCand-1:0] precedes;
+  logic [NumCand-1:0] is_min;
+  logic [NumCand-1:0] eligible;
+  logic [NumPorts-1:0] late;
+  logic [NumPorts-1:0] late_pick;
+  logic [NumCand-1:0] pick;
+  logic blank;
+  logic any_late;
+  logic release_any;
+  logic release_token;
+  logic release_event;
+  klt_event_t pick_event;
+  klt_key_t pick_key;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+      tap_q <= '0;
+    end else begin
+      active_q <= 1'b1;
+      tap_q <= tb_i.tap;
+    end
+  end
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_port
+    assign head_valid[p] = (fill_q[p] != 2'd0);
+    assign ev_ready_o[p] = active_q && (fill_q[p] != 2'd2);
+    assign push[p] = ev_valid_i[p] && ev_ready_o[p];
+    assign left_out[p] = !head_valid[p] && lag[p];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        fill_q[p] <= 2'd0;
+      end else begin
+        unique case ({
+          pick[p], push[p]
+        })
+          2'b01:   fill_q[p] <= fill_q[p] + 2'd1;
+          2'b10:   fill_q[p] <= fill_q[p] - 2'd1;
+          default: fill_q[p] <= fill_q[p];
+        endcase
+      end
+    end
+
+    // a release shifts the second entry forward, a push fills the first free slot
+    always_ff @(posedge clk_i) begin
+      if (pick[p] && fill_q[p] == 2'd2) head_q[p] <= next_q[p];
+      if (push[p]) begin
+        if (fill_q[p] == 2'd0 || (fill_q[p] == 2'd1 && pick[p])) head_q[p] <= ev_i[p];
+        else next_q[p] <= ev_i[p];
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) wm_q[p] <= '0;
+      else wm_q[p] <= watermark_i[p];
+    end
+
+    assign lag[p] = active_q && key_lags(tap_q, wm_q[p]);
+
+    // an equal key is late only behind a higher port already released
+    assign late[p] = last_valid_q && head_valid[p] && (key_lt(
+        head_q[p].key, last_q
+    ) || (head_q[p].key == last_q && PortRankW'(p + 1) < last_rank_q));
+  end
+
+  // token slot
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      token_valid_q <= 1'b0;
+      token_q <= '0;
+    end else if (active_q && tb_i.boundary) begin
+      token_valid_q <= 1'b1;
+      token_q <= tb_i.token;
+    end else if (release_token) begin
+      token_valid_q <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      cand_valid[p] = head_valid[p];
+      cand_key[p]   = head_q[p].key;
+    end
+    cand_valid[TokenIdx] = token_valid_q;
+    cand_key[TokenIdx]   = token_q.key;
+  end
+
+  // pairwise order: lower port first on equal keys, the token before any event of its key
+  always_comb begin
+    precedes = '0;
+    for (int i = 0; i < NumCand; i++) begin
+      precedes[i][i] = 1'b1;
+      for (int j = i + 1; j < NumCand; j++) begin
+        logic less;
+        logic equal;
+        less  = key_lt(cand_key[i], cand_key[j]);
+        equal = (cand_key[i] == cand_key[j]);
+        if (j == TokenIdx) begin
+          precedes[i][j] = less;
+          precedes[j][i] = !less;
+        end else begin
+          precedes[i][j] = less || equal;
+          precedes[j][i] = !less && !equal;
+        end
+      end
+    end
+  end
+
+  // a port without a head bounds every candidate by its watermark unless it lags
+  always_comb begin
+    for (int i = 0; i < NumCand; i++) begin
+      is_min[i]   = cand_valid[i] && &(precedes[i] | ~cand_valid);
+      eligible[i] = 1'b1;
+      for (int p = 0; p < NumPorts; p++) begin
+        logic bound_ok;
+        if (i == TokenIdx) bound_ok = !key_lt(wm_q[p], cand_key[i]);
+        else bound_ok = key_lt(cand_key[i], wm_q[p]);
+        if (p != i && !head_valid[p] && !lag[p] && !bound_ok) eligible[i] = 1'b0;
+      end
+    end
+  end
+
+  // release choice
+  always_comb begin
+    late_pick = late & ~(late - NumPorts'(1));
+    blank = (slot_q == SlotW'(Cfg.ScrubPeriod - 1));
+    any_late = |late;
+    pick = '0;
+    if (!blank) begin
+      if (any_late) pick[NumPorts-1:0] = late_pick;
+      else pick = is_min & eligible;
+    end
+    release_any   = |pick;
+    release_token = pick[TokenIdx];
+    release_event = |pick[NumPorts-1:0];
+  end
+
+  always_comb begin
+    pick_event = '0;
+    for (int p = 0; p < NumPorts; p++) begin
+      if (pick[p]) pick_event = pick_event | head_q[p];
+    end
+    if (release_token) begin
+      pick_event.kind = KindToken;
+      pick_event.key  = token_q.key;
+      pick_event.ts   = token_q.time_at;
+    end
+    pick_key  = pick_event.key;
+    pick_rank = '0;
+    for (int p = 0; p < NumPorts; p++) begin
+      if (pick[p]) pick_rank = PortRankW'(p + 1);
+    end
+  end
+
+  // floor tree over the heads and the watermarks of empty ports, one level per cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      node_valid_q <= '0;
+    end else begin
+      for (int p = 0; p < NumPorts; p++) begin
+        node_valid_q[NumPorts+p] <= head_valid[p] || (active_q && !lag[p]);
+      end
+      for (int n = 1; n < NumPorts; n++) begin
+        node_valid_q[n] <= node_valid_q[2*n] || node_valid_q[2*n+1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int p = 0; p < NumPorts; p++) begin
+      node_key_q[NumPorts+p] <= head_valid[p] ? head_q[p].key : wm_q[p];
+    end
+    for (int n = 1; n < NumPorts; n++) begin
+      if (!node_valid_q[2*n] || (node_valid_q[2*n+1] && key_lt(node_key_q[2*n+1], node_key_q[2*n])))
+        node_key_q[n] <= node_key_q[2*n+1];
+      else node_key_q[n] <= node_key_q[2*n];
+    end
+  end
+
+  assign floor_valid = node_valid_q[1];
+  assign floor_key = node_key_q[1];
+
+  // last released key, raised to the floor while nothing is released
+  // a held token caps the raise, or its own release would lower the key
+  assign floor_past_token = token_valid_q && key_lt(token_q.key, floor_key);
+
+  assign raise = floor_valid && (!last_valid_q || key_lt(last_q, floor_key)) && !floor_past_token;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_valid_q <= 1'b0;
+      last_q <= '0;
+      last_rank_q <= '0;
+    end else if (release_any && !any_late) begin
+      last_valid_q <= 1'b1;
+      last_q <= pick_key;
+      last_rank_q <= pick_rank;
+    end else if (raise) begin
+      last_valid_q <= 1'b1;
+      last_q <= floor_key;
+      last_rank_q <= '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_q <= '0;
+      interval_q <= '0;
+      msg_idx_q <= '0;
+    end else begin
+      slot_q <= slot_q + 1'b1;
+      if (release_token) interval_q <= token_q.interval;
+      if (release_event) msg_idx_q <= msg_idx_q + 1'b1;
+    end
+  end
+
+  // output register
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_o <= 1'b0;
+      cnt_o <= '0;
+    end else begin
+      out_valid_o <= release_any;
+      cnt_o.late <= release_event && any_late;
+      cnt_o.skew_excluded <= release_any && !any_late && |left_out;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (release_any) begin
+      out_o.token <= release_token;
+      out_o.apply <= release_token && token_q.apply;
+      out_o.late <= any_late;
+      out_o.interval <= release_token ? token_q.interval : interval_q;
+      out_o.msg_idx <= msg_idx_q;
+      out_o.event_data <= pick_event;
+    end
+  end
+
+`ifndef SYNTHESIS
+  logic last_from_event_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) last_from_event_q <= 1'b0;
+    else if (release_event && !any_late) last_from_event_q <= 1'b1;
+    else if (release_token || raise) last_from_event_q <= 1'b0;
+  end
+
+  initial begin
+    if (NumPorts != 2 ** $clog2(NumPorts)) $error("NumPorts must be a power of two");
+  end
+
+  // selection
+  a_pick_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(pick));
+  a_min_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(is_min));
+  a_pick_has_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (pick[NumPorts-1:0] & ~head_valid) == '0);
+  a_blank_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) blank |-> !release_any);
+
+  // handshake and prefetch occupancy
+  for (genvar p = 0; p < NumPorts; p++) begin : g_port_sva
+    a_fill_range :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) fill_q[p] <= 2'd2);
+    a_head_in_order :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) fill_q[p] == 2'd2 |-> !key_lt(
+        next_q[p].key, head_q[p].key
+    ));
+    a_watermark_monotonic :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) active_q |-> !key_lt(
+        watermark_i[p], wm_q[p]
+    ));
+    a_valid_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        ev_valid_i[p] && !ev_ready_o[p] && active_q |=> ev_valid_i[p] && $stable(
+        ev_i[p]
+    ));
+  end
+  a_token_not_lost :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tb_i.boundary |-> !token_valid_q);
+
+  // released order: non-late keys never go back, and nothing of a token's key precedes it
+  a_key_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      release_any && !any_late && last_valid_q |-> !key_lt(
+      pick_key, last_q
+  ));
+  a_token_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      release_token && last_valid_q && last_from_event_q |-> key_lt(
+      last_q, token_q.key
+  ));
+  a_floor_monotonic :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) last_valid_q && $past(
+      last_valid_q
+  ) |-> !key_lt(
+      last_q, $past(last_q)
+  ));
+`endif
+
+endmodule
