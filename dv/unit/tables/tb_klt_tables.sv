@@ -1,0 +1,1203 @@
+module tb_klt_tables;
+  import klt_pkg::*;
+
+  localparam klt_cfg_t Cfg = KltCfgDefault;
+  localparam int Depth = Cfg.RingDepth;
+  localparam int IndexW = $clog2(Depth);
+  localparam int Sets = Cfg.OrderSets;
+  localparam int SetW = $clog2(Sets);
+  localparam int Ways = Cfg.OrderWays;
+  localparam int Channels = Cfg.NumChannels;
+
+  // interface latencies of the tables
+  localparam int FeedLatency = 4;
+  localparam int TableLatency = 8;
+
+  localparam longint unsigned CycleTime = 64'd167772;
+  localparam logic [55:0] TimeMask = '1;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  klt_tb_out_t tb;
+  klt_table_cfg_t cfg;
+  logic in_valid;
+  klt_merged_t in_event;
+  logic feed_valid;
+  klt_feed_out_t feed_out;
+  logic feed_init_done;
+  klt_feed_cnt_t [MaxChannels-1:0] feed_cnt;
+  logic meas_valid;
+  klt_meas_t meas;
+  logic rec_valid;
+  klt_record_t rec;
+  logic order_init_done;
+  klt_order_cnt_t order_cnt;
+
+  always #5 clk = ~clk;
+
+  klt_feed_store #(
+      .Cfg(Cfg)
+  ) u_feed_store (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .tb_i       (tb),
+      .cfg_i      (cfg),
+      .in_valid_i (in_valid),
+      .in_i       (in_event),
+      .out_valid_o(feed_valid),
+      .out_o      (feed_out),
+      .init_done_o(feed_init_done),
+      .cnt_o      (feed_cnt)
+  );
+
+  klt_order_table #(
+      .Cfg(Cfg)
+  ) u_order_table (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .tb_i        (tb),
+      .cfg_i       (cfg),
+      .in_valid_i  (feed_valid),
+      .in_i        (feed_out),
+      .meas_valid_o(meas_valid),
+      .meas_o      (meas),
+      .rec_valid_o (rec_valid),
+      .rec_o       (rec),
+      .init_done_o (order_init_done),
+      .cnt_o       (order_cnt)
+  );
+
+  // random numbers on the test's own seed
+  longint unsigned rng_state;
+
+  function automatic longint unsigned rand64();
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 7;
+    rng_state ^= rng_state << 17;
+    return rng_state;
+  endfunction
+
+  function automatic int unsigned urand(int unsigned range);
+    return int'(rand64() % longint'(range));
+  endfunction
+
+  // checks
+  int checks = 0;
+  int errors = 0;
+  bit verbose = 0;
+
+  function automatic void check(bit ok, string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      if (errors < 20) $display("%0t ERROR %s", $time, what);
+    end
+  endfunction
+
+  // stimulus slots, one per cycle
+  typedef struct {
+    bit idle;
+    bit token;
+    bit apply;
+    bit reset;
+    int unsigned jump;
+    int unsigned key_lag;
+    klt_event_t ev;
+  } slot_t;
+
+  slot_t slots[$];
+  int idle_pushed = 0;
+  logic [79:0] gen_time;
+  longint unsigned gen_seq[MaxChannels];
+  logic [63:0] gen_order_id;
+
+  function automatic klt_event_t base_event(klt_kind_e kind);
+    klt_event_t ev;
+    ev = '0;
+    ev.kind = kind;
+    ev.port = 3'(urand(8));
+    ev.rule = 6'(urand(64));
+    ev.ts = gen_time;
+    ev.step_cnt = 8'(urand(256));
+    ev.stream_a_en = 1'b1;
+    ev.stream_a = 6'(urand(64));
+    ev.stream_b_en = 1'b1;
+    ev.stream_b = 6'(urand(64));
+    ev.stream_c = 6'(urand(64));
+    return ev;
+  endfunction
+
+  function automatic void push_slot(slot_t s);
+    slots.push_back(s);
+    gen_time += 80'(CycleTime);
+  endfunction
+
+  function automatic void push_event(klt_event_t ev);
+    slot_t s;
+    s = '{default: 0};
+    s.ev = ev;
+    s.key_lag = urand(64);
+    push_slot(s);
+  endfunction
+
+  function automatic void push_idle(int n, int unsigned jump = 0);
+    slot_t s;
+    for (int i = 0; i < n; i++) begin
+      s = '{default: 0};
+      s.idle = 1'b1;
+      s.jump = (i == 0) ? jump : 0;
+      push_slot(s);
+      idle_pushed++;
+    end
+  endfunction
+
+  function automatic void push_token(bit apply);
+    slot_t s;
+    s = '{default: 0};
+    s.token = 1'b1;
+    s.apply = apply;
+    push_slot(s);
+  endfunction
+
+  function automatic void push_reset();
+    slot_t s;
+    s = '{default: 0};
+    s.idle = 1'b1;
+    s.reset = 1'b1;
+    push_slot(s);
+  endfunction
+
+  function automatic klt_event_t update_event(int ch, longint unsigned seq, bit line_b,
+                                              longint signed offset = 0, bit seq_only = 0);
+    klt_event_t ev;
+    ev = base_event(seq_only ? KindSeqOnly : KindUpdate);
+    ev.channel = 2'(ch);
+    ev.seq = seq;
+    ev.line_b = line_b;
+    ev.ts = gen_time + 80'(offset);
+    return ev;
+  endfunction
+
+  function automatic klt_event_t order_event(int ch, longint unsigned seq, int session,
+                                             logic [63:0] order_id, longint signed offset = 0);
+    klt_event_t ev;
+    ev = base_event(KindOrder);
+    ev.channel = 2'(ch);
+    ev.seq = seq;
+    ev.session = 6'(session);
+    ev.order_id = order_id;
+    ev.ts = gen_time + 80'(offset);
+    return ev;
+  endfunction
+
+  function automatic klt_event_t reply_event(klt_kind_e kind, int session, logic [63:0] order_id,
+                                             longint signed offset = 0);
+    klt_event_t ev;
+    ev = base_event(kind);
+    ev.session = 6'(session);
+    ev.order_id = order_id;
+    ev.ts = gen_time + 80'(offset);
+    return ev;
+  endfunction
+
+  // reference model: feed rings and order sets, aging judged at lookup time
+  typedef struct {
+    bit valid;
+    bit seq_only;
+    bit [1:0] seen;
+    bit line_b;
+    bit [21:0] stamp;
+    logic [55:0] stored;
+    bit [31:0] seq;
+  } model_feed_t;
+
+  typedef struct {
+    bit valid;
+    bit acked;
+    bit filled;
+    bit [21:0] stamp;
+    logic [55:0] stored;
+    bit [5:0] session;
+    logic [63:0] order_id;
+  } model_order_t;
+
+  model_feed_t ring[int];
+  model_order_t ways[int];
+  bit [31:0] highest[MaxChannels];
+  bit tracking[MaxChannels];
+
+  typedef struct {
+    klt_merged_t merged;
+    klt_outcome_e outcome;
+    bit has_latency;
+    longint signed latency;
+    int channel;
+    bit close_ab;
+  } model_mid_t;
+
+  typedef struct {
+    int step;
+    bit token;
+    klt_meas_t meas;
+    bit meas_valid;
+    klt_record_t rec;
+  } expect_t;
+
+  model_mid_t mid[$];
+  int mid_step[$];
+  expect_t expected[$];
+
+  // expected counter totals
+  longint exp_feed[MaxChannels][13];
+  longint got_feed[MaxChannels][13];
+  longint exp_order[11];
+  longint got_order[11];
+
+  function automatic bit aged(bit [21:0] tap10, bit [21:0] stamp, bit [21:0] limit);
+    bit [21:0] age;
+    age = tap10 - stamp;
+    return age > limit;
+  endfunction
+
+  function automatic longint signed time_delta(logic [55:0] a, logic [55:0] b);
+    logic [55:0] d;
+    d = a - b;
+    return longint'($signed({{8{d[55]}}, d}));
+  endfunction
+
+  function automatic model_mid_t model_feed(klt_merged_t m, bit [21:0] tap10);
+    model_mid_t r;
+    klt_event_t ev;
+    model_feed_t e;
+    int slot_index;
+    bit [31:0] seq32;
+    bit live;
+    bit same_tag;
+    bit newer;
+    logic [55:0] t;
+    bit [31:0] tag_delta;
+    r.merged = m;
+    r.outcome = OutNone;
+    r.has_latency = 0;
+    r.latency = 0;
+    r.close_ab = 0;
+    ev = m.event_data;
+    r.channel = ev.channel;
+    if (m.token || ev.channel >= Channels) return r;
+    seq32 = ev.seq[31:0];
+    slot_index = ev.channel * Depth + int'(seq32 % Depth);
+    e = ring.exists(slot_index) ? ring[slot_index] : '{default: 0};
+    live = e.valid && !aged(tap10, e.stamp, cfg.feed_age_limit);
+    same_tag = (e.seq >> IndexW) == (seq32 >> IndexW);
+    tag_delta = (e.seq >> IndexW) - (seq32 >> IndexW);
+    tag_delta = tag_delta & ((32'd1 << (32 - IndexW)) - 1);
+    newer = (tag_delta != 0) && (tag_delta < (32'd1 << (31 - IndexW)));
+    t = ev.ts[55:0];
+    if (ev.kind == KindUpdate || ev.kind == KindSeqOnly) begin
+      if (live && same_tag) begin
+        if (e.seen[ev.line_b]) begin
+          r.outcome = OutDuplicate;
+          exp_feed[ev.channel][4]++;
+        end else begin
+          logic [55:0] old;
+          old = e.stored;
+          e.seen[ev.line_b] = 1'b1;
+          if (time_delta(t, old) < 0) begin
+            e.stored = t;
+            e.line_b = ev.line_b;
+          end
+          ring[slot_index] = e;
+          if (!e.seq_only && ev.kind == KindUpdate) begin
+            r.close_ab = 1;
+            r.has_latency = 1;
+            r.latency = ev.line_b ? time_delta(t, old) : time_delta(old, t);
+            r.outcome = (r.latency < 0) ? OutNegative : OutMeasured;
+            exp_feed[ev.channel][1]++;
+            if (r.latency > 0) exp_feed[ev.channel][2]++;
+            if (r.latency < 0) exp_feed[ev.channel][3]++;
+          end
+        end
+      end else if (live && newer) begin
+        r.outcome = OutStale;
+        exp_feed[ev.channel][5]++;
+      end else begin
+        longint signed d;
+        e = '{default: 0};
+        e.valid = 1;
+        e.seq_only = (ev.kind == KindSeqOnly);
+        e.seen[ev.line_b] = 1'b1;
+        e.line_b = ev.line_b;
+        e.stamp = ev.key[31:10];
+        e.stored = t;
+        e.seq = seq32;
+        ring[slot_index] = e;
+        d = longint'($signed(seq32 - highest[ev.channel]));
+        if (tracking[ev.channel] && d < 0) begin
+          r.outcome = OutLateFill;
+          exp_feed[ev.channel][8]++;
+        end else begin
+          r.outcome = OutStored;
+          exp_feed[ev.channel][0]++;
+          if (tracking[ev.channel] && d > 1) begin
+            exp_feed[ev.channel][6]++;
+            exp_feed[ev.channel][7] += (d - 1 > 65535) ? 65535 : d - 1;
+          end
+          if (!tracking[ev.channel] || d > 0) highest[ev.channel] = seq32;
+          tracking[ev.channel] = 1;
+        end
+      end
+    end else if (ev.kind == KindOrder && ev.stream_a_en) begin
+      if (!e.valid) begin
+        r.outcome = OutMissing;
+      end else if (live && same_tag && e.seq_only) begin
+        r.outcome = OutMissing;
+      end else if (live && same_tag) begin
+        r.has_latency = 1;
+        r.latency = time_delta(t, e.stored);
+        r.outcome = (r.latency < 0) ? OutNegative : OutMeasured;
+        exp_feed[ev.channel][9]++;
+      end else begin
+        r.outcome = OutExpired;
+        exp_feed[ev.channel][10]++;
+      end
+      if (r.outcome == OutMissing) exp_feed[ev.channel][11]++;
+    end
+    return r;
+  endfunction
+
+  // set index: bit b of the set is the parity of the salted key bits whose position is b modulo
+  // the set width
+  function automatic int model_set(bit [5:0] session, logic [63:0] order_id, bit [31:0] salt);
+    bit [69:0] key;
+    bit [69:0] pattern;
+    int result;
+    key = {session, order_id};
+    pattern = {salt[5:0], salt, salt};
+    key = key ^ pattern;
+    result = 0;
+    for (int i = 0; i < 70; i++) if (key[i]) result ^= (1 << (i % SetW));
+    return result;
+  endfunction
+
+  function automatic logic [47:0] saturate48(longint signed v);
+    if (v > 64'sh7fff_ffff_ffff) return 48'h7fff_ffff_ffff;
+    if (v < -64'sh8000_0000_0000) return 48'h8000_0000_0000;
+    return v[47:0];
+  endfunction
+
+  function automatic expect_t model_order(model_mid_t r, bit [21:0] tap10);
+    expect_t x;
+    klt_event_t ev;
+    klt_outcome_e outcome;
+    klt_insert_e ins;
+    longint signed latency;
+    bit has_latency;
+    bit close;
+    int set;
+    int hit;
+    int dead;
+    int free;
+    x = '{default: 0};
+    ev = r.merged.event_data;
+    x.token = r.merged.token;
+    x.meas = '0;
+    x.meas.token = r.merged.token;
+    x.meas.apply = r.merged.apply;
+    x.meas.interval = r.merged.interval;
+    x.meas.key = ev.key;
+    x.meas.ts = ev.ts;
+    x.meas.msg_idx = r.merged.msg_idx;
+    if (r.merged.token) begin
+      x.meas_valid = 1;
+      return x;
+    end
+    outcome = r.outcome;
+    ins = InsNone;
+    latency = r.latency;
+    has_latency = r.has_latency;
+    close = 0;
+    if (ev.kind inside {KindOrder, KindAck, KindFill}) begin
+      set  = model_set(ev.session, ev.order_id, cfg.order_salt);
+      hit  = -1;
+      dead = -1;
+      free = -1;
+      for (int w = Ways - 1; w >= 0; w--) begin
+        model_order_t e;
+        bit live;
+        e = ways.exists(set * Ways + w) ? ways[set*Ways+w] : '{default: 0};
+        live = e.valid && !aged(tap10, e.stamp, cfg.order_age_limit);
+        if (live && e.session == ev.session && e.order_id == ev.order_id) hit = w;
+        if (e.valid && !live && e.session == ev.session && e.order_id == ev.order_id) dead = w;
+        if (!live) free = w;
+      end
+      if (ev.kind == KindOrder) begin
+        if (hit >= 0) begin
+          ins = InsDuplicate;
+          exp_order[1]++;
+        end else if (free >= 0) begin
+          model_order_t e;
+          e = '{default: 0};
+          e.valid = 1;
+          e.stamp = ev.key[31:10];
+          e.stored = ev.ts[55:0];
+          e.session = ev.session;
+          e.order_id = ev.order_id;
+          ways[set*Ways+free] = e;
+          ins = InsInserted;
+          exp_order[0]++;
+        end else begin
+          ins = InsOverflow;
+          exp_order[2]++;
+        end
+      end else if (hit >= 0) begin
+        model_order_t e;
+        e = ways[set*Ways+hit];
+        if (ev.kind == KindAck ? e.acked : e.filled) begin
+          outcome = (ev.kind == KindAck) ? OutDuplicate : OutSubsequent;
+          exp_order[(ev.kind==KindAck)?5 : 6]++;
+        end else begin
+          if (ev.kind == KindAck) e.acked = 1;
+          else e.filled = 1;
+          ways[set*Ways+hit] = e;
+          close = 1;
+          has_latency = 1;
+          latency = time_delta(ev.ts[55:0], e.stored);
+          outcome = (latency < 0) ? OutNegative : OutMeasured;
+          exp_order[(ev.kind==KindAck)?3 : 4]++;
+          if (latency < 0) exp_order[9]++;
+        end
+      end else if (dead >= 0) begin
+        outcome = OutExpired;
+        exp_order[8]++;
+      end else begin
+        outcome = OutUnmatched;
+        exp_order[7]++;
+      end
+    end
+
+    // measurement
+    if (close) begin
+      bit enable;
+      logic [5:0] stream;
+      enable = (ev.kind == KindAck) ? ev.stream_a_en : ev.stream_b_en;
+      stream = (ev.kind == KindAck) ? ev.stream_a : ev.stream_b;
+      x.meas.bin_en = enable && latency >= 0;
+      x.meas.neg_en = enable && latency < 0;
+      x.meas.stream = stream;
+      x.meas.neg_stream = stream;
+      x.meas.latency = 57'(latency);
+    end else if (outcome == OutMeasured) begin
+      x.meas.bin_en  = ev.stream_a_en;
+      x.meas.stream  = ev.stream_a;
+      x.meas.latency = 57'(latency);
+    end else if (outcome == OutNegative && ev.kind == KindUpdate) begin
+      x.meas.neg_en = ev.stream_a_en;
+      x.meas.neg_stream = ev.stream_a;
+      x.meas.bin_en = ev.stream_b_en;
+      x.meas.stream = ev.stream_b;
+      x.meas.latency = 57'(-latency);
+    end else if (outcome == OutNegative) begin
+      x.meas.neg_en = ev.stream_a_en;
+      x.meas.neg_stream = ev.stream_a;
+      x.meas.latency = 57'(latency);
+    end
+    x.meas_valid = x.meas.bin_en || x.meas.neg_en;
+
+    // record
+    x.rec = '0;
+    x.rec.kind = ev.kind;
+    x.rec.outcome = outcome;
+    x.rec.port = ev.port;
+    x.rec.line_b = ev.line_b;
+    x.rec.rule = ev.rule;
+    x.rec.channel = ev.channel;
+    x.rec.session = ev.session;
+    x.rec.meas_valid = x.meas_valid;
+    x.rec.stream = x.meas.bin_en ? x.meas.stream : (x.meas.neg_en ? x.meas.neg_stream : '0);
+    x.rec.interval = r.merged.interval[15:0];
+    x.rec.bin = '0;
+    x.rec.ins = ins;
+    x.rec.step_cnt = ev.step_cnt[3:0];
+    x.rec.ts = ev.ts[63:0];
+    x.rec.latency = has_latency ? saturate48(latency) : 48'(0);
+    x.rec.cited_seq = (ev.kind == KindOrder) ? ev.seq[15:0] : '0;
+    x.rec.ident = (ev.kind inside {KindUpdate, KindSeqOnly}) ? ev.seq : ev.order_id;
+    return x;
+  endfunction
+
+  function automatic void model_clear();
+    ring.delete();
+    ways.delete();
+    for (int c = 0; c < MaxChannels; c++) begin
+      highest[c]  = 0;
+      tracking[c] = 0;
+    end
+    mid.delete();
+    mid_step.delete();
+    expected.delete();
+  endfunction
+
+  // output comparison
+  function automatic void compare_outputs(int step);
+    bit seen_meas;
+    bit seen_rec;
+    seen_meas = 0;
+    seen_rec  = 0;
+    while (expected.size() > 0 && expected[0].step == step) begin
+      expect_t x;
+      x = expected.pop_front();
+      if (x.token) begin
+        check(
+            meas_valid && meas.token && meas.apply == x.meas.apply &&
+                  meas.interval == x.meas.interval,
+            $sformatf("token at step %0d", step));
+        check(!rec_valid, $sformatf("token made a record at step %0d", step));
+        seen_meas = 1;
+        seen_rec  = 1;
+        continue;
+      end
+      check(rec_valid, $sformatf("no record at step %0d", step));
+      if (verbose) begin
+        $display("step %0d kind %0d ident %0h: outcome %0d/%0d ins %0d/%0d", step, x.rec.kind,
+                 x.rec.ident, rec.outcome, x.rec.outcome, rec.ins, x.rec.ins);
+      end
+      check(rec == x.rec, $sformatf(
+            "record at step %0d: got outcome %0d ins %0d lat %0d, expected outcome %0d ins %0d lat %0d (kind %0d ident %0h)",
+            step,
+            rec.outcome,
+            rec.ins,
+            $signed(
+                rec.latency
+            ),
+            x.rec.outcome,
+            x.rec.ins,
+            $signed(
+                x.rec.latency
+            ),
+            x.rec.kind,
+            x.rec.ident
+            ));
+      check(meas_valid == x.meas_valid, $sformatf("meas valid at step %0d", step));
+      if (meas_valid && x.meas_valid) begin
+        check(
+            !meas.token && meas.bin_en == x.meas.bin_en && meas.neg_en == x.meas.neg_en &&
+                  meas.interval == x.meas.interval && meas.key == x.meas.key &&
+                  meas.ts == x.meas.ts && meas.msg_idx == x.meas.msg_idx &&
+                  meas.latency == x.meas.latency && (!meas.bin_en || meas.stream == x.meas.stream)
+                  && (!meas.neg_en || meas.neg_stream == x.meas.neg_stream),
+            $sformatf(
+            "measurement at step %0d: got lat %0d bin %0d neg %0d, expected lat %0d bin %0d neg %0d",
+            step,
+            $signed(
+                meas.latency
+            ),
+            meas.bin_en,
+            meas.neg_en,
+            $signed(
+                x.meas.latency
+            ),
+            x.meas.bin_en,
+            x.meas.neg_en
+            ));
+      end
+      seen_meas = 1;
+      seen_rec  = 1;
+    end
+    if (!seen_rec) check(!rec_valid, $sformatf("unexpected record at step %0d", step));
+    if (!seen_meas) check(!meas_valid, $sformatf("unexpected measurement at step %0d", step));
+  endfunction
+
+  function automatic void compare_counters();
+    for (int c = 0; c < MaxChannels; c++) begin
+      for (int i = 0; i < 12; i++) begin
+        check(got_feed[c][i] == exp_feed[c][i], $sformatf(
+              "feed counter %0d of channel %0d: got %0d expected %0d",
+              i,
+              c,
+              got_feed[c][i],
+              exp_feed[c][i]
+              ));
+      end
+    end
+    for (int i = 0; i < 10; i++) begin
+      check(got_order[i] == exp_order[i], $sformatf(
+            "order counter %0d: got %0d expected %0d", i, got_order[i], exp_order[i]));
+    end
+  endfunction
+
+  function automatic void clear_counters();
+    for (int c = 0; c < MaxChannels; c++) begin
+      for (int i = 0; i < 13; i++) begin
+        exp_feed[c][i] = 0;
+        got_feed[c][i] = 0;
+      end
+    end
+    for (int i = 0; i < 11; i++) begin
+      exp_order[i] = 0;
+      got_order[i] = 0;
+    end
+  endfunction
+
+  // counter pulses
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int c = 0; c < MaxChannels; c++) begin
+        got_feed[c][0] += feed_cnt[c].stored;
+        got_feed[c][1] += feed_cnt[c].ab_measured;
+        got_feed[c][2] += feed_cnt[c].a_wins;
+        got_feed[c][3] += feed_cnt[c].b_wins;
+        got_feed[c][4] += feed_cnt[c].duplicate;
+        got_feed[c][5] += feed_cnt[c].stale;
+        got_feed[c][6] += feed_cnt[c].gap;
+        got_feed[c][7] += feed_cnt[c].missing;
+        got_feed[c][8] += feed_cnt[c].late_fill;
+        got_feed[c][9] += feed_cnt[c].t2t_measured;
+        got_feed[c][10] += feed_cnt[c].t2t_expired;
+        got_feed[c][11] += feed_cnt[c].t2t_missing;
+        got_feed[c][12] += feed_cnt[c].scrubbed;
+      end
+      got_order[0] += order_cnt.inserted;
+      got_order[1] += order_cnt.dup_order;
+      got_order[2] += order_cnt.overflow;
+      got_order[3] += order_cnt.ack_measured;
+      got_order[4] += order_cnt.fill_measured;
+      got_order[5] += order_cnt.dup_ack;
+      got_order[6] += order_cnt.subsequent_fill;
+      got_order[7] += order_cnt.unmatched;
+      got_order[8] += order_cnt.expired;
+      got_order[9] += order_cnt.negative;
+      got_order[10] += order_cnt.scrubbed;
+    end
+  end
+
+  // driver
+  int step = 0;
+  int unsigned msg_idx = 0;
+  int unsigned interval = 0;
+  int outcome_seen[16];
+
+  task automatic do_reset(int cycles);
+    @(negedge clk);
+    compare_counters();
+    rst_n = 1'b0;
+    in_valid = 1'b0;
+    repeat (cycles) @(negedge clk);
+    rst_n = 1'b1;
+    model_clear();
+    clear_counters();
+    step += cycles + 1;
+  endtask
+
+  task automatic drive_slots();
+    while (slots.size() > 0 || expected.size() > 0 || mid.size() > 0) begin
+      slot_t s;
+      @(negedge clk);
+      step++;
+      compare_outputs(step);
+      if (!(feed_init_done && order_init_done)) begin
+        // the first event goes in the first cycle after the sweep
+        tb.tap += 2;
+        in_valid = 1'b0;
+        continue;
+      end
+      if (slots.size() > 0) s = slots.pop_front();
+      else begin
+        s = '{default: 0};
+        s.idle = 1'b1;
+      end
+      tb.tap += 32'(2 + s.jump);
+      if (s.reset) begin
+        // a reset in mid-traffic abandons everything in flight
+        rst_n = 1'b0;
+        in_valid = 1'b0;
+        repeat (3) @(negedge clk);
+        rst_n = 1'b1;
+        model_clear();
+        clear_counters();
+        step += 3;
+        continue;
+      end
+      in_valid = !s.idle;
+      in_event = '0;
+      if (!s.idle) begin
+        model_mid_t r;
+        in_event.token = s.token;
+        in_event.apply = s.apply;
+        in_event.interval = interval;
+        in_event.msg_idx = msg_idx++;
+        if (s.token) interval++;
+        in_event.event_data = s.ev;
+        if (!s.token) in_event.event_data.key = tb.tap - s.key_lag;
+        r = model_feed(in_event, tb.tap[31:10]);
+        mid.push_back(r);
+        mid_step.push_back(step);
+      end
+      while (mid.size() > 0 && mid_step[0] + FeedLatency == step) begin
+        model_mid_t r;
+        expect_t x;
+        int in_step;
+        r = mid.pop_front();
+        in_step = mid_step.pop_front();
+        x = model_order(r, tb.tap[31:10]);
+        x.step = in_step + TableLatency;
+        if (!x.token) outcome_seen[x.rec.outcome]++;
+        expected.push_back(x);
+      end
+    end
+    // let the last counter pulses land
+    repeat (2) @(negedge clk);
+    step += 2;
+  endtask
+
+  // directed cases
+  function automatic void case_basic();
+    // store, a/b close, duplicate, tick-to-trade, ack and fill
+    push_event(update_event(0, 100, 0));
+    push_event(update_event(0, 100, 1, 300 << 16));
+    push_event(update_event(0, 100, 1));
+    push_event(update_event(0, 100, 0));
+    push_event(order_event(0, 100, 5, 64'h1234, 2000 << 16));
+    push_event(reply_event(KindAck, 5, 64'h1234, 3000 << 16));
+    push_event(reply_event(KindFill, 5, 64'h1234, 4000 << 16));
+    push_event(reply_event(KindAck, 5, 64'h1234, 5000 << 16));
+    push_event(reply_event(KindAck, 5, 64'h9999, 5000 << 16));
+    push_event(order_event(1, 7, 5, 64'h1235, 2000 << 16));
+    push_idle(4);
+    push_token(1);
+    push_event(update_event(0, 101, 1));
+    push_event(update_event(0, 104, 1));
+    push_event(update_event(0, 102, 1));
+    push_event(update_event(0, 99, 1));
+    push_event(update_event(0, 101, 0, -(40 << 16)));
+    push_token(0);
+    push_idle(12);
+  endfunction
+
+  function automatic void filler(int n);
+    // events that touch no entry of interest
+    for (int i = 0; i < n; i++) begin
+      push_event(reply_event(KindAck, 63, 64'hffff_0000 + 64'(urand(1 << 16))));
+    end
+  endfunction
+
+  function automatic void case_hazard();
+    longint unsigned seq;
+    logic [63:0] id;
+    seq = 1000;
+    id  = 64'h5000;
+    for (int gap = 0; gap <= 6; gap++) begin
+      for (int idle = 0; idle < 2; idle++) begin
+        // a then b
+        push_event(update_event(1, seq, 0));
+        if (idle) push_idle(gap);
+        else filler(gap);
+        push_event(update_event(1, seq, 1, longint'(urand(4000)) - 2000));
+        if (idle) push_idle(gap);
+        else filler(gap);
+        // order right behind the update it cites, then its ack and fills
+        push_event(order_event(1, seq, 9, id, 1000 << 16));
+        if (idle) push_idle(gap);
+        else filler(gap);
+        push_event(reply_event(KindAck, 9, id, 1500 << 16));
+        if (idle) push_idle(gap);
+        else filler(gap);
+        push_event(reply_event(KindAck, 9, id, 1600 << 16));
+        push_event(reply_event(KindFill, 9, id, 1700 << 16));
+        if (idle) push_idle(gap);
+        else filler(gap);
+        push_event(reply_event(KindFill, 9, id, 1800 << 16));
+        // an earlier b copy replaces the stored time for the next order
+        push_event(update_event(2, seq, 1, 100 << 16));
+        if (idle) push_idle(gap);
+        else filler(gap);
+        push_event(update_event(2, seq, 0, 500 << 16));
+        if (idle) push_idle(gap);
+        else filler(gap);
+        push_event(order_event(2, seq, 9, id + 1, 900 << 16));
+        // duplicate order then second insert
+        push_event(order_event(2, seq, 9, id + 1, 900 << 16));
+        seq += 3;
+        id += 2;
+      end
+    end
+    push_idle(12);
+  endfunction
+
+  function automatic void case_wrap();
+    // a sequence number that wraps onto a stale entry, and a b copy a whole ring late
+    longint unsigned base;
+    base = 5;
+    push_event(update_event(3, base, 0));
+    push_event(order_event(3, base, 1, 64'h77, 500 << 16));
+    for (int i = 1; i <= Depth; i++) begin
+      push_event(update_event(3, base + i, 0));
+    end
+    push_event(order_event(3, base, 1, 64'h78, 500 << 16));
+    push_event(order_event(3, base + Depth, 1, 64'h79, 500 << 16));
+    push_event(update_event(3, base, 1));
+    push_event(order_event(3, base + Depth, 1, 64'h7a, 600 << 16));
+    push_event(update_event(3, base + Depth, 1, 10 << 16));
+    push_event(order_event(3, base + 2 * Depth, 1, 64'h7b, 600 << 16));
+    // once the newer entry has aged, the old copy is a first arrival again
+    push_idle(1, 32'(cfg.feed_age_limit + 2) << 10);
+    push_idle(urand(4 * Depth));
+    push_event(update_event(3, base, 1));
+    push_event(order_event(3, base, 1, 64'h7c, 600 << 16));
+    push_event(update_event(3, base + Depth, 0));
+    push_idle(12);
+  endfunction
+
+  function automatic void case_ab_mixed();
+    // a leads mostly, b leads sometimes, and a correction reverses the order of arrival
+    longint unsigned seq;
+    seq = 20000;
+    for (int i = 0; i < 400; i++) begin
+      longint signed lead;
+      bit b_first;
+      lead = (urand(10) < 9) ? 300 << 16 : -(40 << 16);
+      b_first = urand(4) == 0;
+      if (b_first) begin
+        push_event(update_event(0, seq, 1, lead));
+        push_event(update_event(0, seq, 0));
+      end else begin
+        push_event(update_event(0, seq, 0));
+        push_event(update_event(0, seq, 1, lead));
+      end
+      if (urand(3) == 0) push_event(order_event(0, seq, 2, 64'(i), 800 << 16));
+      if (urand(8) == 0) push_idle(urand(4));
+      seq++;
+    end
+    // b copy arrives after the order citing the a copy, with an earlier corrected time
+    push_event(update_event(1, 77, 0, 20 << 16));
+    push_event(order_event(1, 77, 2, 64'hab00, 400 << 16));
+    push_event(update_event(1, 77, 1, 0));
+    push_event(order_event(1, 77, 2, 64'hab01, 400 << 16));
+    push_idle(12);
+  endfunction
+
+  function automatic void case_negative();
+    // a time-base step between an order and its ack
+    push_event(order_event(0, 1, 4, 64'hc0, 0));
+    push_event(reply_event(KindAck, 4, 64'hc0, -(1000 << 16)));
+    push_event(reply_event(KindFill, 4, 64'hc0, 500 << 16));
+    push_event(order_event(0, 1, 4, 64'hc1, 0));
+    push_idle(3);
+    push_event(reply_event(KindFill, 4, 64'hc1, -(7 << 16)));
+    // latencies beyond the record's range saturate there and stay exact in the measurement
+    push_event(order_event(0, 1, 4, 64'hc2, 0));
+    push_event(reply_event(KindAck, 4, 64'hc2, -(64'sd1 <<< 50)));
+    push_event(reply_event(KindFill, 4, 64'hc2, 64'sd1 <<< 50));
+    push_idle(12);
+  endfunction
+
+  function automatic void case_overflow();
+    // five live keys on one set
+    logic [63:0] ids[$];
+    int target;
+    logic [63:0] probe;
+    target = model_set(6'd3, 64'h100, cfg.order_salt);
+    probe  = 64'h100;
+    while (ids.size() < Ways + 2) begin
+      if (model_set(6'd3, probe, cfg.order_salt) == target) ids.push_back(probe);
+      probe++;
+    end
+    foreach (ids[i]) push_event(order_event(0, 0, 3, ids[i], 0));
+    foreach (ids[i]) push_event(reply_event(KindAck, 3, ids[i], 100 << 16));
+    push_event(order_event(0, 0, 3, ids[0], 0));
+    push_idle(8);
+    // the set frees as its entries age
+    push_idle(1, 32'(cfg.order_age_limit + 2) << 10);
+    push_idle(Sets * Ways * 2);
+    foreach (ids[i]) push_event(reply_event(KindFill, 3, ids[i], 100 << 16));
+    // a new key takes a dead way, so the key it held is no longer found
+    push_event(order_event(0, 0, 3, ids[Ways], 0));
+    foreach (ids[i]) push_event(reply_event(KindAck, 3, ids[i], 100 << 16));
+    foreach (ids[i]) push_event(order_event(0, 0, 3, ids[i], 0));
+    foreach (ids[i]) push_event(reply_event(KindFill, 3, ids[i], 100 << 16));
+    push_idle(8);
+    // a set refilled after aging evicts a dead key
+    push_idle(1, 32'(cfg.order_age_limit + 2) << 10);
+    push_idle(urand(Sets * Ways * 2));
+    push_event(order_event(0, 0, 3, ids[0], 0));
+    push_event(order_event(0, 0, 3, ids[1], 0));
+    push_idle(8);
+    push_idle(1, 32'(cfg.order_age_limit + 2) << 10);
+    push_idle(urand(Sets * Ways * 2));
+    push_event(order_event(0, 0, 3, ids[2], 0));
+    push_event(reply_event(KindAck, 3, ids[0], 100 << 16));
+    push_event(reply_event(KindAck, 3, ids[1], 100 << 16));
+    push_event(reply_event(KindAck, 3, ids[2], 100 << 16));
+    push_idle(12);
+  endfunction
+
+  function automatic void case_aging(int rounds);
+    // entries age with the scrub at random places, then are looked up
+    for (int r = 0; r < rounds; r++) begin
+      int count;
+      count = 20 + urand(40);
+      for (int i = 0; i < count; i++) begin
+        push_event(update_event(i % 4, 3000 + r * 100 + i, 0));
+        push_event(order_event(i % 4, 3000 + r * 100 + i, 7, 64'(r * 1000 + i), 100 << 16));
+        if (urand(3) == 0) push_idle(urand(8));
+      end
+      push_idle(1 + urand(2 * Depth), 32'(cfg.feed_age_limit - 2 + urand(5)) << 10);
+      for (int i = 0; i < count; i++) begin
+        push_event(update_event(i % 4, 3000 + r * 100 + i, 1));
+        push_event(order_event(i % 4, 3000 + r * 100 + i, 7, 64'(r * 1000 + i + 500), 0));
+        push_event(reply_event(KindAck, 7, 64'(r * 1000 + i), 300 << 16));
+        if (urand(2) == 0) push_idle(urand(16));
+      end
+    end
+    push_idle(12);
+  endfunction
+
+  function automatic void case_seq_only();
+    push_event(update_event(2, 40, 0, 0, 1));
+    push_event(update_event(2, 40, 1, 0, 1));
+    push_event(update_event(2, 40, 1, 0, 1));
+    push_event(order_event(2, 40, 1, 64'h400, 100 << 16));
+    push_event(update_event(2, 41, 0, 0, 1));
+    push_event(update_event(2, 41, 1, 0, 0));
+    push_event(update_event(2, 45, 0, 0, 1));
+    push_event(update_event(2, 43, 1, 0, 0));
+    push_event(order_event(2, 43, 1, 64'h401, 100 << 16));
+    push_event(order_event(2, 41, 1, 64'h402, 100 << 16));
+    push_idle(12);
+  endfunction
+
+  function automatic void case_scrub_hazard();
+    // the feed scrub takes entry (n mod 4, n / 4) in the n-th idle slot after the sweep, so
+    // an update can be placed on exactly the entry that the scrub reads next
+    longint unsigned base;
+    int targets;
+    base = 64'(Depth) * 40;
+    targets = 96;
+    for (int i = 0; i < targets / 4 + 2; i++) begin
+      for (int ch = 0; ch < 4; ch++) push_event(update_event(ch, base + i, 0));
+    end
+    push_idle(1, 32'(cfg.feed_age_limit + 2) << 10);
+    for (int t = 0; t < targets; t++) begin
+      int ch;
+      int index;
+      int lead;
+      int trail;
+      ch = idle_pushed % 4;
+      index = (idle_pushed / 4) % Depth;
+      lead = urand(5);
+      trail = urand(5);
+      push_event(update_event(ch, base + index, 1));
+      filler(lead);
+      push_idle(1);
+      filler(trail);
+      push_event(order_event(ch, base + index, 6, 64'(t), 100 << 16));
+      if (urand(2) == 0) begin
+        // the scrub marks an aged entry right ahead of its next arrival
+        ch = idle_pushed % 4;
+        index = (idle_pushed / 4) % Depth;
+        push_idle(1);
+        filler(urand(4));
+        push_event(update_event(ch, base + index, 0));
+        push_event(order_event(ch, base + index, 6, 64'(t + 1000), 100 << 16));
+      end
+    end
+    push_idle(12);
+  endfunction
+
+  function automatic logic [63:0] key_for_set(int set, logic [63:0] start);
+    logic [63:0] id;
+    id = start;
+    while (model_set(6'd5, id, cfg.order_salt) != set) id++;
+    return id;
+  endfunction
+
+  function automatic void case_order_scrub_hazard();
+    // the order table starts to scrub when its own sweep ends, so by the first event it has
+    // used Depth + 4 - Sets idle slots and then takes one per idle slot of the feed store
+    int offset;
+    int targets;
+    int count;
+    int sets[$];
+    logic [63:0] old_keys[$];
+    logic [63:0] new_keys[$];
+    offset  = Depth + 4 - Sets;
+    targets = 48;
+    count   = 1;
+    for (int t = 0; t < targets; t++) begin
+      while ((offset + count) % Ways != 0) count++;
+      sets.push_back(((offset + count) / Ways) % Sets);
+      count++;
+    end
+    foreach (sets[t]) begin
+      old_keys.push_back(key_for_set(sets[t], 64'(t) << 32));
+      new_keys.push_back(key_for_set(sets[t], (64'(t) << 32) + 64'h8000_0000));
+      push_event(order_event(0, 0, 5, old_keys[t], 0));
+    end
+    push_idle(1, 32'(cfg.order_age_limit + 2) << 10);
+    foreach (sets[t]) begin
+      while ((offset + idle_pushed) % Ways != 0) push_idle(1);
+      // the insert takes way 0 over the aged key just before the scrub reads that way
+      push_event(order_event(0, 0, 5, new_keys[t], 0));
+      filler(urand(4));
+      push_idle(1);
+      filler(urand(4));
+      push_event(reply_event(KindAck, 5, new_keys[t], 200 << 16));
+      push_event(reply_event(KindAck, 5, old_keys[t], 200 << 16));
+    end
+    push_idle(12);
+  endfunction
+
+  function automatic void case_fills();
+    // an order filled in three parts, acked in between
+    push_event(order_event(0, 0, 8, 64'hf00, 0));
+    push_event(reply_event(KindFill, 8, 64'hf00, 100 << 16));
+    push_event(reply_event(KindAck, 8, 64'hf00, 150 << 16));
+    push_event(reply_event(KindFill, 8, 64'hf00, 200 << 16));
+    push_event(reply_event(KindFill, 8, 64'hf00, 300 << 16));
+    push_event(reply_event(KindFill, 9, 64'hf00, 300 << 16));
+    // a key of all zeros on never-written ways
+    push_event(reply_event(KindAck, 0, 64'h0, 300 << 16));
+    push_event(reply_event(KindFill, 0, 64'h0, 300 << 16));
+    push_idle(12);
+  endfunction
+
+  // random traffic
+  longint unsigned recent_seq[MaxChannels][$];
+  logic [63:0] recent_id[$];
+
+  function automatic void case_random(int count, bit with_reset);
+    for (int i = 0; i < count; i++) begin
+      int pick;
+      int ch;
+      pick = urand(100);
+      ch   = urand(Channels);
+      if (with_reset && i == count / 2) push_reset();
+      if (pick < 30) begin
+        // new first arrival, with gaps now and then
+        gen_seq[ch] += (urand(20) == 0) ? 1 + urand(5) : 1;
+        push_event(update_event(ch, gen_seq[ch], urand(2), 0, urand(20) == 0));
+        recent_seq[ch].push_back(gen_seq[ch]);
+        if (recent_seq[ch].size() > 64) void'(recent_seq[ch].pop_front());
+      end else if (pick < 50 && recent_seq[ch].size() > 0) begin
+        // other line, duplicate or an old sequence
+        push_event(update_event(
+                   ch,
+                   recent_seq[ch][urand(
+                       recent_seq[ch].size()
+                   )],
+                   urand(
+                       2
+                   ),
+                   longint'(urand(
+                       2000 << 16
+                   )) - (1000 << 16),
+                   urand(
+                       30) == 0
+                   ));
+      end else if (pick < 65) begin
+        logic [63:0] id;
+        longint unsigned seq;
+        if (recent_id.size() > 0 && urand(10) == 0) id = recent_id[urand(recent_id.size())];
+        else begin
+          id = gen_order_id;
+          gen_order_id++;
+        end
+        seq = (recent_seq[ch].size() > 0) ? recent_seq[ch][urand(recent_seq[ch].size())] :
+            longint'(urand(1 << 20));
+        push_event(order_event(ch, seq, urand(4), id, longint'(urand(4000 << 16))));
+        if (urand(12) == 0) slots[$].ev.stream_a_en = 1'b0;
+        recent_id.push_back(id);
+        if (recent_id.size() > 200) void'(recent_id.pop_front());
+      end else if (pick < 85 && recent_id.size() > 0) begin
+        logic [63:0] id;
+        id = recent_id[urand(recent_id.size())];
+        push_event(
+            reply_event(
+            urand(2) ? KindAck : KindFill, urand(4), id, longint'(urand(8000 << 16)) - (500 << 16)
+            ));
+        if (urand(8) == 0) slots[$].ev.stream_a_en = 1'b0;
+        if (urand(8) == 0) slots[$].ev.stream_b_en = 1'b0;
+      end else if (pick < 88) begin
+        push_token(urand(2));
+      end else if (pick < 89) begin
+        push_idle(1, urand(2) ? 0 : 32'(urand(cfg.order_age_limit)) << 10);
+      end else begin
+        push_idle(1 + urand(3));
+      end
+    end
+    push_idle(12);
+  endfunction
+
+  string test_name;
+  int seed;
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "basic";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    verbose   = $test$plusargs("verbose");
+    rng_state = 64'h9e37_79b9_7f4a_7c15 ^ longint'(seed);
+    void'(rand64());
+    gen_time = 80'h1_0000_0000_0000 + 80'(rand64() >> 30);
+    gen_order_id = 64'h1_0000;
+    for (int c = 0; c < MaxChannels; c++) gen_seq[c] = 64'(urand(1 << 30));
+    clear_counters();
+    model_clear();
+
+    tb = '0;
+    tb.tap = 32'(rand64());
+    cfg = '0;
+    cfg.feed_age_limit = 22'd400;
+    cfg.order_age_limit = 22'd300;
+    cfg.order_salt = 32'(rand64());
+    in_valid = 1'b0;
+    in_event = '0;
+    rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+
+    case (test_name)
+      "basic": case_basic();
+      "hazard": case_hazard();
+      "wrap": case_wrap();
+      "ab_mixed": case_ab_mixed();
+      "negative": case_negative();
+      "overflow": case_overflow();
+      "aging": case_aging(8);
+      "seq_only": case_seq_only();
+      "fills": case_fills();
+      "scrub_hazard": case_scrub_hazard();
+      "order_scrub_hazard": case_order_scrub_hazard();
+      "random": case_random(60000, 0);
+      "reset": case_random(20000, 1);
+      default: $fatal(1, "unknown test %s", test_name);
+    endcase
+    drive_slots();
+    compare_counters();
+    if (test_name == "reset") begin
+      // an access in the first cycle after the sweep ends
+      do_reset(2);
+      push_event(update_event(0, 5, 0));
+      push_event(update_event(0, 5, 1));
+      push_event(order_event(0, 5, 1, 64'h3, 100 << 16));
+      push_event(reply_event(KindAck, 1, 64'h3, 200 << 16));
+      drive_slots();
+      compare_counters();
+    end
+
+    $display("outcomes: stored %0d measured %0d negative %0d expired %0d missing %0d stale %0d",
+             outcome_seen[OutStored], outcome_seen[OutMeasured], outcome_seen[OutNegative],
+             outcome_seen[OutExpired], outcome_seen[OutMissing], outcome_seen[OutStale]);
+    $display("outcomes: unmatched %0d duplicate %0d subsequent %0d late fill %0d none %0d",
+             outcome_seen[OutUnmatched], outcome_seen[OutDuplicate], outcome_seen[OutSubsequent],
+             outcome_seen[OutLateFill], outcome_seen[OutNone]);
+    $display("scrubbed: feed %0d %0d %0d %0d, order %0d", got_feed[0][12], got_feed[1][12],
+             got_feed[2][12], got_feed[3][12], got_order[10]);
+    $display("%0d checks, %0d errors", checks, errors);
+    if (errors == 0 && checks > 0) $display("TEST PASSED");
+    else begin
+      $display("TEST FAILED");
+      $error("%0d of %0d checks failed", errors, checks);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,485 @@
+module klt_feed_store
+  import klt_pkg::*;
+#(
+    parameter klt_cfg_t Cfg = KltCfgFull
+) (
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  klt_tb_out_t                      tb_i,
+    input  klt_table_cfg_t                   cfg_i,
+    input  logic                             in_valid_i,
+    input  klt_merged_t                      in_i,
+    output logic                             out_valid_o,
+    output klt_feed_out_t                    out_o,
+    output logic                             init_done_o,
+    output klt_feed_cnt_t  [MaxChannels-1:0] cnt_o
+);
+
+  localparam int unsigned NumChannels = Cfg.NumChannels;
+  localparam int unsigned Depth = Cfg.RingDepth;
+  localparam int unsigned IndexW = $clog2(Depth);
+  localparam int unsigned TrackW = 32;
+  localparam int unsigned TagW = TrackW - IndexW;
+  localparam int unsigned HalfW = StoredTimeW / 2;
+  localparam int unsigned EntryW = 6 + AgeStampW + StoredTimeW + TagW;
+  localparam int unsigned ReadLatency = klt_ram_latency(Depth, EntryW);
+  localparam int unsigned Decide = ReadLatency;
+  localparam int unsigned NumForward = ReadLatency + 1;
+
+  typedef struct packed {
+    logic valid;
+    logic expired;
+    logic seq_only;
+    logic [1:0] seen;
+    logic line_b;
+    klt_age_t stamp;
+    klt_stime_t time_stored;
+    logic [TagW-1:0] tag;
+  } entry_t;
+
+  typedef enum logic [1:0] {
+    OpPass   = 2'd0,
+    OpArrive = 2'd1,
+    OpLookup = 2'd2,
+    OpScrub  = 2'd3
+  } op_e;
+
+  typedef struct packed {
+    logic valid;
+    op_e op;
+    logic [ChannelW-1:0] channel;
+    logic [IndexW-1:0] index;
+    logic [TagW-1:0] tag;
+    klt_age_t tap;
+    klt_merged_t merged;
+  } slot_t;
+
+  typedef struct packed {
+    logic write;
+    logic [ChannelW-1:0] channel;
+    logic [IndexW-1:0] index;
+    entry_t entry;
+  } write_t;
+
+  typedef struct packed {
+    logic valid;
+    op_e op;
+    logic [ChannelW-1:0] channel;
+    klt_merged_t merged;
+    klt_outcome_e outcome;
+    logic close_ab;
+    logic hit;
+    logic stored;
+    logic late_fill;
+    logic gap;
+    logic duplicate;
+    logic stale;
+    logic expired;
+    logic missing;
+    logic scrubbed;
+    klt_stime_t minuend;
+    klt_stime_t subtrahend;
+    klt_stime_t cited;
+  } decision_t;
+
+  typedef struct packed {
+    logic eq;
+    logic newer;
+    logic live;
+    logic aged;
+    logic earlier;
+  } assess_t;
+
+  // init sweep
+  logic init_done_q;
+  logic [IndexW-1:0] init_index_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_done_q  <= 1'b0;
+      init_index_q <= '0;
+    end else if (!init_done_q) begin
+      init_index_q <= init_index_q + 1'b1;
+      if (init_index_q == IndexW'(Depth - 1)) init_done_q <= 1'b1;
+    end
+  end
+
+  assign init_done_o = init_done_q;
+
+  // scrub walk, one entry per idle slot
+  logic scrub_slot;
+  logic [IndexW-1:0] scrub_index_q;
+  logic [ChannelW-1:0] scrub_channel_q;
+
+  assign scrub_slot = init_done_q && !in_valid_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scrub_index_q   <= '0;
+      scrub_channel_q <= '0;
+    end else if (scrub_slot) begin
+      if (scrub_channel_q == ChannelW'(NumChannels - 1)) begin
+        scrub_channel_q <= '0;
+        scrub_index_q   <= scrub_index_q + 1'b1;
+      end else begin
+        scrub_channel_q <= scrub_channel_q + 1'b1;
+      end
+    end
+  end
+
+  // classify the incoming slot
+  slot_t slot_in;
+  logic [TrackW-1:0] in_seq;
+
+  assign in_seq = in_i.event_data.seq[TrackW-1:0];
+
+  always_comb begin
+    slot_in = '0;
+    slot_in.valid = in_valid_i;
+    slot_in.merged = in_i;
+    slot_in.tap = tb_i.tap[KeyW-1:AgeStampLsb];
+    slot_in.channel = in_i.event_data.channel;
+    slot_in.index = in_seq[IndexW-1:0];
+    slot_in.tag = in_seq[TrackW-1:IndexW];
+    slot_in.op = OpPass;
+    if (in_valid_i && !in_i.token && (32'(in_i.event_data.channel) < NumChannels)) begin
+      case (in_i.event_data.kind)
+        KindUpdate, KindSeqOnly: slot_in.op = OpArrive;
+        KindOrder: if (in_i.event_data.stream_a_en) slot_in.op = OpLookup;
+        default: slot_in.op = OpPass;
+      endcase
+    end
+    if (scrub_slot) begin
+      slot_in.op = OpScrub;
+      slot_in.channel = scrub_channel_q;
+      slot_in.index = scrub_index_q;
+    end
+  end
+
+  // rings
+  logic [NumChannels-1:0][EntryW-1:0] ring_rdata;
+  write_t write_q;
+
+  for (genvar c = 0; c < NumChannels; c++) begin : g_ring
+    logic read;
+    logic write;
+    logic [IndexW-1:0] write_index;
+    logic [EntryW-1:0] write_data;
+
+    assign read = (slot_in.op != OpPass) && (slot_in.channel == ChannelW'(c));
+    assign write = !init_done_q || (write_q.write && (write_q.channel == ChannelW'(c)));
+    assign write_index = init_done_q ? write_q.index : init_index_q;
+    assign write_data = init_done_q ? write_q.entry : '0;
+
+    klt_ram_1r1w #(
+        .Depth(Depth),
+        .Width(EntryW)
+    ) u_ring (
+        .clk_i  (clk_i),
+        .we_i   (write),
+        .waddr_i(write_index),
+        .wdata_i(write_data),
+        .re_i   (read),
+        .raddr_i(slot_in.index),
+        .rdata_o(ring_rdata[c])
+    );
+  end
+
+  // wait for the read
+  slot_t slot[Decide+1];
+
+  assign slot[0] = slot_in;
+
+  for (genvar s = 1; s <= Decide; s++) begin : g_slot
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) slot[s] <= '0;
+      else slot[s] <= slot[s-1];
+    end
+  end
+
+  // highest first arrival per channel
+  logic [NumChannels-1:0][TrackW-1:0] highest_q;
+  logic [NumChannels-1:0] tracking_q;
+  logic raised_q;
+  logic [ChannelW-1:0] raised_channel_q;
+  logic [TrackW-1:0] delta_highest_q;
+  logic [TrackW-1:0] delta_previous_q;
+  logic [TrackW-1:0] early_seq;
+
+  // the subtract is taken one cycle early, against both the stored highest and the event ahead,
+  // to keep it out of the decision loop
+  assign early_seq = slot[Decide-1].merged.event_data.seq[TrackW-1:0];
+
+  always_ff @(posedge clk_i) begin
+    delta_highest_q  <= early_seq - highest_q[slot[Decide-1].channel];
+    delta_previous_q <= early_seq - slot[Decide].merged.event_data.seq[TrackW-1:0];
+  end
+
+  // forwarding of pending writes, nearest first
+  write_t forward[NumForward];
+
+  assign forward[0] = write_q;
+
+  for (genvar k = 1; k < NumForward; k++) begin : g_forward
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) forward[k] <= '0;
+      else forward[k] <= forward[k-1];
+    end
+  end
+
+  function automatic assess_t assess(entry_t entry, logic [TagW-1:0] tag, klt_age_t tap,
+                                     klt_stime_t this_time, klt_age_t limit);
+    assess_t result;
+    logic [TagW-1:0] tag_delta;
+    klt_age_t age;
+    klt_stime_t time_delta;
+    tag_delta = entry.tag - tag;
+    age = tap - entry.stamp;
+    time_delta = this_time - entry.time_stored;
+    result.eq = (tag_delta == '0);
+    result.newer = !tag_delta[TagW-1] && (tag_delta != '0);
+    result.aged = entry.valid && !entry.expired && (age > limit);
+    result.live = entry.valid && !entry.expired && !result.aged;
+    result.earlier = time_delta[StoredTimeW-1];
+    return result;
+  endfunction
+
+  // every candidate is assessed in parallel, then the nearest match is taken
+  slot_t current;
+  klt_stime_t this_time;
+  entry_t [NumForward:0] candidate;
+  assess_t [NumForward:0] candidate_assess;
+  logic [NumForward:0] candidate_match;
+  entry_t entry;
+  assess_t view;
+
+  assign current   = slot[Decide];
+  assign this_time = current.merged.event_data.ts[StoredTimeW-1:0];
+
+  always_comb begin
+    candidate[NumForward] = entry_t'(ring_rdata[current.channel]);
+    candidate_match[NumForward] = 1'b1;
+    for (int k = 0; k < NumForward; k++) begin
+      candidate[k] = forward[k].entry;
+      candidate_match[k] = forward[k].write && (forward[k].channel == current.channel) &&
+          (forward[k].index == current.index);
+    end
+    for (int k = 0; k <= NumForward; k++) begin
+      candidate_assess[k] =
+          assess(candidate[k], current.tag, current.tap, this_time, cfg_i.feed_age_limit);
+    end
+    entry = candidate[NumForward];
+    view  = candidate_assess[NumForward];
+    for (int k = NumForward - 1; k >= 0; k--) begin
+      if (candidate_match[k]) begin
+        entry = candidate[k];
+        view  = candidate_assess[k];
+      end
+    end
+  end
+
+  // decide
+  decision_t decision;
+  write_t write_d;
+  logic [TrackW-1:0] seq_delta;
+  logic line;
+  logic raise;
+
+  assign seq_delta = (raised_q && (raised_channel_q == current.channel)) ?
+      delta_previous_q : delta_highest_q;
+  assign line = current.merged.event_data.line_b;
+
+  always_comb begin
+    decision = '0;
+    decision.valid = current.valid;
+    decision.op = current.op;
+    decision.channel = current.channel;
+    decision.merged = current.merged;
+    decision.outcome = OutNone;
+    decision.cited = entry.time_stored;
+    write_d = '0;
+    write_d.channel = current.channel;
+    write_d.index = current.index;
+    write_d.entry = entry;
+    raise = 1'b0;
+
+    case (current.op)
+      OpArrive: begin
+        if (view.live && view.eq) begin
+          if (entry.seen[line]) begin
+            decision.duplicate = 1'b1;
+            decision.outcome   = OutDuplicate;
+          end else begin
+            write_d.write = 1'b1;
+            write_d.entry.seen[line] = 1'b1;
+            if (view.earlier) begin
+              write_d.entry.time_stored = this_time;
+              write_d.entry.line_b = line;
+            end
+            if (!entry.seq_only && (current.merged.event_data.kind == KindUpdate)) begin
+              decision.close_ab = 1'b1;
+              decision.minuend = line ? this_time : entry.time_stored;
+              decision.subtrahend = line ? entry.time_stored : this_time;
+            end
+          end
+        end else if (view.live && view.newer) begin
+          decision.stale   = 1'b1;
+          decision.outcome = OutStale;
+        end else begin
+          write_d.write = 1'b1;
+          write_d.entry.valid = 1'b1;
+          write_d.entry.expired = 1'b0;
+          write_d.entry.seq_only = (current.merged.event_data.kind == KindSeqOnly);
+          write_d.entry.seen = line ? 2'b10 : 2'b01;
+          write_d.entry.line_b = line;
+          write_d.entry.stamp = current.merged.event_data.key[KeyW-1:AgeStampLsb];
+          write_d.entry.time_stored = this_time;
+          write_d.entry.tag = current.tag;
+          if (tracking_q[current.channel] && seq_delta[TrackW-1]) begin
+            decision.late_fill = 1'b1;
+            decision.outcome   = OutLateFill;
+          end else begin
+            decision.stored = 1'b1;
+            decision.outcome = OutStored;
+            raise = !tracking_q[current.channel] || (seq_delta != '0);
+            decision.gap = tracking_q[current.channel] && (seq_delta > TrackW'(1));
+          end
+        end
+      end
+      OpLookup: begin
+        if (!entry.valid) begin
+          decision.missing = 1'b1;
+          decision.outcome = OutMissing;
+        end else if (view.live && view.eq && entry.seq_only) begin
+          decision.missing = 1'b1;
+          decision.outcome = OutMissing;
+        end else if (view.live && view.eq) begin
+          decision.hit = 1'b1;
+          decision.minuend = this_time;
+          decision.subtrahend = entry.time_stored;
+        end else begin
+          decision.expired = 1'b1;
+          decision.outcome = OutExpired;
+        end
+      end
+      OpScrub: begin
+        if (view.aged) begin
+          decision.scrubbed = 1'b1;
+          write_d.write = 1'b1;
+          write_d.entry.expired = 1'b1;
+        end
+      end
+      default: ;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_q <= '0;
+      raised_q <= 1'b0;
+      tracking_q <= '0;
+    end else begin
+      write_q <= write_d;
+      write_q.write <= write_d.write && init_done_q;
+      raised_q <= raise && init_done_q;
+      if (raise && init_done_q) tracking_q[current.channel] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    raised_channel_q <= current.channel;
+    if (raise) highest_q[current.channel] <= current.merged.event_data.seq[TrackW-1:0];
+  end
+
+  // latency, low half
+  decision_t low_q;
+  logic [HalfW:0] low_diff_q;
+  logic [TrackW-1:0] missing_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) low_q <= '0;
+    else low_q <= decision;
+  end
+
+  always_ff @(posedge clk_i) begin
+    low_diff_q <= {1'b0, decision.minuend[HalfW-1:0]} - {1'b0, decision.subtrahend[HalfW-1:0]};
+    missing_q  <= seq_delta - 1'b1;
+  end
+
+  // latency, high half and outcome
+  logic [StoredTimeW-HalfW-1:0] high_diff;
+  klt_stime_t difference;
+  logic negative;
+  logic zero;
+  logic [15:0] missing_sat;
+  klt_outcome_e outcome;
+
+  assign high_diff = low_q.minuend[StoredTimeW-1:HalfW] - low_q.subtrahend[StoredTimeW-1:HalfW] -
+      (StoredTimeW - HalfW)'(low_diff_q[HalfW]);
+  assign difference = {high_diff, low_diff_q[HalfW-1:0]};
+  assign negative = difference[StoredTimeW-1];
+  assign zero = (difference == '0);
+  assign missing_sat = (missing_q[TrackW-1:16] != '0) ? 16'hffff : missing_q[15:0];
+
+  always_comb begin
+    outcome = low_q.outcome;
+    if (low_q.close_ab || low_q.hit) outcome = negative ? OutNegative : OutMeasured;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_o <= 1'b0;
+      cnt_o <= '0;
+    end else begin
+      out_valid_o <= low_q.valid;
+      for (int c = 0; c < MaxChannels; c++) begin
+        cnt_o[c] <= '0;
+        if (low_q.channel == ChannelW'(c) && (low_q.valid || low_q.op == OpScrub)) begin
+          cnt_o[c].stored <= low_q.valid && low_q.stored;
+          cnt_o[c].ab_measured <= low_q.valid && low_q.close_ab;
+          cnt_o[c].a_wins <= low_q.valid && low_q.close_ab && !negative && !zero;
+          cnt_o[c].b_wins <= low_q.valid && low_q.close_ab && negative;
+          cnt_o[c].duplicate <= low_q.valid && low_q.duplicate;
+          cnt_o[c].stale <= low_q.valid && low_q.stale;
+          cnt_o[c].gap <= low_q.valid && low_q.gap;
+          cnt_o[c].missing <= (low_q.valid && low_q.gap) ? missing_sat : '0;
+          cnt_o[c].late_fill <= low_q.valid && low_q.late_fill;
+          cnt_o[c].t2t_measured <= low_q.valid && low_q.hit;
+          cnt_o[c].t2t_expired <= low_q.valid && low_q.op == OpLookup && low_q.expired;
+          cnt_o[c].t2t_missing <= low_q.valid && low_q.op == OpLookup && low_q.missing;
+          cnt_o[c].scrubbed <= low_q.op == OpScrub && low_q.scrubbed;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    out_o.merged <= low_q.merged;
+    out_o.outcome <= outcome;
+    out_o.meas_valid <= low_q.close_ab || low_q.hit;
+    out_o.latency <= LatW'($signed(difference));
+    out_o.cited_ts <= low_q.cited;
+    out_o.cited_hit <= low_q.hit;
+  end
+
+`ifndef SYNTHESIS
+  // traffic only after the init sweep, and one write per cycle at most
+  a_no_event_in_init :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !init_done_q |-> !in_valid_i || in_i.token);
+  a_scrub_only_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) slot_in.op == OpScrub |-> !in_valid_i);
+  a_fixed_latency :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_valid_i |-> ##(Decide+2) out_valid_o);
+  a_token_passes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_valid_o && out_o.merged.token |-> out_o.outcome == OutNone && !out_o.meas_valid);
+  a_measure_kind :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_valid_o && out_o.meas_valid |->
+      out_o.merged.event_data.kind inside {KindUpdate, KindOrder});
+  a_write_after_init :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) write_q.write |-> init_done_q);
+`endif
+
+endmodule
