@@ -1,0 +1,292 @@
+Percentile tracker and conversion unit
+======================================
+
+The percentile tracker follows the histogram engine's output and keeps, for every
+stream and each of the three configured percentiles, a moving marker and the
+exact counts that decide threshold alarms. The conversion unit turns percentile
+bins and the sum of log2 values into nanoseconds, for the exact scan at every
+interval end and for a host request on a live marker. Both units use one clock
+and the block reset. Neither stalls the histogram engine.
+
+Percentiles
+-----------
+
+A percentile is configured as a fraction q in 0.24 fixed point
+(``pct_cfg_i.q``). For a stream with N samples in the current interval the rank
+is q*N in 32.24 fixed point, exact. The tracker adds q to the rank on every
+update of the stream, which gives the same value. The percentile's bin is the
+lowest bin m with cum(m-1) < rank <= cum(m), where cum(m) is the number of
+samples in bins 0 to m. When the rank is zero (no sample yet, or q = 0) the
+percentile is not defined.
+
+Histogram engine interface
+--------------------------
+
+The engine presents at most one item per cycle on ``hupd_valid_i``/``hupd_i``
+(``klt_hupd_t``) in the order of its pipeline, without backpressure. The
+tracker takes every item.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Item
+     - Use
+   * - ``HupdUpdate``
+     - ``stream``, ``bin``, ``count`` (the stream's count after this update),
+       ``key``, ``ts``, ``msg_idx`` and ``interval`` of one counted sample
+   * - ``HupdSwap``
+     - the boundary token. A new interval starts with the item that follows
+       it. With ``apply`` = 1 the tracker loads ``pct_cfg_i`` and ``thresh_i``
+       into its active copy, which governs every update after the swap.
+   * - ``HupdProbe``
+     - answer to a probe: ``stream``, ``word``, ``probe_tag`` and
+       ``word_counts``, the eight counts of the word including every update
+       before the answer in this order
+
+Probes are issued on ``probe_valid_o``/``probe_ready_i``/``probe_o``
+(``klt_probe_t``). ``probe_o`` holds while ``probe_valid_o`` is high and
+``probe_ready_i`` is low. The tag is the percentile index. At most one probe is
+outstanding per stream and percentile, and every accepted probe must be
+answered, in any cycle after it was accepted. Updates for a stream at or above
+``Cfg.NumStreams`` are ignored.
+
+Moving markers
+--------------
+
+Each marker caches one counter word (eight adjacent bins, the window) and keeps
+the number of samples below the window and up to its top. An update below the
+window increments the count below, an update inside it increments its cached
+bin, and an update above it changes neither. The marker is the bin inside the
+window that satisfies the percentile rule. When the rule places the percentile
+below the window, the marker rests on the window's lowest bin and the tracker
+probes the word below. When it places it above, the marker rests on the
+window's highest bin and the tracker probes the word above. The answer replaces
+the window and adjusts the counts exactly, so the window counts always equal
+the histogram's. Note that the window moves one word per probe.
+
+At a swap the markers keep their windows and positions, and every count
+restarts at zero with the new copy. After reset every window is word 0 and
+every marker bin 0. A marker whose rank is zero keeps its last position and
+asks for no probe.
+
+``markers_o[s][p]`` holds the markers as they stood when the swap was processed,
+after every update ahead of it. It changes in cycle c + 10 for a
+``HupdSwap`` presented in cycle c and holds until the next swap. The exact scan
+compares it with the scan's bin and counts the misses, so the tracker's ``miss``
+counter output is always zero.
+
+Threshold alarms
+----------------
+
+Each stream and percentile has an alarm configuration (``klt_thresh_t``):
+threshold bin T, hysteresis bin H, minimum count and enable, and the enable bit
+``pct_cfg_i.alarm_en[s][p]``. Exact counts of the current interval's samples
+below T and below H are kept. After every update of the stream, with N its
+count:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Event
+     - Condition
+   * - fire
+     - armed, both enables set, count below T < rank, and N >= minimum count.
+       Firing disarms.
+   * - re-arm
+     - not firing, and count below H >= rank (the percentile is below H)
+
+Every flag is armed after reset, at every swap, and at ``apply_now_i``. The
+percentile reaches the threshold exactly when the count below T falls under
+the rank, so an alarm fires on the update that makes the exact percentile reach
+T, or on the first later update at which the minimum count is met.
+
+For an update presented in cycle c the decision is made in cycle c + 2, and
+``alarm_set_o[s][p]`` pulses for one cycle in cycle c + 3. The alarm record
+follows in cycle c + 10 or later on ``alarm_valid_o``/``alarm_o``, one record a
+cycle, without backpressure.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Record field
+     - Value
+   * - ``stream``, ``pct``
+     - stream and percentile index
+   * - ``interval``
+     - interval number of the update
+   * - ``threshold``
+     - threshold bin T in force
+   * - ``marker``
+     - moving marker after the update
+   * - ``count``
+     - the stream's count N after the update
+   * - ``ts``, ``key``, ``msg_idx``
+     - of the message that closed the measurement
+   * - ``ident``
+     - zero
+
+Several percentiles can fire on one update. Their records are queued per
+percentile (four entries each) and leave in round-robin order. A record that
+finds its queue full is lost and counted as ``alarm_drop``, while its
+``alarm_set_o`` pulse is still given.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Counter
+     - Increment
+   * - ``alarm``
+     - one per alarm record sent
+   * - ``alarm_drop``
+     - one per alarm record lost, at most one per cycle (losses in the same
+       cycle are counted in the following cycles)
+   * - ``miss``
+     - never (counted by the scan)
+
+Configuration
+-------------
+
+The active copy (q, alarm enables and thresholds) is taken from ``pct_cfg_i``
+and ``thresh_i`` in the first cycle after reset, at every swap with
+``apply`` = 1, and at ``apply_now_i``. The ranks and counts of an interval use
+the copy loaded at its start. ``apply_now_i`` also restarts every count and
+rank at zero and re-arms every flag, as a swap does, without changing
+``markers_o``. It is meant for a time without traffic.
+
+Host marker request
+-------------------
+
+A pulse on ``host_marker_valid_i`` requests the live marker of
+(``host_marker_stream_i``, ``host_marker_pct_i``). Pulses are ignored until the
+answer of the current request has been taken. The request is served in the
+first cycle without a histogram item, and the answer appears on
+``host_conv_valid_o``/``host_conv_o`` (``klt_conv_req_t``) ten cycles after it,
+holding until ``host_conv_ready_i``. It reflects every item before that cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Field
+     - Value
+   * - ``stream``, ``pct``
+     - as requested
+   * - ``empty``
+     - the stream has no sample in the current interval, or the stream number
+       is not below ``Cfg.NumStreams``
+   * - ``bin``
+     - the marker's bin m
+   * - ``rank``
+     - q*N
+   * - ``below``
+     - cum(m-1)
+   * - ``bin_count``
+     - the count of bin m
+
+With a zero rank the bin is the marker's last position and ``below`` and
+``bin_count`` are zero. A marker bin that holds no sample is sent with
+``bin_count`` = 0, and its converted value is the bin's lower edge. When the percentile lies outside the window, ``bin`` is
+the window edge and the converted value is clamped to that bin (see below).
+
+Conversion
+----------
+
+The conversion unit computes, for every exact scan result (``klt_scan_res_t``
+on ``scan_valid_i``/``scan_ready_o``), the geometric mean and the three
+percentile values, and for every host request (``klt_conv_req_t`` on
+``host_valid_i``/``host_ready_o``) one percentile value. Each value is a
+``klt_conv_val_t``, with ``value`` in 30.16 ns and the flags ``empty``,
+``underflow`` and ``overflow``.
+
+The log2 value is L = sum_log2 / N for the geometric mean (``sum_log2`` has 18
+fraction bits), and for a percentile in bin m, with 1 <= m <= 960,
+
+::
+
+  L = (m - 1)/32 + f/32,  f = (rank - below) / bin_count
+
+with f limited to the range 0 to 1, and f = 0 when ``bin_count`` is zero. The
+value is 2^L truncated to 16 fraction bits. The division is done by a
+pipelined linear vectoring divider, one quotient bit per stage, which gives
+f with 24 fraction bits and the mean log2 with 18. L is split into its integer
+and fraction, 2^fraction is computed by a binary hyperbolic rotation CORDIC of
+18 stages (iterations 1 to 16 with 4 and 13 repeated, started from the gain
+constant), and the integer part is applied as a shift. The method follows
+"Low-Complexity Nth Root and Power Computation using Binary Hyperbolic CORDIC",
+Section II (linear vectoring for the division) and Section III-A (the binary
+hyperbolic functions, whose x + y gives 2^z). The relative error of a value
+is below 1e-4.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Case (first that applies)
+     - Result
+   * - N = 0 (scan), or ``empty`` (host)
+     - ``empty``, value 0
+   * - percentile bin 0
+     - ``underflow``, value 0
+   * - percentile bin 961 or above
+     - ``overflow``, value all ones (2^30 - 2^-16 ns)
+   * - L >= 30 (also a mean sum at or above N * 2^24)
+     - ``overflow``, value all ones
+   * - otherwise
+     - 2^L
+
+Scan results and host requests share the datapath. A scan result uses four
+consecutive slots (mean, percentiles 0, 1, 2) unless a host request waits, in
+which case the two requesters take turns slot by slot. ``scan_ready_o`` is
+high when no scan result is being issued and fewer than four are in flight.
+``host_ready_o`` depends on ``host_valid_i`` in the same cycle. A host answer
+appears on ``host_rsp_valid_o``/``host_rsp_o`` for one cycle, 50 cycles after
+its handshake. The scan's ``klt_conv_res_t`` appears on ``res_valid_o``/``res_o``
+for one cycle, in scan order, with the scan result copied unchanged into
+``res_o.scan``. Neither output has backpressure.
+
+Results RAM
+-----------
+
+Every scan result of a stream below ``Cfg.NumStreams`` is written, in the cycle
+of ``res_valid_o``, into that stream's row of the results RAM, which therefore
+holds the last interval's results. A read on ``res_rd_valid_i`` with
+``res_rd_addr_i`` = stream * 16 + word answers on ``res_rd_rvalid_o`` and
+``res_rd_data_o`` exactly three cycles later. One read can start every cycle.
+A read in the cycle of a row's write returns the new row. A row that has not
+been written since reset, and an address whose stream is not below
+``Cfg.NumStreams``, reads as zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Word
+     - Contents
+   * - 0
+     - interval number
+   * - 1
+     - sample count N
+   * - 2
+     - geometric mean, value bits 31:0
+   * - 3
+     - geometric mean, value bits 45:32 in bits 13:0, ``empty`` in bit 29,
+       ``underflow`` in bit 30, ``overflow`` in bit 31
+   * - 4, 5
+     - percentile 0, as words 2 and 3
+   * - 6, 7
+     - percentile 1, as words 2 and 3
+   * - 8, 9
+     - percentile 2, as words 2 and 3
+   * - 10 + p
+     - percentile p: exact bin in bits 9:0, stored marker in bits 25:16,
+       miss flag in bit 31
+   * - 13
+     - stream number in bits 5:0, bit 31 set
+   * - 14, 15
+     - zero
+
+Bits not listed read as zero.

@@ -1,0 +1,694 @@
+module tb_klt_pct_tracker;
+  import klt_pkg::*;
+
+  localparam klt_cfg_t Cfg = KltCfgDefault;
+  localparam int NumStreams = Cfg.NumStreams;
+  localparam int NumPct = NumPctFmt;
+  localparam int NumBins = 1024;
+  localparam int MarkerCheckDelay = 16;
+  localparam int AlarmDeadline = 12;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1.28 clk = ~clk;
+
+  logic hupd_valid;
+  klt_hupd_t hupd;
+  logic probe_valid;
+  logic probe_ready;
+  klt_probe_t probe;
+  klt_pct_cfg_t pct_cfg;
+  klt_thresh_t [MaxStreams-1:0][NumPctFmt-1:0] thresh;
+  logic apply_now;
+  logic [MaxStreams-1:0][NumPctFmt-1:0][BinW-1:0] markers;
+  logic alarm_valid;
+  klt_alarm_t alarm;
+  logic [MaxStreams-1:0][NumPctFmt-1:0] alarm_set;
+  logic host_marker_valid;
+  logic [StreamW-1:0] host_marker_stream;
+  logic [PctIdxW-1:0] host_marker_pct;
+  logic host_conv_valid;
+  logic host_conv_ready;
+  klt_conv_req_t host_conv;
+  klt_tracker_cnt_t cnt;
+
+  klt_pct_tracker #(
+      .Cfg(Cfg)
+  ) dut (
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .hupd_valid_i        (hupd_valid),
+      .hupd_i              (hupd),
+      .probe_valid_o       (probe_valid),
+      .probe_ready_i       (probe_ready),
+      .probe_o             (probe),
+      .pct_cfg_i           (pct_cfg),
+      .thresh_i            (thresh),
+      .apply_now_i         (apply_now),
+      .markers_o           (markers),
+      .alarm_valid_o       (alarm_valid),
+      .alarm_o             (alarm),
+      .alarm_set_o         (alarm_set),
+      .host_marker_valid_i (host_marker_valid),
+      .host_marker_stream_i(host_marker_stream),
+      .host_marker_pct_i   (host_marker_pct),
+      .host_conv_valid_o   (host_conv_valid),
+      .host_conv_ready_i   (host_conv_ready),
+      .host_conv_o         (host_conv),
+      .cnt_o               (cnt)
+  );
+
+  // bookkeeping
+  int checks = 0;
+  int errors = 0;
+  longint unsigned cycle = 0;
+  int seed = 1;
+  string test_name = "basic";
+
+  function automatic void check(bit ok, string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      if (errors < 40) $display("ERROR @%0d: %s", cycle, what);
+    end
+  endfunction
+
+  // histogram engine stand-in, exact counts of the current copy
+  int unsigned hist[NumStreams][NumBins];
+  int unsigned count[NumStreams];
+  longint unsigned interval_no = 0;
+  longint unsigned msg_idx = 0;
+
+  // reference alarm state
+  longint unsigned ref_rank[NumStreams][NumPct];
+  int unsigned thr_below[NumStreams][NumPct];
+  int unsigned hys_below[NumStreams][NumPct];
+  bit armed[NumStreams][NumPct];
+  logic [NumPct-1:0][QFracW-1:0] q_active;
+  klt_thresh_t [MaxStreams-1:0][NumPctFmt-1:0] thr_active;
+  logic [MaxStreams-1:0][NumPctFmt-1:0] en_active;
+
+  typedef struct {
+    int stream;
+    int pct;
+    longint unsigned msg;
+    int unsigned count;
+    int threshold;
+    longint unsigned interval;
+    longint unsigned at;
+  } expect_t;
+  expect_t expected[$];
+  int alarms_seen = 0;
+  int alarms_expected = 0;
+  int alarm_set_pulses = 0;
+  int alarm_latency = -1;
+  longint unsigned first_fire_msg = 0;
+  bit count_markers = 1'b1;
+  bit marker_gate = 1'b1;
+  int warmup_ends = 0;
+  int warmup_misses = 0;
+  longint unsigned update_cycle[longint unsigned];
+
+  // probes in flight in the engine
+  typedef struct {
+    klt_probe_t p;
+    longint unsigned due;
+  } probe_t;
+  probe_t probes[$];
+  int probe_count = 0;
+
+  // traffic plan (kind 0 update, 1 swap, 2 idle cycle)
+  typedef struct {
+    int kind;
+    int stream;
+    int bin;
+    bit apply;
+  } plan_t;
+  plan_t plan[$];
+
+  // marker checks after each swap
+  typedef struct {
+    longint unsigned at;
+    bit counted;
+    int exact[NumStreams][NumPct];
+    bit live[NumStreams][NumPct];
+  } mark_check_t;
+  mark_check_t mark_checks[$];
+  int marker_ends = 0;
+  int marker_misses = 0;
+
+  function automatic longint unsigned cum_below(int s, int bin);
+    longint unsigned c = 0;
+    for (int b = 0; b < bin; b++) c += hist[s][b];
+    return c;
+  endfunction
+
+  function automatic int exact_bin(int s, longint unsigned rank);
+    longint unsigned c = 0;
+    for (int b = 0; b < NumBins; b++) begin
+      c += hist[s][b];
+      if ((c << QFracW) >= rank) return b;
+    end
+    return NumBins - 1;
+  endfunction
+
+  function automatic void clear_copy();
+    for (int s = 0; s < NumStreams; s++) begin
+      count[s] = 0;
+      for (int b = 0; b < NumBins; b++) hist[s][b] = 0;
+      for (int p = 0; p < NumPct; p++) begin
+        ref_rank[s][p] = 0;
+        thr_below[s][p] = 0;
+        hys_below[s][p] = 0;
+        armed[s][p] = 1'b1;
+      end
+    end
+  endfunction
+
+  function automatic void load_active();
+    q_active   = pct_cfg.q;
+    thr_active = thresh;
+    en_active  = pct_cfg.alarm_en;
+  endfunction
+
+  // reference update of the histogram, ranks, threshold counts and armed flags
+  function automatic void ref_update(int s, int bin);
+    hist[s][bin]++;
+    count[s]++;
+    update_cycle[msg_idx] = cycle;
+    for (int p = 0; p < NumPct; p++) begin
+      klt_thresh_t t = thr_active[s][p];
+      bit reached;
+      bit fire;
+      ref_rank[s][p] += q_active[p];
+      if (bin < t.threshold) thr_below[s][p]++;
+      if (bin < t.hysteresis) hys_below[s][p]++;
+      reached = ({32'd0, thr_below[s][p]} << QFracW) < ref_rank[s][p];
+      fire = armed[s][p] && t.enable && en_active[s][p] && reached && count[s] >= t.min_count;
+      if (fire) begin
+        expect_t e;
+        e.stream = s;
+        e.pct = p;
+        e.msg = msg_idx;
+        e.count = count[s];
+        e.threshold = t.threshold;
+        e.interval = interval_no;
+        e.at = cycle;
+        if (alarms_expected == 0) first_fire_msg = msg_idx;
+        expected.push_back(e);
+        alarms_expected++;
+        armed[s][p] = 1'b0;
+      end else if (({32'd0, hys_below[s][p]} << QFracW) >= ref_rank[s][p]) begin
+        armed[s][p] = 1'b1;
+      end
+    end
+  endfunction
+
+  function automatic void schedule_marker_check();
+    mark_check_t m;
+    m.at = cycle + MarkerCheckDelay;
+    m.counted = count_markers;
+    for (int s = 0; s < NumStreams; s++) begin
+      for (int p = 0; p < NumPct; p++) begin
+        m.live[s][p]  = (ref_rank[s][p] != 0);
+        m.exact[s][p] = m.live[s][p] ? exact_bin(s, ref_rank[s][p]) : 0;
+      end
+    end
+    mark_checks.push_back(m);
+  endfunction
+
+  function automatic void run_marker_check(mark_check_t m);
+    for (int s = 0; s < NumStreams; s++) begin
+      for (int p = 0; p < NumPct; p++) begin
+        int got;
+        int diff;
+        if (!m.live[s][p]) continue;
+        got  = int'(markers[s][p]);
+        diff = got - m.exact[s][p];
+        if (!m.counted) begin
+          warmup_ends++;
+          if (diff > 1 || diff < -1) warmup_misses++;
+          continue;
+        end
+        marker_ends++;
+        if (diff > 1 || diff < -1) begin
+          marker_misses++;
+          $display("marker miss: interval %0d stream %0d pct %0d marker %0d exact %0d",
+                   interval_no - 1, s, p, got, m.exact[s][p]);
+        end
+      end
+    end
+  endfunction
+
+  // per-cycle engine and monitors, all at the falling edge
+  function automatic void engine_step();
+    plan_t it;
+    bit updating = 1'b0;
+    cycle++;
+    hupd_valid = 1'b0;
+    hupd = '0;
+    probe_ready = 1'b0;
+    if (!rst_n) return;
+
+    // alarm records and pulses
+    begin
+      for (int s = 0; s < NumStreams; s++)
+      for (int p = 0; p < NumPct; p++) if (alarm_set[s][p]) alarm_set_pulses++;
+      if (alarm_valid) begin
+        int found = -1;
+        alarms_seen++;
+        foreach (expected[i]) begin
+          if (expected[i].msg == alarm.msg_idx && expected[i].pct == int'(alarm.pct)) found = i;
+        end
+        check(found >= 0, $sformatf(
+              "unexpected alarm stream %0d pct %0d msg %0d count %0d",
+              alarm.stream,
+              alarm.pct,
+              alarm.msg_idx,
+              alarm.count
+              ));
+        if (found >= 0) begin
+          expect_t e = expected[found];
+          check(
+              int'(alarm.stream) == e.stream && alarm.count == e.count &&
+                    int'(alarm.threshold) == e.threshold &&
+                    alarm.interval == IntervalW'(e.interval) &&
+                    alarm.key == KeyW'(e.msg * 3) && alarm.ts == TimeW'(e.msg * 7) &&
+                    alarm.ident == '0,
+              $sformatf(
+              "alarm fields stream %0d count %0d threshold %0d",
+              alarm.stream,
+              alarm.count,
+              alarm.threshold
+              ));
+          if (alarm_latency < 0) alarm_latency = int'(cycle - update_cycle[e.msg]);
+          expected.delete(found);
+        end
+      end
+      foreach (expected[i]) begin
+        if (cycle - expected[i].at > AlarmDeadline) begin
+          check(1'b0, $sformatf(
+                "alarm missing: stream %0d pct %0d msg %0d",
+                expected[i].stream,
+                expected[i].pct,
+                expected[i].msg
+                ));
+          expected.delete(i);
+          break;
+        end
+      end
+      while (mark_checks.size() > 0 && mark_checks[0].at <= cycle) begin
+        run_marker_check(mark_checks.pop_front());
+      end
+    end
+
+    // the engine's next item, in order
+    if (plan.size() > 0 && plan[0].kind != 2) begin
+      it = plan.pop_front();
+      if (it.kind == 0) begin
+        hupd_valid = 1'b1;
+        hupd.kind = HupdUpdate;
+        hupd.stream = StreamW'(it.stream);
+        hupd.bin = BinW'(it.bin);
+        msg_idx++;
+        ref_update(it.stream, it.bin);
+        hupd.count = count[it.stream];
+        hupd.key = KeyW'(msg_idx * 3);
+        hupd.ts = TimeW'(msg_idx * 7);
+        hupd.msg_idx = MsgIdxW'(msg_idx);
+        hupd.interval = IntervalW'(interval_no);
+        updating = 1'b1;
+      end else begin
+        hupd_valid = 1'b1;
+        hupd.kind  = HupdSwap;
+        hupd.apply = it.apply;
+        schedule_marker_check();
+        clear_copy();
+        interval_no++;
+        hupd.interval = IntervalW'(interval_no);
+        if (it.apply) load_active();
+      end
+    end else begin
+      if (plan.size() > 0) void'(plan.pop_front());
+      if (probes.size() > 0 && probes[0].due <= cycle) begin
+        probe_t pr = probes.pop_front();
+        hupd_valid = 1'b1;
+        hupd.kind = HupdProbe;
+        hupd.stream = pr.p.stream;
+        hupd.word = pr.p.word;
+        hupd.probe_tag = pr.p.tag;
+        for (int i = 0; i < BinsPerWord; i++) begin
+          hupd.word_counts[i] = hist[pr.p.stream][BinsPerWord*int'(pr.p.word)+i];
+        end
+        hupd.interval = IntervalW'(interval_no);
+      end
+    end
+
+    // probes enter only in a slot that carries no update, or the other bank
+    probe_ready = !updating || ($urandom % 2 == 0);
+    if (probe_valid && probe_ready) begin
+      probe_t pr;
+      pr.p   = probe;
+      pr.due = cycle + 4 + ($urandom % 5);
+      probes.push_back(pr);
+      probe_count++;
+    end
+  endfunction
+
+  event stepped;
+
+  always @(negedge clk) begin
+    engine_step();
+    ->stepped;
+  end
+
+  task automatic tick();
+    @(stepped);
+  endtask
+
+  task automatic run_plan();
+    while (plan.size() > 0) tick();
+  endtask
+
+  task automatic idle(int n);
+    repeat (n) tick();
+  endtask
+
+  function automatic void add_update(int s, int bin);
+    plan_t it;
+    it.kind = 0;
+    it.stream = s;
+    it.bin = bin;
+    it.apply = 1'b0;
+    plan.push_back(it);
+  endfunction
+
+  function automatic void add_gap(int n);
+    plan_t it;
+    it.kind = 2;
+    it.stream = 0;
+    it.bin = 0;
+    it.apply = 1'b0;
+    repeat (n) plan.push_back(it);
+  endfunction
+
+  function automatic void add_swap(bit apply);
+    plan_t it;
+    it.kind = 1;
+    it.stream = 0;
+    it.bin = 0;
+    it.apply = apply;
+    plan.push_back(it);
+    add_gap(MarkerCheckDelay + 2);
+  endfunction
+
+  task automatic do_reset();
+    rst_n = 1'b0;
+    probes.delete();
+    plan.delete();
+    // alarms of updates still in the pipeline are lost with the reset
+    alarms_expected -= expected.size();
+    expected.delete();
+    mark_checks.delete();
+    clear_copy();
+    load_active();
+    repeat (3) tick();
+    rst_n = 1'b1;
+  endtask
+
+  // host marker request after the markers have settled
+  task automatic host_check(int s, int p, int want_bin);
+    longint unsigned rank = ref_rank[s][p];
+    int exact = (rank != 0) ? exact_bin(s, rank) : -1;
+    int waited = 0;
+    host_marker_valid = 1'b1;
+    host_marker_stream = StreamW'(s);
+    host_marker_pct = PctIdxW'(p);
+    tick();
+    host_marker_valid = 1'b0;
+    while (!host_conv_valid && waited < 100) begin
+      tick();
+      waited++;
+    end
+    check(host_conv_valid, "host marker answer missing");
+    if (!host_conv_valid) return;
+    check(int'(host_conv.stream) == s && int'(host_conv.pct) == p, "host answer stream or pct");
+    check(host_conv.empty == (count[s] == 0), "host answer empty flag");
+    check(host_conv.rank == RankW'(rank), $sformatf(
+          "host rank %0h expected %0h", host_conv.rank, rank));
+    if (want_bin >= 0) check(exact == want_bin, $sformatf("reference bin %0d", exact));
+    if (rank != 0) begin
+      check(int'(host_conv.bin) == exact, $sformatf("host bin %0d exact %0d", host_conv.bin, exact
+            ));
+      check(host_conv.below == CountW'(cum_below(s, exact)), $sformatf(
+            "host below %0d expected %0d", host_conv.below, cum_below(s, exact)));
+      check(host_conv.bin_count == hist[s][exact], $sformatf(
+            "host bin count %0d expected %0d", host_conv.bin_count, hist[s][exact]));
+    end
+    tick();
+  endtask
+
+  function automatic void set_thresh(int s, int p, int threshold, int hysteresis, int min_count,
+                                     bit en);
+    thresh[s][p].threshold = BinW'(threshold);
+    thresh[s][p].hysteresis = BinW'(hysteresis);
+    thresh[s][p].min_count = CountW'(min_count);
+    thresh[s][p].enable = en;
+    pct_cfg.alarm_en[s][p] = en;
+  endfunction
+
+  // random traffic with a centre bin per stream that moves at swaps
+  int centre[NumStreams];
+  int spread[NumStreams];
+
+  function automatic int draw_bin(int s);
+    int v = 0;
+    for (int k = 0; k < 4; k++) v += int'($urandom % (2 * spread[s] + 1)) - spread[s];
+    v = centre[s] + v / 2;
+    if ($urandom % 2000 == 0) v = int'($urandom % 962);
+    if (v < 0) v = 0;
+    if (v > 961) v = 961;
+    return v;
+  endfunction
+
+  function automatic void random_config();
+    for (int s = 0; s < NumStreams; s++) begin
+      centre[s] = 40 + int'($urandom % 860);
+      spread[s] = 1 + int'($urandom % 40);
+      for (int p = 0; p < NumPct; p++) begin
+        int t = centre[s] + int'($urandom % 60) - 15;
+        if (t < 1) t = 1;
+        if (t > 961) t = 961;
+        set_thresh(s, p, t, t - int'($urandom % 8), int'($urandom % 40), $urandom % 4 != 0);
+      end
+    end
+  endfunction
+
+  function automatic void add_random_update();
+    int s = int'($urandom % NumStreams);
+    add_update(s, draw_bin(s));
+  endfunction
+
+  task automatic random_intervals(int intervals, int updates, int load_pct, bit one_stream);
+    for (int n = 0; n < intervals; n++) begin
+      for (int u = 0; u < updates; u++) begin
+        int s = one_stream ? 5 : int'($urandom % NumStreams);
+        add_update(s, draw_bin(s));
+        if (int'($urandom % 100) >= load_pct) add_gap(1 + ($urandom % 3));
+      end
+      add_swap(1'b0);
+      for (int s = 0; s < NumStreams; s++) begin
+        if ($urandom % 3 == 0) centre[s] += int'($urandom % 41) - 20;
+        if (centre[s] < 1) centre[s] = 1;
+        if (centre[s] > 950) centre[s] = 950;
+      end
+    end
+    run_plan();
+  endtask
+
+  initial begin
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    void'($value$plusargs("test=%s", test_name));
+    apply_now = 1'b0;
+    host_marker_valid = 1'b0;
+    host_marker_stream = '0;
+    host_marker_pct = '0;
+    host_conv_ready = 1'b1;
+    pct_cfg = '0;
+    thresh = '0;
+    pct_cfg.q[0] = 24'd8388608;
+    pct_cfg.q[1] = 24'd16609443;
+    pct_cfg.q[2] = 24'd16760438;
+    case (test_name)
+      "basic", "b2b", "reset": random_config();
+      default: count_markers = 1'b0;
+    endcase
+    do_reset();
+
+    case (test_name)
+      "basic": begin
+        // markers start at bin 0 after reset, so the first intervals are a warm-up
+        count_markers = 1'b0;
+        random_intervals(2, 12000, 75, 1'b0);
+        count_markers = 1'b1;
+        random_intervals(10, 12000, 75, 1'b0);
+        random_intervals(4, 12000, 95, 1'b0);
+        for (int k = 0; k < 6; k++) begin
+          add_gap(400);
+          run_plan();
+          host_check(int'($urandom % NumStreams), int'($urandom % NumPct), -1);
+        end
+      end
+      "b2b": begin
+        // bursts on one stream, every cycle, with gaps for the probes. The marker
+        // figure is printed, and the 99% target belongs to the random runs.
+        marker_gate = 1'b0;
+        for (int n = 0; n < 8; n++) begin
+          if (n == 0) count_markers = 1'b0;
+          if (n == 1) count_markers = 1'b1;
+          for (int b = 0; b < 40; b++) begin
+            repeat (20) add_update(5, draw_bin(5));
+            add_gap(30);
+          end
+          add_swap(1'b0);
+          run_plan();
+        end
+        add_gap(400);
+        run_plan();
+        for (int p = 0; p < NumPct; p++) host_check(5, p, -1);
+      end
+      "reset": begin
+        count_markers = 1'b0;
+        random_intervals(2, 8000, 80, 1'b0);
+        for (int k = 0; k < 3000; k++) add_random_update();
+        for (int k = 0; k < 1500; k++) tick();
+        do_reset();
+        random_intervals(2, 12000, 75, 1'b0);
+        count_markers = 1'b1;
+        random_intervals(3, 12000, 75, 1'b0);
+        add_gap(400);
+        run_plan();
+        host_check(int'($urandom % NumStreams), 1, -1);
+      end
+      "dr3": begin
+        // 10,000 samples at or below bin 400, p99 threshold at bin 405, then bin 500
+        set_thresh(0, 1, 405, 400, 1, 1'b1);
+        load_active();
+        apply_now = 1'b1;
+        tick();
+        apply_now = 1'b0;
+        for (int k = 0; k < 10000; k++) add_update(0, 300 + int'($urandom % 101));
+        run_plan();
+        check(alarms_expected == 0, "no alarm before the step");
+        for (int k = 1; k <= 150; k++) begin
+          add_update(0, 500);
+          run_plan();
+          if (k == 101) check(alarms_expected == 0, "no alarm at update 101");
+          if (k == 102)
+            check(alarms_expected == 1 && expected.size() == 1 && expected[0].msg == 10102,
+                  "alarm on update 102");
+        end
+        idle(40);
+        check(alarms_seen == 1 && alarm_set_pulses == 1, $sformatf(
+              "one alarm, seen %0d pulses %0d", alarms_seen, alarm_set_pulses));
+      end
+      "slow": begin
+        // every sample slow from the first, so the alarm comes at exactly min_count
+        set_thresh(3, 0, 200, 190, 50, 1'b1);
+        set_thresh(3, 2, 200, 190, 50, 1'b1);
+        load_active();
+        apply_now = 1'b1;
+        tick();
+        apply_now = 1'b0;
+        for (int k = 1; k <= 120; k++) add_update(3, 600);
+        run_plan();
+        idle(40);
+        check(alarms_seen == 2 && alarm_set_pulses == 2, $sformatf(
+              "two alarms, seen %0d", alarms_seen));
+        check(first_fire_msg == 50, $sformatf("first alarm on sample %0d", first_fire_msg));
+      end
+      "rearm": begin
+        set_thresh(7, 0, 300, 250, 10, 1'b1);
+        load_active();
+        apply_now = 1'b1;
+        tick();
+        apply_now = 1'b0;
+        // fire, then fall back under the hysteresis bin and fire again
+        repeat (30) add_update(7, 320);
+        repeat (60) add_update(7, 100);
+        repeat (100) add_update(7, 400);
+        run_plan();
+        idle(30);
+        check(alarms_seen == 2, $sformatf("re-arm by hysteresis, alarms %0d", alarms_seen));
+        // stays disarmed while slow, then a new interval re-arms it
+        repeat (50) add_update(7, 400);
+        run_plan();
+        idle(30);
+        check(alarms_seen == 2, "no alarm while disarmed");
+        add_swap(1'b0);
+        repeat (30) add_update(7, 400);
+        run_plan();
+        idle(30);
+        check(alarms_seen == 3, $sformatf("re-arm at the swap, alarms %0d", alarms_seen));
+        // a threshold applied with the swap takes effect for the new interval
+        set_thresh(7, 0, 450, 440, 5, 1'b1);
+        add_swap(1'b1);
+        repeat (30) add_update(7, 400);
+        repeat (40) add_update(7, 500);
+        run_plan();
+        idle(30);
+        check(alarms_seen == 4, $sformatf("applied threshold, alarms %0d", alarms_seen));
+      end
+      "dr16": begin
+        // integer rank, 310, 310, 300, 300 at p50 is bin 300
+        add_update(9, 310);
+        add_update(9, 310);
+        add_update(9, 300);
+        add_update(9, 300);
+        add_gap(1500);
+        run_plan();
+        host_check(9, 0, 300);
+        add_swap(1'b0);
+        run_plan();
+        check(int'(markers[9][0]) == 300, $sformatf("stored marker %0d", markers[9][0]));
+      end
+      default: begin
+        $display("unknown test %s", test_name);
+        errors++;
+      end
+    endcase
+
+    idle(AlarmDeadline + 20);
+    check(expected.size() == 0, "alarms still expected");
+    check(alarms_seen == alarms_expected, $sformatf(
+          "alarm records %0d expected %0d", alarms_seen, alarms_expected));
+    check(cnt.alarm_drop == 1'b0, "no alarm record dropped");
+    $display("alarms %0d, alarm latency %0d cycles, probes %0d", alarms_seen, alarm_latency,
+             probe_count);
+    if (marker_ends > 0) begin
+      real rate;
+      rate = 100.0 * real'(marker_ends - marker_misses) / real'(marker_ends);
+      $display("interval ends not counted (warm-up or directed): %0d, %0d beyond one bin",
+               warmup_ends, warmup_misses);
+      $display("markers within one bin at %0d of %0d interval ends (%0.2f%%)",
+               marker_ends - marker_misses, marker_ends, rate);
+      if (marker_gate) check(rate >= 99.0, "marker target of 99%");
+    end
+    $display("%0d checks, %0d errors", checks, errors);
+    if (errors == 0 && checks > 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("TEST FAILED");
+      $fatal(1);
+    end
+  end
+
+  // the alarm counter follows the records
+  always @(posedge clk) begin
+    if (rst_n && cnt.alarm != alarm_valid) begin
+      $error("alarm count pulse differs from alarm valid");
+    end
+  end
+
+endmodule
