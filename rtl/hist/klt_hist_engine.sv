@@ -1,0 +1,459 @@
+module klt_hist_engine
+  import klt_pkg::*;
+  import klt_hist_pkg::*;
+#(
+    parameter klt_cfg_t Cfg = KltCfgFull
+) (
+    input  logic                                                     clk_i,
+    input  logic                                                     rst_ni,
+    input  logic                                                     in_valid_i,
+    input  klt_binned_t                                              in_i,
+    input  klt_pct_cfg_t                                             pct_cfg_i,
+    input  logic                                                     apply_now_i,
+    input  logic           [          31:0]                          snap_timeout_i,
+    input  logic                                                     probe_valid_i,
+    output logic                                                     probe_ready_o,
+    input  klt_probe_t                                               probe_i,
+    output logic                                                     hupd_valid_o,
+    output klt_hupd_t                                                hupd_o,
+    input  logic           [MaxStreams-1:0][NumPctFmt-1:0][BinW-1:0] markers_i,
+    output logic                                                     scan_valid_o,
+    input  logic                                                     scan_ready_i,
+    output klt_scan_res_t                                            scan_o,
+    input  logic                                                     conv_valid_i,
+    input  klt_conv_res_t                                            conv_i,
+    output logic                                                     snap_valid_o,
+    input  logic                                                     snap_ready_i,
+    output klt_snap_beat_t                                           snap_o,
+    input  logic                                                     live_req_valid_i,
+    input  logic           [   StreamW-1:0]                          live_req_stream_i,
+    output logic                                                     live_rsp_valid_o,
+    output klt_stats_t                                               live_rsp_o,
+    output logic                                                     init_done_o,
+    output klt_hist_cnt_t                                            cnt_o
+);
+
+  localparam int unsigned NumStreams = Cfg.NumStreams;
+  localparam int unsigned BankDepth = NumStreams * WordsPerStream / 2;
+  localparam int unsigned IndexW = $clog2(BankDepth);
+  localparam int unsigned RamLatency = klt_ram_latency(BankDepth, WordW);
+  localparam int unsigned QueueDepth = Cfg.HistQueueDepth;
+  localparam int unsigned QueueCountW = $clog2(QueueDepth + 1);
+  localparam int unsigned EntryW = $bits(klt_binned_t);
+  localparam int unsigned WriteDepth = RamLatency + 1;
+
+  typedef logic [IndexW-1:0] index_t;
+
+  // init sweep clears both copies
+  logic   init_done_q;
+  index_t sweep_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_done_q <= 1'b0;
+      sweep_q <= '0;
+    end else if (!init_done_q) begin
+      sweep_q <= sweep_q + 1'b1;
+      if (sweep_q == index_t'(BankDepth - 1)) init_done_q <= 1'b1;
+    end
+  end
+
+  assign init_done_o = init_done_q;
+
+  // input queue, last entry kept for the token
+  logic wanted;
+  logic room;
+  logic queue_push;
+  logic queue_ready;
+  logic head_valid;
+  logic [EntryW-1:0] head_data;
+  klt_binned_t head;
+  logic [QueueCountW-1:0] queue_count;
+  logic pop;
+  logic drop;
+
+  logic bin_ok;
+  logic neg_ok;
+  klt_binned_t queue_entry;
+
+  // streams beyond the configuration are ignored
+  if (NumStreams < MaxStreams) begin : g_stream_check
+    assign bin_ok = in_i.bin_en && (in_i.stream < StreamW'(NumStreams));
+    assign neg_ok = in_i.neg_en && (in_i.neg_stream < StreamW'(NumStreams));
+  end else begin : g_all_streams
+    assign bin_ok = in_i.bin_en;
+    assign neg_ok = in_i.neg_en;
+  end
+
+  assign wanted = in_valid_i && (in_i.token || bin_ok || neg_ok);
+
+  always_comb begin
+    queue_entry = in_i;
+    queue_entry.bin_en = bin_ok;
+    queue_entry.neg_en = neg_ok;
+  end
+  assign room = in_i.token ? queue_ready : (queue_count < QueueCountW'(QueueDepth - 1));
+  assign queue_push = wanted && room;
+  assign drop = wanted && !room;
+
+  klt_fifo #(
+      .Width(EntryW),
+      .Depth(QueueDepth)
+  ) u_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_valid_i(queue_push),
+      .push_ready_o(queue_ready),
+      .push_data_i (queue_entry),
+      .pop_valid_o (head_valid),
+      .pop_ready_i (pop),
+      .pop_data_o  (head_data),
+      .count_o     (queue_count)
+  );
+
+  assign head = klt_binned_t'(head_data);
+
+  // issue slot
+  klt_hist_op_t op;
+  klt_hist_op_t p1_q;
+  klt_hist_op_t p2_q;
+  logic swap_p3_q;
+  logic swap_p4_q;
+  logic swap_p5_q;
+  logic scan_busy;
+  logic swap_blocked;
+  logic issue_meas;
+  logic issue_swap;
+  logic probe_take;
+  logic live_pending_q;
+  logic [StreamW-1:0] live_stream_q;
+  logic cur_copy_q;
+
+  assign swap_blocked = scan_busy || p1_q.swap || p2_q.swap || swap_p3_q || swap_p4_q || swap_p5_q;
+  assign issue_meas = init_done_q && head_valid && !head.token;
+  assign issue_swap = init_done_q && head_valid && head.token && !swap_blocked;
+  assign pop = issue_meas || issue_swap;
+
+  // probes only take a slot that no bin update or swap uses
+  assign probe_ready_o = init_done_q && !(issue_meas && head.bin_en) && !issue_swap;
+  assign probe_take = probe_valid_i && probe_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_pending_q <= 1'b0;
+      live_stream_q  <= '0;
+    end else if (live_req_valid_i) begin
+      live_pending_q <= 1'b1;
+      live_stream_q  <= live_req_stream_i;
+    end else if (init_done_q) begin
+      live_pending_q <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    op = '0;
+    op.upd = issue_meas && head.bin_en;
+    op.neg = issue_meas && head.neg_en;
+    op.swap = issue_swap;
+    op.probe = probe_take;
+    op.live = init_done_q && live_pending_q;
+    op.copy = cur_copy_q;
+    op.apply = head.apply;
+    op.interval = head.interval;
+    op.stream = probe_take ? probe_i.stream : head.stream;
+    op.word = probe_take ? probe_i.word : head.bin[BinW-1:LaneW];
+    op.bin = head.bin;
+    op.tag = probe_i.tag;
+    op.neg_stream = head.neg_stream;
+    op.live_stream = live_stream_q;
+    op.latency = head.latency[StoredTimeW-1:0];
+    op.log2 = head.log2;
+    op.key = head.key;
+    op.ts = head.ts;
+    op.msg_idx = head.msg_idx;
+  end
+
+  // copies: interval, times and percentiles of each
+  klt_hist_copy_t [1:0] copy_q;
+  logic [NumPctFmt-1:0][QFracW-1:0] active_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cur_copy_q <= 1'b0;
+      copy_q <= '0;
+      active_q <= '0;
+    end else begin
+      if (issue_swap) begin
+        cur_copy_q <= !cur_copy_q;
+        copy_q[!cur_copy_q].interval <= head.interval;
+        copy_q[!cur_copy_q].start_time <= head.ts;
+        copy_q[cur_copy_q].end_time <= head.ts;
+        copy_q[!cur_copy_q].q <= (head.apply || apply_now_i) ? pct_cfg_i.q : active_q;
+      end
+      if (apply_now_i) begin
+        active_q <= pct_cfg_i.q;
+        copy_q[cur_copy_q].q <= pct_cfg_i.q;
+      end else if (issue_swap && head.apply) begin
+        active_q <= pct_cfg_i.q;
+      end
+    end
+  end
+
+  // pipeline registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p1_q <= '0;
+      p2_q <= '0;
+      swap_p3_q <= 1'b0;
+      swap_p4_q <= 1'b0;
+      swap_p5_q <= 1'b0;
+    end else begin
+      p1_q <= op;
+      p2_q <= p1_q;
+      swap_p3_q <= p2_q.swap;
+      swap_p4_q <= swap_p3_q;
+      swap_p5_q <= swap_p4_q;
+    end
+  end
+
+  // counter banks: copy c, bank b holds the words of parity b
+  klt_hist_word_t bank_rdata[2][2];
+  klt_hist_word_t [1:0] scan_rdata;
+  logic scan_rd_valid;
+  logic scan_rd_bank;
+  index_t scan_rd_index;
+  logic scan_wr_valid;
+  logic scan_wr_bank;
+  index_t scan_wr_index;
+  index_t op_index;
+  index_t p2_index;
+  klt_hist_word_t new_word;
+  logic scan_copy;
+  logic [WriteDepth-1:0] write_valid_q;
+  logic write_copy_q[WriteDepth];
+  logic write_bank_q[WriteDepth];
+  index_t write_index_q[WriteDepth];
+  klt_hist_word_t write_data_q[WriteDepth];
+
+  assign scan_copy = !cur_copy_q;
+  assign op_index  = index_t'({op.stream, op.word[WordIdxW-1:1]});
+  assign p2_index  = index_t'({p2_q.stream, p2_q.word[WordIdxW-1:1]});
+
+  for (genvar copy = 0; copy < 2; copy++) begin : g_copy
+    for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+      logic upd_we;
+      logic scan_we;
+      logic upd_re;
+      logic scan_re;
+      logic we;
+      logic re;
+      index_t waddr;
+      index_t raddr;
+      klt_hist_word_t wdata;
+
+      assign upd_we = write_valid_q[0] && (write_copy_q[0] == 1'(copy))
+          && (write_bank_q[0] == 1'(bank));
+      assign scan_we = scan_wr_valid && (scan_copy == 1'(copy)) && (scan_wr_bank == 1'(bank));
+      assign upd_re = (op.upd || op.probe) && (cur_copy_q == 1'(copy)) && (op.word[0] == 1'(bank));
+      assign scan_re = scan_rd_valid && (scan_copy == 1'(copy)) && (scan_rd_bank == 1'(bank));
+      assign we = !init_done_q || upd_we || scan_we;
+      assign waddr = !init_done_q ? sweep_q : (upd_we ? write_index_q[0] : scan_wr_index);
+      assign wdata = (init_done_q && upd_we) ? write_data_q[0] : '0;
+      assign re = upd_re || scan_re;
+      assign raddr = upd_re ? op_index : scan_rd_index;
+
+      klt_ram_1r1w #(
+          .Depth(BankDepth),
+          .Width(WordW)
+      ) u_ram (
+          .clk_i  (clk_i),
+          .we_i   (we),
+          .waddr_i(waddr),
+          .wdata_i(wdata),
+          .re_i   (re),
+          .raddr_i(raddr),
+          .rdata_o(bank_rdata[copy][bank])
+      );
+
+`ifndef SYNTHESIS
+      a_one_reader :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) !(upd_re && scan_re));
+      a_one_writer :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) !(upd_we && scan_we));
+`endif
+    end
+  end
+
+  assign scan_rdata[0] = bank_rdata[scan_copy][0];
+  assign scan_rdata[1] = bank_rdata[scan_copy][1];
+
+  // read-modify-write: the new word is written one cycle later from a register, and
+  // the three writes a read can miss are forwarded, never across copies
+  logic [WriteDepth-1:0] match;
+  klt_hist_word_t base_word;
+  logic [LaneW-1:0] lane;
+  logic [CountW-1:0] lane_count;
+
+  always_comb begin
+    base_word = bank_rdata[p2_q.copy][p2_q.word[0]];
+    for (int entry = WriteDepth - 1; entry >= 0; entry--) begin
+      match[entry] = write_valid_q[entry] && (write_copy_q[entry] == p2_q.copy)
+          && (write_bank_q[entry] == p2_q.word[0]) && (write_index_q[entry] == p2_index);
+      if (match[entry]) base_word = write_data_q[entry];
+    end
+  end
+
+  assign lane = p2_q.bin[LaneW-1:0];
+  assign lane_count = base_word[lane*CountW+:CountW];
+
+  always_comb begin
+    new_word = base_word;
+    if (lane_count != '1) new_word[lane*CountW+:CountW] = lane_count + 1'b1;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_valid_q <= '0;
+    end else begin
+      write_valid_q <= {write_valid_q[WriteDepth-2:0], p2_q.upd};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    write_copy_q[0]  <= p2_q.copy;
+    write_bank_q[0]  <= p2_q.word[0];
+    write_index_q[0] <= p2_index;
+    write_data_q[0]  <= new_word;
+    for (int entry = 1; entry < WriteDepth; entry++) begin
+      write_copy_q[entry]  <= write_copy_q[entry-1];
+      write_bank_q[entry]  <= write_bank_q[entry-1];
+      write_index_q[entry] <= write_index_q[entry-1];
+      write_data_q[entry]  <= write_data_q[entry-1];
+    end
+  end
+
+  // statistics
+  logic [CountW-1:0] count_after;
+  logic [StreamW-1:0] stats_stream;
+  klt_stats_t scan_stats;
+  logic stats_clear;
+
+  klt_hist_stats #(
+      .Cfg(Cfg)
+  ) u_stats (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .op_i         (p1_q),
+      .count_o      (count_after),
+      .live_valid_o (live_rsp_valid_o),
+      .live_o       (live_rsp_o),
+      .scan_copy_i  (scan_copy),
+      .scan_stream_i(stats_stream),
+      .scan_stats_o (scan_stats),
+      .scan_clear_i (stats_clear)
+  );
+
+  // tracker feed in issue order
+  logic record_valid_q;
+  klt_hupd_t record_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      record_valid_q <= 1'b0;
+      hupd_valid_o   <= 1'b0;
+    end else begin
+      record_valid_q <= p2_q.upd || p2_q.swap || p2_q.probe;
+      hupd_valid_o   <= record_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    record_q.kind <= p2_q.swap ? HupdSwap : (p2_q.probe ? HupdProbe : HupdUpdate);
+    record_q.apply <= p2_q.swap && p2_q.apply;
+    record_q.interval <= p2_q.interval;
+    record_q.stream <= p2_q.stream;
+    record_q.bin <= p2_q.bin;
+    record_q.count <= '0;
+    record_q.word <= p2_q.word;
+    record_q.probe_tag <= p2_q.tag;
+    record_q.word_counts <= p2_q.upd ? new_word : base_word;
+    record_q.key <= p2_q.key;
+    record_q.ts <= p2_q.ts;
+    record_q.msg_idx <= p2_q.msg_idx;
+    hupd_o <= record_q;
+    hupd_o.count <= count_after;
+  end
+
+  // exact scan and snapshot of the finished copy
+  logic scan_truncated;
+
+  klt_hist_scan #(
+      .Cfg       (Cfg),
+      .RamLatency(RamLatency),
+      .IndexW    (IndexW)
+  ) u_scan (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_i       (swap_p5_q),
+      .copy_i        (copy_q[scan_copy]),
+      .busy_o        (scan_busy),
+      .rd_valid_o    (scan_rd_valid),
+      .rd_bank_o     (scan_rd_bank),
+      .rd_index_o    (scan_rd_index),
+      .rdata_i       (scan_rdata),
+      .wr_valid_o    (scan_wr_valid),
+      .wr_bank_o     (scan_wr_bank),
+      .wr_index_o    (scan_wr_index),
+      .stats_stream_o(stats_stream),
+      .stats_i       (scan_stats),
+      .stats_clear_o (stats_clear),
+      .markers_i     (markers_i),
+      .scan_valid_o  (scan_valid_o),
+      .scan_ready_i  (scan_ready_i),
+      .scan_o        (scan_o),
+      .conv_valid_i  (conv_valid_i),
+      .conv_i        (conv_i),
+      .snap_valid_o  (snap_valid_o),
+      .snap_ready_i  (snap_ready_i),
+      .snap_o        (snap_o),
+      .snap_timeout_i(snap_timeout_i),
+      .truncated_o   (scan_truncated)
+  );
+
+  // counter increments
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cnt_o <= '0;
+    end else begin
+      cnt_o.drop <= drop;
+      cnt_o.drop_stream <= bin_ok ? in_i.stream : in_i.neg_stream;
+      cnt_o.probes <= probe_take;
+      cnt_o.snap_truncated <= scan_truncated;
+    end
+  end
+
+`ifndef SYNTHESIS
+  initial begin
+    assert (RamLatency == 2)
+    else $fatal(1, "klt_hist_engine expects two-cycle bank reads");
+  end
+
+  // tokens always find room, probes never share a slot with a bin update
+  a_token_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_valid_i && in_i.token |-> queue_ready);
+  a_probe_free_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) probe_take |-> !op.upd && !op.swap);
+  a_probe_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      probe_valid_i && !probe_ready_o |=> probe_valid_i);
+  a_no_issue_in_sweep :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !init_done_q |-> !pop && !probe_take);
+  a_swap_scan_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_swap |-> !scan_busy);
+  a_update_current_copy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      p2_q.upd && scan_busy |-> p2_q.copy == cur_copy_q);
+`endif
+
+endmodule

@@ -1,0 +1,45 @@
+package klt_hist_pkg;
+  import klt_pkg::*;
+
+  localparam int unsigned LaneW = $clog2(BinsPerWord);
+  localparam int unsigned WordW = BinsPerWord * CountW;
+  localparam int unsigned CumW = CountW + 1;
+  localparam int unsigned TrailerBeats = 5;
+  localparam logic [7:0] SnapVersion = 8'd1;
+  localparam logic [31:0] SnapHeaderMark = 32'h4b4c_5448;
+  localparam logic [31:0] SnapEndMark = 32'h4b4c_5445;
+
+  typedef logic [WordW-1:0] klt_hist_word_t;
+
+  // one issue slot of the counter pipeline
+  typedef struct packed {
+    logic upd;
+    logic neg;
+    logic swap;
+    logic probe;
+    logic live;
+    logic copy;
+    logic apply;
+    logic [IntervalW-1:0] interval;
+    logic [StreamW-1:0] stream;
+    logic [WordIdxW-1:0] word;
+    klt_bin_t bin;
+    logic [PctIdxW-1:0] tag;
+    logic [StreamW-1:0] neg_stream;
+    logic [StreamW-1:0] live_stream;
+    klt_stime_t latency;
+    klt_log2_t log2;
+    klt_key_t key;
+    klt_time_t ts;
+    logic [MsgIdxW-1:0] msg_idx;
+  } klt_hist_op_t;
+
+  // what the scan needs to know about the finished copy
+  typedef struct packed {
+    logic [NumPctFmt-1:0][QFracW-1:0] q;
+    logic [IntervalW-1:0] interval;
+    klt_time_t start_time;
+    klt_time_t end_time;
+  } klt_hist_copy_t;
+
+endpackage
