@@ -1,0 +1,356 @@
+Parser
+======
+
+Each port has one parser. It takes the frames of its front end, decodes the
+Ethernet, VLAN, IPv4 and UDP or TCP headers, asks the flow table for the
+frame's rule, extracts the messages of the payload with the rule's profile and
+writes one event per message into its event FIFO. Events are written
+speculatively and become visible to the merger only when the frame's CRC
+verdict is good. For TCP rules the parser tracks the stream's expected
+sequence number and carries a message cut at a segment end into the next
+segment. Frames are handled strictly in arrival order: the extraction of a
+frame starts after the previous frame of the port has been committed or
+rolled back, so every frame sees the committed TCP state of all earlier frames
+of its port.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 62
+
+   * - Signal
+     - Dir
+     - Description
+   * - ``word_valid_i``, ``word_i``
+     - in
+     - frame words (``klt_fword_t``); frame byte i of a word in bits 8i+7:8i,
+       ``nbytes`` valid bytes (1 to 8) in the ``eof`` word, ``ts`` the time of
+       the column of lanes 0 to 3
+   * - ``start_i``
+     - in
+     - ``key`` and ``step_cnt`` of the frame, sampled with ``sof``
+   * - ``verdict_valid_i``, ``verdict_i``
+     - in
+     - one verdict per frame, in frame order, after its ``eof``; only
+       ``good`` is used
+   * - ``tb_i``
+     - in
+     - ``tap`` for the watermark; ``half_incr`` is sampled at ``sof`` and
+       added to the time of lanes 4 to 7
+   * - ``lk_req_valid_o``, ``lk_req_ready_i``, ``lk_req_o``
+     - out, in, out
+     - one lookup per frame with valid UDP or TCP headers, held until
+       accepted
+   * - ``lk_rsp_valid_i``, ``lk_rsp_i``
+     - in
+     - one answer per lookup, in request order, at any later cycle
+   * - ``wb_valid_o``, ``wb_ready_i``, ``wb_o``
+     - out, in, out
+     - TCP state write-back, held until accepted
+   * - ``ev_valid_o``, ``ev_ready_i``, ``ev_o``
+     - out, in, out
+     - committed events (``klt_event_t``), first word visible
+   * - ``watermark_o``
+     - out
+     - smallest key the port can still make visible
+   * - ``cnt_o``
+     - out
+     - counter increments, one cycle each
+
+The front end never waits for the parser. A frame that arrives while eight
+frames of the port are in flight, or whose words no longer fit the payload
+buffer (``Cfg.PayloadBufDepth`` words of 8 bytes, counting every word of
+every frame from its first word until it is committed), yields no events and
+counts ``fifo_drop`` once.
+
+Headers
+-------
+
+Byte offsets below count from the first byte of the destination MAC address.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Header
+     - Rule
+   * - Ethernet
+     - EtherType at byte 12. 0x8100 and 0x88A8 are VLAN tags; up to two are
+       skipped. The lookup's VLAN is the 12-bit ID of the first tag
+       (``vlan_valid`` = 0 and ``vlan_id`` = 0 without a tag). The EtherType
+       after the tags must be 0x0800.
+   * - IPv4
+     - Version 4, IHL of 5 or more, options skipped. The ones' complement sum
+       of the IHL x 4 header bytes must be 0xFFFF. MF set or a fragment offset
+       other than 0 makes a fragment.
+   * - UDP
+     - Protocol 17, payload after the 8-byte header.
+   * - TCP
+     - Protocol 6, payload after the data offset (5 or more 32-bit words).
+       SYN is bit 1 of byte 13 of the TCP header.
+   * - Payload end
+     - IPv4 header start plus the total length, or the end of the frame when
+       the frame is shorter. Ethernet padding and the FCS are never payload.
+
+A frame is counted by the first check that it fails and then ignored (no
+lookup, no events). The checks run in the order of the table below, except
+that the TCP data offset and the payload start are checked last.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Counter
+     - Frames
+   * - ``non_ip``
+     - 16 bytes or fewer, a third VLAN tag, or an EtherType other than 0x0800
+   * - ``ip_bad_cksum``
+     - wrong version, IHL below 5, bad header checksum, a frame that ends
+       before the 8-byte word holding the last header byte the parser reads
+       (byte 13 of a TCP header, byte 3 of a UDP header, the last IPv4 header
+       byte otherwise), a TCP data offset below 5, or a payload start beyond
+       the payload end
+   * - ``ip_fragment``
+     - MF set or non-zero fragment offset
+   * - ``non_udp_tcp``
+     - any other IP protocol
+
+The lookup request carries the port, the frame key, the VLAN, the IPv4
+addresses, the protocol and both L4 ports. An answer with ``hit`` = 0 or with
+role ``RoleNone`` counts ``no_rule``, and the frame yields no events. The
+headers are counted at decision time, whatever the frame's CRC verdict.
+
+Messages
+--------
+
+Fields of a profile (``klt_field_t``) are read at ``offset`` bytes from the
+start of the message, ``width`` bytes (1 to 8), big-endian when
+``big_endian`` is 1 and little-endian otherwise. A field of width 0 reads as
+0. Every field must lie within the first 32 bytes of a message and within the
+message. Bytes of a field that lie beyond the message are undefined.
+
+On a UDP rule the first message starts ``first_offset`` bytes after the
+payload start. On a TCP rule ``first_offset`` is not used: the payload is a
+byte stream and a message starts where the previous one ends. Messages are
+then framed one after the other:
+
+- with a length field of width 0 the message length is ``min_len``;
+- otherwise the length is the field value plus the signed ``len_adjust``, and
+  it is a framing error when the field value is 2^16 or more, or the length is
+  below ``min_len`` or below 1;
+- a message whose length runs past the payload end, or whose length field
+  does, is a framing error on a UDP rule and a cut message on a TCP rule;
+- on a framing error the rest of the packet is skipped and ``framing_err`` is
+  counted once.
+
+The type field selects the kind: the first valid ``type_map`` entry whose
+``value`` equals the field value, taken as an unsigned number, gives it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Role
+     - Messages
+   * - feed
+     - ``KindUpdate`` or ``KindSeqOnly`` as mapped. A type that is not mapped,
+       or is mapped to another kind, gives ``KindSeqOnly`` and counts
+       ``unmapped``.
+   * - order
+     - ``KindOrder``, ``KindAck`` or ``KindFill`` as mapped. Any other type is
+       skipped and counts ``unmapped``.
+
+``seq_per_packet`` = 1 replaces the sequence field by the packet sequence
+plus the message index. The packet sequence is read at ``pkt_seq_offset``
+bytes after the payload start with ``pkt_seq_width`` bytes and
+``pkt_seq_big_endian``, and it must end before the first message starts. The
+index counts every framed message of the packet from 0, skipped ones
+included.
+
+Events
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Field
+     - Value
+   * - ``kind``
+     - as above
+   * - ``port``
+     - the parser's port number
+   * - ``rule``
+     - the answer's rule
+   * - ``line_b``, ``session``
+     - from the rule's action
+   * - ``channel``
+     - the low two bits of the channel field when ``channel_from_field`` is
+       1, else the action's channel
+   * - ``seq``, ``order_id``
+     - the sequence and client order ID fields (64 bits, zero-extended)
+   * - ``key``, ``step_cnt``
+     - of the frame that holds the message's last byte
+   * - ``ts``
+     - time of the 4-byte column of the message's first byte: the word's
+       ``ts``, plus the ``half_incr`` sampled at the frame's start for lanes 4
+       to 7. For a message completed from a carry it is the column of the
+       first new byte of the completing segment.
+   * - ``stream_a/b/c``, ``_en``
+     - from the rule's action
+
+All events of a frame are written in message order. They become visible when
+the verdict is good, and are removed when it is not (``rollback`` counts the
+frame). The FIFO holds ``Cfg.EventFifoDepth`` events, visible or not. An event
+that finds it full is dropped and counts ``fifo_drop``, and the frame's later
+events may still be kept once entries have been read out. ``messages`` counts
+every event written, including those later rolled back.
+
+TCP tracking
+------------
+
+The state of a TCP rule (``klt_tcp_state_t``) is read from the lookup answer
+or, when this port has committed a newer state of the same rule and
+generation that the flow table may not show yet, from the parser's own copy.
+S is the segment's sequence number, L its payload length from the IPv4 total
+length, E the expected number, and comparisons are signed 32-bit differences.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Case
+     - Handling
+   * - SYN
+     - E becomes S + 1. A carry is dropped (``tcp_carry_drop``). Any payload
+       is parsed in order from its first byte.
+   * - state not valid
+     - E becomes S and the payload is parsed in order from its first byte.
+   * - L = 0
+     - the state is unchanged
+   * - S = E
+     - in order: a carry is completed first
+   * - S < E
+     - ``tcp_retrans``. With S + L at or below E the segment is skipped and the
+       state is unchanged. Otherwise the first E - S bytes are skipped and the
+       rest is in order.
+   * - S > E
+     - ``tcp_gap``; a carry is dropped (``tcp_carry_drop``) and the segment is
+       resynchronized
+   * - after the segment
+     - E becomes S + L (S + L + 1 with SYN), unless the segment was skipped
+
+A resynchronized segment takes its first byte as the start of a message. It is
+accepted only when every message is valid and the last one ends exactly at
+the payload end. Otherwise its events are removed even with a good verdict,
+``tcp_resync_fail`` is counted and the next in-order segment is resynchronized
+as well. The same holds after a framing error in an in-order segment.
+
+A message cut at the payload end keeps its first min(32, bytes seen) bytes
+and the number of bytes still to come. The next in-order segment completes it
+and the event takes the fields from the joined bytes, so a field may straddle
+the cut. A message longer than 32 bytes is completed by skipping the remaining
+bytes, and a message may span any number of segments.
+
+The state written back after a committed segment encodes this as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Field
+     - Value
+   * - ``valid``, ``expected``
+     - 1 and E
+   * - ``carry_valid``, ``carry_len``
+     - 1 and the bytes held (1 to 32) for a cut message; 1 and 0 when the next
+       segment must be resynchronized; 0 otherwise
+   * - ``carry_remaining``
+     - bytes of the cut message still to come, or 0 while its length field
+       is incomplete
+   * - ``carry_bytes``
+     - the held bytes, first byte in bits 7:0, unused bytes 0
+
+Every TCP segment whose verdict is good and whose frame was not dropped
+writes back its state, changed or not, in frame order, with the rule and
+generation of its answer. A segment with a bad verdict changes nothing, and
+its counters ``tcp_retrans``, ``tcp_gap``, ``tcp_carry_drop`` and
+``tcp_resync_fail`` are counted only for good segments.
+
+The parser keeps the state it has written back for a rule until no lookup that
+may have been answered without it is still waiting. It relies on the flow
+table showing an accepted write-back to every lookup accepted more than 8
+cycles later. ``tcp_stale_wb`` counts a segment whose answer carries a
+generation other than that of the parser's copy of the same rule, which
+means the rule was redefined and the write-backs of the old generation are
+dropped by the flow table.
+
+Watermark
+---------
+
+``watermark_o`` is the oldest of three keys: the key of the oldest frame of the
+port that is not yet committed or rolled back, the key of the oldest committed
+frame whose events have not all reached the FIFO output stage, and the floor.
+The floor is ``tb_i.tap`` of the previous cycle less 2 x ``Cfg.FePipeDepth``
++ 2 columns (98 in the shipped configurations), which covers frames still in
+the front end. The watermark never decreases and is updated one cycle after
+its inputs change. In the first cycle after reset it is set to the floor.
+
+Counters
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Field
+     - Increment
+   * - ``non_ip``, ``ip_bad_cksum``, ``ip_fragment``, ``non_udp_tcp``
+     - one per ignored frame, see Headers
+   * - ``no_rule``
+     - one per answer without a usable rule
+   * - ``messages``
+     - one per event written into the FIFO
+   * - ``framing_err``
+     - one per packet with a framing error, any verdict
+   * - ``unmapped``
+     - one per message with an unmapped type, any verdict
+   * - ``fifo_drop``
+     - one per event dropped at a full FIFO, or per frame dropped on arrival;
+       two drops in one cycle count once
+   * - ``rollback``
+     - one per extracted frame with a bad verdict
+   * - ``tcp_retrans``, ``tcp_gap``, ``tcp_carry_drop``, ``tcp_resync_fail``
+     - one per committed segment, see TCP tracking
+   * - ``tcp_stale_wb``
+     - one per TCP segment whose answer shows a newer generation
+
+Performance
+-----------
+
+The extractor decides one message per cycle from a 48-byte window, so
+messages shorter than 8 bytes are absorbed within the frame and the FIFO
+output, one event per cycle, is the only rate limit. A frame occupies the
+extractor for about 8 cycles plus one per message beyond the words it reads,
+and one-message 64-byte frames every 10.5 cycles are sustained. Results of
+the unit testbench:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Measurement
+     - Result
+   * - 1,458-byte segment of 243 six-byte messages, event output
+     - 1.00 events per cycle
+   * - one-message 64-byte frames, last word in to event visible (flow
+       table answering 2 to 7 cycles after a request that is accepted with
+       probability 0.75)
+     - mean 23.0, max 30 cycles (seed 1)
+
+A 1,522-byte frame of six-byte messages carries up to 250 events, and none of
+them is visible before the frame's verdict, so the full configuration holds 256
+events per port. The reduced configuration used for layout keeps 64, and a frame
+with more than 64 messages loses the excess there.

@@ -1,0 +1,373 @@
+task automatic run_frames();
+  drive_frames();
+  wait_idle(200000);
+endtask
+
+task automatic test_basic();
+  hdr_spec_t h;
+  bytes_t p;
+
+  // multi-message udp on every header variant
+  for (int vlans = 0; vlans <= 2; vlans++) begin
+    for (int opts = 0; opts <= 10; opts += 5) begin
+      h = model.spec_rule(RuleFeedA);
+      h.vlans = vlans;
+      h.ip_opts = opts;
+      model.add_frame(model.build_frame(h, model.feed_payload(3, 8, 40)), 1, 3);
+    end
+  end
+  model.udp_frame(RuleFeedB, model.feed_payload(6, 8, 12), 1, 3);
+
+  // model.frames that are counted and ignored
+  h = model.spec_rule(RuleFeedA);
+  h.frag = 1;
+  model.add_frame(model.build_frame(h, model.feed_payload(2, 8, 8)), 1, 3);
+  h = model.spec_rule(RuleFeedA);
+  h.bad_cksum = 1;
+  model.add_frame(model.build_frame(h, model.feed_payload(2, 8, 8)), 1, 3);
+  h = model.spec_rule(RuleFeedA);
+  h.etype = 16'h86dd;
+  model.add_frame(model.build_frame(h, model.feed_payload(2, 8, 8)), 1, 3);
+  h = model.spec_rule(RuleFeedA);
+  h.proto = 1;
+  model.add_frame(model.build_frame(h, model.feed_payload(2, 8, 8)), 1, 3);
+  h = model.spec_default(17, 7777);
+  model.add_frame(model.build_frame(h, model.feed_payload(2, 8, 8)), 1, 3);
+  model.udp_frame(RuleNone, model.feed_payload(2, 8, 8), 1, 3);
+
+  // per-packet sequence, fixed size, order rule on udp
+  model.udp_frame(RulePacket, model.packet_payload(5), 1, 3);
+  p.delete();
+  for (int i = 0; i < 7; i++) begin
+    p.push_back((i == 3) ? 8'h40 : 8'h41);
+    for (int j = 0; j < 9; j++) p.push_back(8'($urandom));
+  end
+  model.udp_frame(RuleFixed, p, 1, 3);
+  model.udp_frame(RuleUdpOrder, model.order_msgs(5, 16, 30), 1, 3);
+
+  // framing model.errors: short length, and a message past the payload end
+  p = model.feed_payload(2, 8, 8);
+  model.append(p, model.msg_feed(8'h41, 0, 4));
+  model.append(p, model.feed_payload(1, 8, 8));
+  model.udp_frame(RuleFeedA, p, 1, 3);
+  p = model.feed_payload(2, 8, 8);
+  model.put16(p, 200);
+  for (int i = 0; i < 10; i++) p.push_back(8'h00);
+  model.udp_frame(RuleFeedA, p, 1, 3);
+
+  // crc-bad model.frames roll back what they extracted
+  model.udp_frame(RuleFeedA, model.feed_payload(4, 8, 20), 0, 3);
+  model.udp_frame(RuleFeedA, model.feed_payload(4, 8, 20), 1, 3);
+  model.udp_frame(RuleFeedB, model.feed_payload(30, 8, 8), 0, 1);
+  model.udp_frame(RuleFeedA, model.feed_payload(1, 20, 20), 1, 1);
+  run_frames();
+endtask
+
+task automatic test_udp_random();
+  int n = 1500;
+  for (int i = 0; i < n; i++) begin
+    hdr_spec_t h;
+    int pick = $urandom_range(0, 19);
+    int rule = (pick < 8) ? RuleFeedA : (pick < 12) ? RuleFeedB : (pick < 14) ? RulePacket :
+        (pick < 16) ? RuleUdpOrder : (pick < 17) ? RuleFixed : (pick < 18) ? RuleNone : -1;
+    int count = $urandom_range(1, 12);
+    bytes_t p;
+    h = (rule >= 0) ? model.spec_rule(rule) : model.spec_default(17, 4000);
+    h.vlans = $urandom_range(0, 2);
+    h.ip_opts = ($urandom_range(0, 3) == 0) ? $urandom_range(1, 10) : 0;
+    h.bad_cksum = ($urandom_range(0, 40) == 0);
+    h.frag = ($urandom_range(0, 40) == 0);
+    if (rule == RulePacket) p = model.packet_payload(count);
+    else if (rule == RuleUdpOrder) p = model.order_msgs(count, 16, 40);
+    else if (rule == RuleFixed) begin
+      for (int k = 0; k < 10 * count; k++) p.push_back((k % 10 == 0) ? 8'h41 : 8'($urandom));
+    end else p = model.feed_payload(count, 8, 48);
+    if ($urandom_range(0, 30) == 0) p.push_back(8'h01);
+    model.add_frame(model.build_frame(h, p), $urandom_range(0, 9) != 0, $urandom_range(1, 3
+                    ) + count);
+  end
+  run_frames();
+endtask
+
+task automatic test_overflow();
+  int total = Cfg.EventFifoDepth + 40;
+  hold_ev_ready = 1;
+  model.udp_frame(RuleFeedA, model.feed_payload(total, 8, 8), 1, 2);
+  while (model.exp_events.size() > Cfg.EventFifoDepth) begin
+    expected_t e = model.exp_events.pop_back();
+    if (e.ev.kind == KindSeqOnly || e.ev.kind == KindUpdate) begin
+      model.exp_cnt.messages--;
+      model.exp_cnt.fifo_drop++;
+    end
+  end
+  drive_frames();
+  repeat (300) @(posedge clk);
+  hold_ev_ready = 0;
+  wait_idle(20000);
+  model.udp_frame(RuleFeedA, model.feed_payload(10, 8, 16), 1, 2);
+  run_frames();
+endtask
+
+// one message carried across two segments, cut at every byte
+task automatic test_tcp_cut();
+  int r = RuleOrderR;
+  model.tcp_open(r, 32'h1000, 3);
+  for (int len = 16; len <= 70; len += 27) begin
+    for (int cut = 1; cut < len; cut++) begin
+      int base = model.tcp_stream[r].size();
+      model.append(model.tcp_stream[r], model.order_msgs(1, 16, 16));
+      model.append(model.tcp_stream[r], model.msg_order(8'h4f, len));
+      model.append(model.tcp_stream[r], model.order_msgs(1, 16, 20));
+      model.tcp_seg(r, base, base + 16 + cut, 1, 2);
+      model.tcp_seg(r, base + 16 + cut, model.tcp_stream[r].size(), 1, 2);
+    end
+  end
+
+  // three segments: the middle one holds only part of the message
+  for (int len = 20; len <= 80; len += 30) begin
+    for (int cut = 1; cut < len - 2; cut += 3) begin
+      int base = model.tcp_stream[r].size();
+      int mid = (len - cut) / 2;
+      model.append(model.tcp_stream[r], model.msg_order(8'h41, len));
+      model.append(model.tcp_stream[r], model.order_msgs(1, 16, 16));
+      model.tcp_seg(r, base, base + cut, 1, 2);
+      model.tcp_seg(r, base + cut, base + cut + mid, 1, 2);
+      model.tcp_seg(r, base + cut + mid, model.tcp_stream[r].size(), 1, 2);
+    end
+  end
+  run_frames();
+endtask
+
+// syn, retransmissions, gaps with resync, sequence wrap
+task automatic test_tcp_seq();
+  int r = RuleOrderS;
+  int base;
+  model.tcp_open(r, 32'hffff_ff00, 3);
+  model.append(model.tcp_stream[r], model.order_msgs(40, 16, 32));
+  model.tcp_seg(r, 0, 100, 1, 3);
+  model.tcp_seg(r, 100, 230, 1, 3);
+  model.tcp_seg(r, 0, 100, 1, 3);
+  model.tcp_seg(r, 180, 300, 1, 3);
+  model.tcp_seg(r, 300, 301, 1, 3);
+  model.tcp_seg(r, 301, 420, 1, 3);
+
+  // gap, resync accepted on a segment that starts on a message
+  base = model.tcp_stream[r].size();
+  model.append(model.tcp_stream[r], model.order_msgs(3, 20, 20));
+  model.append(model.tcp_stream[r], model.order_msgs(3, 20, 20));
+  model.tcp_seg(r, 420, base + 10, 1, 3);
+  model.tcp_seg(r, base + 60, base + 120, 1, 3);
+
+  // gap, resync refused: the segment starts in the middle of a message
+  base = model.tcp_stream[r].size();
+  model.append(model.tcp_stream[r], model.order_msgs(4, 24, 24));
+  model.tcp_seg(r, base + 30, base + 96, 1, 3);
+  model.tcp_seg(r, base + 96 - 24, base + 96, 1, 3);
+
+  // the lost bytes arrive late and are retransmissions by now
+  model.tcp_seg(r, base, base + 30, 1, 3);
+  base = model.tcp_stream[r].size();
+  model.append(model.tcp_stream[r], model.order_msgs(4, 16, 40));
+  model.tcp_seg(r, base, model.tcp_stream[r].size(), 1, 3);
+
+  // framing error in order: the next segment must chain to its end
+  base = model.tcp_stream[r].size();
+  model.append(model.tcp_stream[r], model.order_msgs(2, 16, 16));
+  model.put16(model.tcp_stream[r], 3);
+  for (int i = 0; i < 14; i++) model.tcp_stream[r].push_back(8'h00);
+  model.tcp_seg(r, base, model.tcp_stream[r].size(), 1, 3);
+  base = model.tcp_stream[r].size();
+  model.append(model.tcp_stream[r], model.order_msgs(2, 16, 16));
+  model.tcp_seg(r, base, model.tcp_stream[r].size(), 1, 3);
+  base = model.tcp_stream[r].size();
+  model.append(model.tcp_stream[r], model.order_msgs(2, 16, 16));
+  model.tcp_seg(r, base, model.tcp_stream[r].size(), 1, 3);
+
+  // a long message held as a full carry, completed by a segment whose first new byte is word aligned
+  base = model.tcp_stream[r].size();
+  model.append(model.tcp_stream[r], model.msg_order(8'h46, 40));
+  model.append(model.tcp_stream[r], model.order_msgs(2, 16, 16));
+  model.tcp_seg(r, base, base + 34, 1, 3);
+  model.tcp_seg(r, base + 32, model.tcp_stream[r].size(), 1, 3);
+
+  // a new syn drops the carry
+  base = model.tcp_stream[r].size();
+  model.append(model.tcp_stream[r], model.order_msgs(2, 30, 30));
+  model.tcp_seg(r, base, base + 40, 1, 3);
+  model.tcp_open(r, 32'h7fff_fff0, 3);
+  model.append(model.tcp_stream[r], model.order_msgs(6, 16, 30));
+  model.tcp_seg(r, 0, 40, 1, 3);
+  run_frames();
+
+  // the rule is redefined: a new generation starts from the first segment it sees
+  model.set_rule(r, 6, 6001, model.act(RoleOrder, 0, 0, 0, 9, 1, 22), model.profile_order());
+  model.ref_tcp[r] = '{default: 0};
+  base = model.tcp_stream[r].size();
+  model.append(model.tcp_stream[r], model.order_msgs(3, 16, 30));
+  model.tcp_seg(r, base, model.tcp_stream[r].size() - 5, 0, 3);
+  model.tcp_seg(r, base, model.tcp_stream[r].size() - 5, 1, 3);
+  model.tcp_seg(r, model.tcp_stream[r].size() - 5, model.tcp_stream[r].size(), 1, 3);
+  run_frames();
+endtask
+
+// back-to-back segments of one session at minimum gap, carry across them, segment n bad
+task automatic test_tcp_dr1();
+  int r = RuleOrderR;
+  int s = RuleSmall;
+  model.tcp_open(r, 32'h5000_0000, 2);
+  model.tcp_open(s, 32'h0000_0100, 2);
+  for (int round = 0; round < 30; round++) begin
+    int base = model.tcp_stream[r].size();
+    int cut1;
+    int cut2;
+    model.append(model.tcp_stream[r], model.order_msgs(6, 16, 40));
+    cut1 = base + $urandom_range(5, 60);
+    cut2 = cut1 + $urandom_range(5, 60);
+    if (cut2 > model.tcp_stream[r].size()) cut2 = model.tcp_stream[r].size();
+    model.tcp_seg(r, base, cut1, 1, 1);
+    model.tcp_seg(r, cut1, cut2, round % 3 != 0, 1);
+    if (round % 3 == 0) model.tcp_seg(r, cut1, cut2, 1, 1);
+    model.tcp_seg(r, cut2, model.tcp_stream[r].size(), 1, 1);
+  end
+
+  // the R, S, R case: 1,460 bytes of six-byte messages, a small frame of another rule, R again
+  for (int round = 0; round < 4; round++) begin
+    int base = model.tcp_stream[s].size();
+    int rb = model.tcp_stream[r].size();
+    model.append(model.tcp_stream[s], model.small_msgs(244));
+    model.tcp_seg(s, base, base + 1460, 1, 1);
+    model.append(model.tcp_stream[r], model.order_msgs(1, 16, 16));
+    model.tcp_seg(r, rb, rb + 16, round != 1, 1);
+    if (round == 1) model.tcp_seg(r, rb, rb + 16, 1, 1);
+    model.tcp_seg(s, base + 1460, model.tcp_stream[s].size(), 1, 1);
+    model.udp_frame(RuleFeedA, model.feed_payload(1, 8, 8), 1, 1);
+  end
+  run_frames();
+endtask
+
+task automatic test_tcp_random();
+  int tcp_rules[3] = '{RuleOrderR, RuleOrderS, RuleSmall};
+  int sent_to[MaxRules];
+  foreach (tcp_rules[i]) begin
+    model.tcp_open(tcp_rules[i], $urandom, 2);
+    sent_to[tcp_rules[i]] = 0;
+  end
+  for (int i = 0; i < 700; i++) begin
+    int r = tcp_rules[$urandom_range(0, 2)];
+    int pick = $urandom_range(0, 19);
+    int from = sent_to[r];
+    int to;
+    while (model.tcp_stream[r].size() < from + 240) begin
+      if (r == RuleSmall) model.append(model.tcp_stream[r], model.small_msgs(60));
+      else model.append(model.tcp_stream[r], model.order_msgs(10, 16, 60));
+    end
+    to = from + $urandom_range(1, 150);
+    if (pick == 0 && from > 40) from = from - $urandom_range(1, 40);
+    if (pick == 1) begin
+      from = from + $urandom_range(1, 30);
+      to   = from + $urandom_range(1, 150);
+    end
+    if (pick == 2 && from > 0) begin
+      to   = from;
+      from = from - $urandom_range(1, from < 100 ? from : 100);
+    end
+    if (pick == 3) to = from;
+    if (pick >= 4 && pick <= 5) begin
+      model.tcp_seg(r, from, to, 0, $urandom_range(1, 3));
+    end
+    model.tcp_seg(r, from, to, $urandom_range(0, 19) != 0, 1 + $urandom_range(0, 3
+                  ) + (to - from) / 6);
+    if (to > sent_to[r]) sent_to[r] = to;
+    if ($urandom_range(0, 9) == 0) model.udp_frame(RuleFeedA, model.feed_payload(2, 8, 16), 1, 2);
+  end
+  run_frames();
+endtask
+
+// reset in the middle of a frame, and a frame in the first cycle after it
+task automatic test_reset();
+  int r = RuleOrderR;
+  int keep_events;
+  counts_t keep_counts;
+  for (int i = 0; i < 20; i++) model.udp_frame(RuleFeedA, model.feed_payload(3, 8, 24), 1, 3);
+  model.tcp_open(r, 32'h100, 2);
+  model.append(model.tcp_stream[r], model.order_msgs(8, 16, 30));
+  model.tcp_seg(r, 0, 60, 1, 2);
+  run_frames();
+  model.compare_counts("before reset");
+
+  // a frame cut by reset while it arrives and is extracted
+  keep_events = model.exp_events.size();
+  keep_counts = model.exp_cnt;
+  model.udp_frame(RuleFeedA, model.feed_payload(150, 8, 8), 1, 1);
+  while (model.exp_events.size() > keep_events) void'(model.exp_events.pop_back());
+  model.exp_cnt = keep_counts;
+  fork
+    drive_frames();
+    begin
+      repeat (60) @(posedge clk);
+      rst_n <= 1'b0;
+      in_reset = 1;
+    end
+  join
+  repeat (3) @(posedge clk);
+  for (int i = 0; i < MaxRules; i++) begin
+    model.table_state[i] = '0;
+    model.ref_tcp[i] = '{default: 0};
+    model.ref_gen_seen[i] = -1;
+  end
+  rst_n <= 1'b1;
+  in_reset = 0;
+  model.got_cnt = model.exp_cnt;
+
+  // traffic from the first cycle after reset
+  model.tcp_open(r, 32'h9000, 2);
+  model.append(model.tcp_stream[r], model.order_msgs(8, 16, 30));
+  model.tcp_seg(r, 0, 70, 1, 2);
+  model.tcp_seg(r, 70, model.tcp_stream[r].size(), 1, 2);
+  for (int i = 0; i < 20; i++)
+    model.udp_frame(RuleFeedB, model.feed_payload(3, 8, 24), i % 5 != 0, 2);
+  run_frames();
+endtask
+
+// throughput of six-byte messages and the latency of one-message frames
+task automatic test_perf();
+  int r = RuleSmall;
+  longint unsigned t0;
+  int n0;
+  ev_ready_pct = 100;
+  model.tcp_open(r, 32'h10, 2);
+  model.append(model.tcp_stream[r], model.small_msgs(243));
+  model.tcp_seg(r, 0, 1458, 1, 2);
+  run_frames();
+  $display(
+      "perf: %0d six-byte messages in %0d cycles at the event output (%0.2f messages per cycle)",
+      ev_seen - 0, int'(last_ev_cycle - first_ev_cycle) + 1,
+      real'(ev_seen) / real'(last_ev_cycle - first_ev_cycle + 1));
+  latency_sum = 0;
+  latency_n = 0;
+  latency_max = 0;
+  n0 = ev_seen;
+  t0 = cycle;
+  for (int i = 0; i < 200; i++) model.udp_frame(RuleFeedA, model.feed_payload(1, 16, 16), 1, 3);
+  run_frames();
+  $display(
+      "perf: %0d one-message 64-byte frames, last word to event visible: mean %0.1f, max %0d cycles",
+      latency_n, real'(latency_sum) / real'(latency_n), latency_max);
+endtask
+
+task automatic run_test(string name);
+  case (name)
+    "basic": test_basic();
+    "udp_random": test_udp_random();
+    "overflow": test_overflow();
+    "tcp_cut": test_tcp_cut();
+    "tcp_seq": test_tcp_seq();
+    "tcp_dr1": test_tcp_dr1();
+    "tcp_random": test_tcp_random();
+    "reset": test_reset();
+    "perf": test_perf();
+    default: begin
+      model.check(0, {"unknown test ", name});
+    end
+  endcase
+endtask

@@ -1,0 +1,149 @@
+module klt_parser_evq
+  import klt_pkg::*;
+#(
+    parameter  int unsigned Depth   = 64,
+    localparam int unsigned AddrW   = $clog2(Depth),
+    localparam int unsigned Width   = $bits(klt_event_t),
+    localparam int unsigned Latency = klt_ram_latency(Depth, Width)
+) (
+    input  logic       clk_i,
+    input  logic       rst_ni,
+    input  logic       wr_valid_i,
+    input  klt_event_t wr_data_i,
+    input  logic       commit_i,
+    input  klt_key_t   commit_key_i,
+    input  logic       rollback_i,
+    output logic       drop_o,
+    output logic       transit_o,
+    output klt_key_t   transit_key_o,
+    output logic       ev_valid_o,
+    input  logic       ev_ready_i,
+    output klt_event_t ev_o
+);
+
+  localparam int unsigned OutDepth = Latency + 2;
+  localparam int unsigned OutCountW = $clog2(OutDepth + 1);
+  localparam int unsigned TransitDepth = 8;
+
+  // pointers with a wrap bit, the speculative tail running ahead of the committed one
+  logic [AddrW:0] wr_spec_q;
+  logic [AddrW:0] wr_commit_q;
+  logic [AddrW:0] rd_q;
+  logic full;
+  logic transit_room;
+  logic write;
+  logic read;
+  logic [Latency-1:0] read_pipe_q;
+  logic [OutCountW-1:0] out_count;
+  logic [OutCountW-1:0] inflight;
+  klt_event_t rdata;
+
+  assign full   = (wr_spec_q - rd_q) == (AddrW + 1)'(Depth);
+  assign write  = wr_valid_i && !full;
+  assign drop_o = wr_valid_i && full;
+
+  always_comb begin
+    inflight = '0;
+    for (int unsigned i = 0; i < Latency; i++) inflight = inflight + OutCountW'(read_pipe_q[i]);
+  end
+
+  assign read = (rd_q != wr_commit_q) && ((out_count + inflight) < OutCountW'(OutDepth));
+
+  // committed frames whose events have not all reached the output fifo, oldest first
+  typedef struct packed {
+    logic [AddrW:0] end_ptr;
+    klt_key_t key;
+  } transit_t;
+
+  logic [AddrW:0] landed_q;
+  logic [AddrW:0] commit_end;
+  logic transit_push;
+  logic transit_pop;
+  transit_t transit_head;
+  transit_t transit_in;
+
+  assign commit_end = wr_spec_q + (AddrW + 1)'(write);
+  assign transit_push = commit_i && (commit_end != wr_commit_q);
+  assign transit_pop = transit_o && (landed_q == transit_head.end_ptr);
+  assign transit_key_o = transit_head.key;
+  assign transit_in = '{end_ptr: commit_end, key: commit_key_i};
+
+  klt_fifo #(
+      .Width($bits(transit_t)),
+      .Depth(TransitDepth)
+  ) u_transit (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_valid_i(transit_push),
+      .push_ready_o(transit_room),
+      .push_data_i (transit_in),
+      .pop_valid_o (transit_o),
+      .pop_ready_i (transit_pop),
+      .pop_data_o  (transit_head),
+      .count_o     ()
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_spec_q <= '0;
+      wr_commit_q <= '0;
+      rd_q <= '0;
+      landed_q <= '0;
+      read_pipe_q <= '0;
+    end else begin
+      // a write in the commit cycle is the last event of the frame and belongs to it
+      if (rollback_i) wr_spec_q <= wr_commit_q;
+      else if (write) wr_spec_q <= wr_spec_q + 1'b1;
+      if (commit_i) wr_commit_q <= commit_end;
+      if (read_pipe_q[Latency-1]) landed_q <= landed_q + 1'b1;
+      if (read) rd_q <= rd_q + 1'b1;
+      read_pipe_q[0] <= read;
+      for (int unsigned i = 1; i < Latency; i++) read_pipe_q[i] <= read_pipe_q[i-1];
+    end
+  end
+
+  klt_ram_1r1w #(
+      .Depth(Depth),
+      .Width(Width)
+  ) u_ram (
+      .clk_i  (clk_i),
+      .we_i   (write),
+      .waddr_i(wr_spec_q[AddrW-1:0]),
+      .wdata_i(wr_data_i),
+      .re_i   (read),
+      .raddr_i(rd_q[AddrW-1:0]),
+      .rdata_o(rdata)
+  );
+
+  klt_fifo #(
+      .Width($bits(klt_event_t)),
+      .Depth(OutDepth)
+  ) u_out (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_valid_i(read_pipe_q[Latency-1]),
+      .push_ready_o(),
+      .push_data_i (rdata),
+      .pop_valid_o (ev_valid_o),
+      .pop_ready_i (ev_ready_i),
+      .pop_data_o  (ev_o),
+      .count_o     (out_count)
+  );
+
+`ifndef SYNTHESIS
+  a_quiet_after_commit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (commit_i || rollback_i) |=> !wr_valid_i);
+  a_commit_or_rollback :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(commit_i && rollback_i));
+  a_occupancy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ((wr_spec_q - rd_q) <= (AddrW + 1)'(Depth)) && ((wr_commit_q - rd_q) <= (wr_spec_q - rd_q)));
+  a_transit_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) commit_i |-> transit_room);
+  a_read_committed_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) read |-> rd_q != wr_commit_q);
+`endif
+
+endmodule

@@ -1,0 +1,593 @@
+module klt_parser_extract
+  import klt_pkg::*;
+  import klt_parser_pkg::*;
+#(
+    parameter klt_cfg_t Cfg = KltCfgFull,
+    parameter int unsigned Port = 0,
+    localparam int unsigned BufAddrW = $clog2(Cfg.PayloadBufDepth),
+    localparam int unsigned BufLatency = klt_ram_latency(Cfg.PayloadBufDepth, $bits(klt_buf_word_t))
+) (
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic                           start_i,
+    input  klt_ext_ctx_t                   ctx_i,
+    input  logic            [BufAddrW-1:0] base_i,
+    input  klt_widx_t                      frame_words_i,
+    input  logic                           frame_complete_i,
+    input  klt_off_t                       frame_bytes_i,
+    output logic                           busy_o,
+    output logic                           rd_en_o,
+    output logic            [BufAddrW-1:0] rd_addr_o,
+    input  klt_buf_word_t                  rd_data_i,
+    output logic                           ev_valid_o,
+    output klt_event_t                     ev_o,
+    output logic                           finish_o,
+    output klt_ext_result_t                result_o,
+    output logic                           done_o,
+    output logic                           framing_err_o,
+    output logic                           unmapped_o
+);
+
+  localparam int unsigned PrefetchDepth = 4;
+  localparam int unsigned OverlayBytes = CarryMax + 8;
+
+  typedef struct packed {
+    klt_widx_t idx;
+    klt_buf_word_t word;
+  } fetched_t;
+
+  typedef struct packed {
+    logic [8*WinBytes-1:0] bytes;
+    klt_time_t ts;
+    logic upper_lanes;
+    logic [MsgIdxLocW-1:0] index;
+  } stage1_t;
+
+  typedef struct packed {
+    logic [63:0] type_value;
+    logic [63:0] chan_value;
+    logic [63:0] seq_value;
+    logic [63:0] oid_value;
+    logic [40:0] ts_low;
+    logic [39:0] ts_high;
+    logic [32:0] pkt_seq_low;
+  } stage2_t;
+
+  klt_ext_ctx_t ctx_q;
+  logic [BufAddrW-1:0] base_q;
+  logic active_q;
+  klt_off_t payload_end;
+
+  assign payload_end = (frame_complete_i && (frame_bytes_i < ctx_q.payload_end)) ?
+      frame_bytes_i : ctx_q.payload_end;
+
+  // buffer reader
+  klt_widx_t rd_word_q;
+  klt_widx_t last_word;
+  logic [BufLatency-1:0] rd_pipe_valid_q;
+  klt_widx_t [BufLatency-1:0] rd_pipe_idx_q;
+  logic flush;
+  logic [2:0] prefetch_count;
+  logic [2:0] inflight;
+  logic prefetch_push;
+  logic prefetch_valid;
+  logic prefetch_pop;
+  fetched_t prefetch_in;
+  fetched_t prefetch_head;
+  logic returned;
+  logic take;
+  logic in_valid;
+  fetched_t in_word;
+
+  assign last_word = klt_widx_t'((payload_end - 1'b1) >> 3);
+
+  always_comb begin
+    inflight = '0;
+    for (int unsigned i = 0; i < BufLatency; i++) inflight = inflight + 3'(rd_pipe_valid_q[i]);
+  end
+
+  assign rd_en_o = active_q && !flush && (rd_word_q <= last_word) && (rd_word_q < frame_words_i) &&
+      ((prefetch_count + inflight) < 3'(PrefetchDepth));
+  assign rd_addr_o = base_q + BufAddrW'(rd_word_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_word_q <= '0;
+      rd_pipe_valid_q <= '0;
+      rd_pipe_idx_q <= '0;
+    end else begin
+      if (start_i) rd_word_q <= ctx_i.first_word;
+      else if (rd_en_o) rd_word_q <= rd_word_q + 1'b1;
+      rd_pipe_valid_q[0] <= rd_en_o && !flush;
+      rd_pipe_idx_q[0]   <= rd_word_q;
+      for (int unsigned i = 1; i < BufLatency; i++) begin
+        rd_pipe_valid_q[i] <= rd_pipe_valid_q[i-1] && !flush;
+        rd_pipe_idx_q[i]   <= rd_pipe_idx_q[i-1];
+      end
+    end
+  end
+
+  // a returning word goes straight to the window when nothing waits ahead of it
+  assign returned = rd_pipe_valid_q[BufLatency-1] && !flush;
+  assign prefetch_in = '{idx: rd_pipe_idx_q[BufLatency-1], word: rd_data_i};
+  assign in_valid = prefetch_valid || returned;
+  assign in_word = prefetch_valid ? prefetch_head : prefetch_in;
+  assign prefetch_pop = take && prefetch_valid;
+  assign prefetch_push = returned && !(take && !prefetch_valid);
+
+  klt_fifo #(
+      .Width($bits(fetched_t)),
+      .Depth(PrefetchDepth)
+  ) u_prefetch (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (flush || start_i),
+      .push_valid_i(prefetch_push),
+      .push_ready_o(),
+      .push_data_i (prefetch_in),
+      .pop_valid_o (prefetch_valid),
+      .pop_ready_i (prefetch_pop),
+      .pop_data_o  (prefetch_head),
+      .count_o     (prefetch_count)
+  );
+
+  // carry bytes placed at their frame positions ahead of the first new byte
+  logic [OverlayBytes-1:0][7:0] overlay_q;
+  logic [OverlayBytes-1:0] overlay_mask_q;
+  klt_widx_t overlay_word_q;
+  logic [OverlayBytes-1:0][7:0] overlay_d;
+  logic [OverlayBytes-1:0] overlay_mask_d;
+  klt_widx_t start_base;
+  klt_widx_t preload;
+
+  always_comb begin
+    for (int unsigned j = 0; j < OverlayBytes; j++) begin
+      int k;
+      k = int'(j) - int'(ctx_i.start_pos[2:0]);
+      overlay_d[j] = '0;
+      overlay_mask_d[j] = 1'b0;
+      if ((k >= 0) && (k < int'(ctx_i.carry_len)) && (k < int'(CarryMax))) begin
+        overlay_d[j] = ctx_i.carry_bytes[8*k+:8];
+        overlay_mask_d[j] = 1'b1;
+      end
+    end
+  end
+
+  // words wholly made of carried bytes are loaded at start and never read
+  assign start_base = (klt_widx_t'(ctx_i.start_pos >> 3) < ctx_i.first_word) ?
+      klt_widx_t'(ctx_i.start_pos >> 3) : ctx_i.first_word;
+  assign preload = ctx_i.first_word - start_base;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      overlay_q <= '0;
+      overlay_mask_q <= '0;
+      overlay_word_q <= '0;
+    end else if (start_i) begin
+      overlay_word_q <= klt_widx_t'(ctx_i.start_pos >> 3);
+      overlay_q <= overlay_d;
+      overlay_mask_q <= overlay_mask_d;
+    end
+  end
+
+  // byte window
+  logic [WinWords-1:0][63:0] win_data_q;
+  klt_time_t [WinWords-1:0] win_ts_q;
+  klt_widx_t win_base_q;
+  logic [2:0] win_cnt_q;
+  logic [8*WinBytes-1:0] win_bytes;
+
+  assign win_bytes = win_data_q;
+
+  // packet sequence field, taken from the words as they pass
+  logic [63:0] pkt_seq_q;
+  logic pkt_seq_done_q;
+  logic [63:0] pkt_prev_q;
+  klt_off_t pkt_seq_off;
+  klt_widx_t pkt_seq_last;
+
+  logic [8*WinBytes-1:0] pkt_pair;
+  logic [63:0] pkt_seq_value;
+  int unsigned pkt_seq_first;
+
+  assign pkt_seq_off = ctx_q.payload_start + klt_off_t'(ctx_q.profile.pkt_seq_offset);
+  assign pkt_seq_last = klt_widx_t'((pkt_seq_off + klt_off_t'(ctx_q.profile.pkt_seq_width) - 1'b1) >> 3);
+  assign pkt_pair = {{(8 * WinBytes - 128) {1'b0}}, in_word.word.data, pkt_prev_q};
+  assign pkt_seq_first = 32'(pkt_seq_off[2:0]) +
+      ((klt_widx_t'(pkt_seq_off >> 3) == in_word.idx) ? 32'd8 : 32'd0);
+  assign pkt_seq_value = field_value(
+      pkt_pair, pkt_seq_first, ctx_q.profile.pkt_seq_width, ctx_q.profile.pkt_seq_big_endian
+  );
+
+  // message loop: one message decided per cycle
+  klt_off_t pos_q;
+  logic first_q;
+  logic [MsgIdxLocW-1:0] msg_idx_q;
+  klt_widx_t pos_word;
+  klt_off_t limit;
+  klt_widx_t need_last;
+  klt_widx_t need_rel;
+  logic pkt_ok;
+  logic ready;
+  logic [2:0] s;
+  klt_off_t avail;
+  logic [63:0] len_raw;
+  logic signed [MsgLenW+1:0] len_signed;
+  logic len_known;
+  logic len_valid;
+  klt_off_t msg_len;
+  logic fits;
+  logic emit;
+  logic finish;
+  logic ferr;
+  logic chain_fail;
+  logic cut;
+  klt_off_t pos_next;
+  klt_ext_result_t result_d;
+  klt_off_t ts_pos;
+  klt_widx_t ts_rel;
+  logic [8*WinBytes-1:0] msg_bytes;
+
+  assign pos_word = klt_widx_t'(pos_q >> 3);
+  assign limit = ((pos_q + klt_off_t'(CarryMax)) < payload_end) ? pos_q + klt_off_t'(CarryMax) : payload_end;
+  // the word of the first new byte must be in as well, since a carried message takes its time
+  assign need_last = (klt_widx_t'((limit - 1'b1) >> 3) < klt_widx_t'(ts_pos >> 3)) ?
+      klt_widx_t'(ts_pos >> 3) : klt_widx_t'((limit - 1'b1) >> 3);
+  assign need_rel = need_last - pos_word;
+  assign pkt_ok = !ctx_q.profile.seq_per_packet || pkt_seq_done_q || (win_cnt_q == 3'(WinWords)) ||
+      ((win_base_q + klt_widx_t'(win_cnt_q)) > last_word);
+  assign ready = (win_base_q == pos_word) && (klt_widx_t'(win_cnt_q) > need_rel) && pkt_ok;
+  assign s = pos_q[2:0];
+  assign avail = payload_end - pos_q;
+
+  always_comb begin
+    klt_off_t  len_end;
+    int signed min_len;
+    len_end = klt_off_t'(ctx_q.profile.len_field.offset) + klt_off_t'(ctx_q.profile.len_field.width);
+    min_len = (ctx_q.profile.min_len == '0) ? 1 : int'(ctx_q.profile.min_len);
+    len_raw = field_value(
+      win_bytes,
+      int'(s) + int'(ctx_q.profile.len_field.offset),
+      ctx_q.profile.len_field.width,
+      ctx_q.profile.len_field.big_endian
+    );
+    len_signed = $signed({2'b00, len_raw[MsgLenW-1:0]}) + (MsgLenW + 2)'(ctx_q.profile.len_adjust);
+    len_known = 1'b1;
+    len_valid = 1'b1;
+    msg_len = '0;
+    if (ctx_q.forced && first_q) begin
+      msg_len = ctx_q.forced_end - pos_q;
+    end else if (ctx_q.profile.len_field.width == '0) begin
+      msg_len   = klt_off_t'(ctx_q.profile.min_len);
+      len_valid = ctx_q.profile.min_len != '0;
+    end else if (avail < len_end) begin
+      len_known = 1'b0;
+    end else begin
+      msg_len = klt_off_t'(len_signed);
+      len_valid = (len_raw[63:MsgLenW] == '0) && (int'(len_signed) >= min_len) &&
+          (len_signed < (MsgLenW + 2)'(1 << MsgLenW));
+    end
+  end
+
+  assign fits = msg_len <= avail;
+  assign pos_next = pos_q + msg_len;
+
+  always_comb begin
+    emit = 1'b0;
+    finish = 1'b0;
+    ferr = 1'b0;
+    chain_fail = 1'b0;
+    cut = 1'b0;
+    if (active_q) begin
+      if (pos_q > payload_end) begin
+        finish = 1'b1;
+        if (ctx_q.tcp && ctx_q.resync) chain_fail = 1'b1;
+        else ferr = 1'b1;
+      end else if (pos_q == payload_end) begin
+        finish = 1'b1;
+      end else if (ready) begin
+        if (len_known && len_valid && fits) begin
+          emit   = 1'b1;
+          finish = pos_next == payload_end;
+        end else begin
+          finish = 1'b1;
+          if (ctx_q.tcp && ctx_q.resync) chain_fail = 1'b1;
+          else if (ctx_q.tcp && !(len_known && !len_valid)) cut = 1'b1;
+          else ferr = 1'b1;
+        end
+      end
+    end
+  end
+
+  // cut message, its first bytes and what is still to come
+  always_comb begin
+    result_d = '0;
+    result_d.framing_err = ferr;
+    result_d.chain_fail = chain_fail;
+    result_d.cut = cut;
+    result_d.carry_len = (avail < klt_off_t'(CarryMax)) ? CarryLenW'(avail) : CarryLenW'(CarryMax);
+    result_d.carry_remaining = len_known ? 16'(msg_len - avail) : '0;
+    for (int unsigned i = 0; i < CarryMax; i++) begin
+      if (klt_off_t'(i) < avail) result_d.carry_bytes[8*i+:8] = win_bytes[8*(int'(s)+i)+:8];
+    end
+    if (!cut) begin
+      result_d.carry_len = '0;
+      result_d.carry_remaining = '0;
+      result_d.carry_bytes = '0;
+    end
+  end
+
+  // message view and the column of its first byte (first new byte for a carried message)
+  assign ts_pos = (pos_q < ctx_q.first_new) ? ctx_q.first_new : pos_q;
+  assign ts_rel = klt_widx_t'(ts_pos >> 3) - win_base_q;
+
+  always_comb begin
+    msg_bytes = '0;
+    for (int unsigned i = 0; i < WinBytes - 8; i++) msg_bytes[8*i+:8] = win_bytes[8*(int'(s)+i)+:8];
+  end
+
+  // window refill and drop
+  // A word is taken whenever the window had room before this cycle's drop, and the drop then
+  // applies to the window with the new word appended, so the message loop only drives the final shift.
+  klt_widx_t target_word;
+  logic [2:0] shift;
+  logic [2:0] joined_cnt;
+  logic [WinWords:0][63:0] joined_data;
+  klt_time_t [WinWords:0] joined_ts;
+  logic [WinWords-1:0][63:0] win_data_d;
+  klt_time_t [WinWords-1:0] win_ts_d;
+  klt_widx_t win_base_d;
+  logic [2:0] win_cnt_d;
+  logic [63:0] incoming;
+
+  assign target_word = klt_widx_t'((emit ? pos_next : pos_q) >> 3);
+  assign take = active_q && in_valid && (win_cnt_q != 3'(WinWords));
+
+  always_comb begin
+    klt_widx_t rel;
+    incoming = in_word.word.data;
+    rel = in_word.idx - overlay_word_q;
+    for (int unsigned b = 0; b < 8; b++) begin
+      if ((rel < klt_widx_t'(OverlayBytes / 8)) && overlay_mask_q[8*int'(rel)+b]) begin
+        incoming[8*b+:8] = overlay_q[8*int'(rel)+b];
+      end
+    end
+
+    joined_data = {64'h0, win_data_q};
+    joined_ts   = {80'h0, win_ts_q};
+    if (take) begin
+      joined_data[win_cnt_q] = incoming;
+      joined_ts[win_cnt_q]   = in_word.word.ts;
+    end
+    joined_cnt = win_cnt_q + 3'(take);
+  end
+
+  always_comb begin
+    if (target_word >= win_base_q + klt_widx_t'(joined_cnt)) shift = joined_cnt;
+    else shift = 3'(target_word - win_base_q);
+    for (int unsigned i = 0; i < WinWords; i++) begin
+      win_data_d[i] = joined_data[i+int'(shift)];
+      win_ts_d[i]   = joined_ts[i+int'(shift)];
+    end
+    win_base_d = win_base_q + klt_widx_t'(shift);
+    win_cnt_d  = joined_cnt - shift;
+  end
+
+  assign flush = active_q && finish;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctx_q <= '0;
+      base_q <= '0;
+      active_q <= 1'b0;
+      pos_q <= '0;
+      first_q <= 1'b0;
+      msg_idx_q <= '0;
+      win_data_q <= '0;
+      win_ts_q <= '0;
+      win_base_q <= '0;
+      win_cnt_q <= '0;
+      pkt_seq_q <= '0;
+      pkt_seq_done_q <= 1'b0;
+      pkt_prev_q <= '0;
+    end else if (start_i) begin
+      ctx_q <= ctx_i;
+      base_q <= base_i;
+      active_q <= 1'b1;
+      pos_q <= ctx_i.start_pos;
+      first_q <= 1'b1;
+      msg_idx_q <= '0;
+      win_base_q <= start_base;
+      win_cnt_q <= 3'(preload);
+      for (int unsigned i = 0; i < OverlayBytes / 8; i++) win_data_q[i] <= overlay_d[8*i+:8];
+      pkt_seq_q <= '0;
+      pkt_seq_done_q <= ctx_i.profile.pkt_seq_width == '0;
+    end else if (active_q) begin
+      win_data_q <= win_data_d;
+      win_ts_q   <= win_ts_d;
+      win_base_q <= win_base_d;
+      win_cnt_q  <= win_cnt_d;
+      if (emit) begin
+        pos_q <= pos_next;
+        first_q <= 1'b0;
+        msg_idx_q <= msg_idx_q + 1'b1;
+      end
+      if (finish) active_q <= 1'b0;
+      if (take) begin
+        pkt_prev_q <= in_word.word.data;
+        if (!pkt_seq_done_q && (in_word.idx == pkt_seq_last)) begin
+          pkt_seq_q <= pkt_seq_value;
+          pkt_seq_done_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // stage 1: fields of the message
+  logic s1_valid_q;
+  logic s1_done_q;
+  stage1_t s1_q;
+  klt_ext_result_t s1_result_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+      s1_done_q <= 1'b0;
+      s1_q <= '0;
+      s1_result_q <= '0;
+    end else begin
+      s1_valid_q <= emit;
+      s1_done_q  <= flush;
+      if (emit) begin
+        s1_q.bytes <= msg_bytes;
+        s1_q.ts <= (ts_rel < klt_widx_t'(WinWords)) ? win_ts_q[ts_rel] : '0;
+        s1_q.upper_lanes <= ts_pos[2];
+        s1_q.index <= msg_idx_q;
+      end
+      if (flush) s1_result_q <= result_d;
+    end
+  end
+
+  assign finish_o = s1_done_q;
+  assign result_o = s1_result_q;
+
+  logic s2_valid_q;
+  logic s2_done_q;
+  logic s2_framing_err_q;
+  stage2_t s2_q;
+  klt_profile_t profile;
+
+  assign profile = ctx_q.profile;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_valid_q <= 1'b0;
+      s2_done_q <= 1'b0;
+      s2_q <= '0;
+      s2_framing_err_q <= 1'b0;
+    end else begin
+      s2_valid_q <= s1_valid_q;
+      s2_done_q <= s1_done_q;
+      s2_framing_err_q <= s1_done_q && s1_result_q.framing_err;
+      if (s1_valid_q) begin
+        s2_q.type_value <= field_value(
+            s1_q.bytes,
+            32'(profile.type_field.offset),
+            profile.type_field.width,
+            profile.type_field.big_endian
+        );
+        s2_q.chan_value <= field_value(
+            s1_q.bytes,
+            32'(profile.chan_field.offset),
+            profile.chan_field.width,
+            profile.chan_field.big_endian
+        );
+        s2_q.seq_value <= field_value(
+            s1_q.bytes,
+            32'(profile.seq_field.offset),
+            profile.seq_field.width,
+            profile.seq_field.big_endian
+        );
+        s2_q.oid_value <= field_value(
+            s1_q.bytes,
+            32'(profile.oid_field.offset),
+            profile.oid_field.width,
+            profile.oid_field.big_endian
+        );
+        s2_q.ts_low <= {1'b0, s1_q.ts[39:0]} + (s1_q.upper_lanes ? 41'(ctx_q.half_incr) : '0);
+        s2_q.ts_high <= s1_q.ts[79:40];
+        s2_q.pkt_seq_low <= {1'b0, pkt_seq_q[31:0]} + 33'(s1_q.index);
+      end
+    end
+  end
+
+  // stage 2: kind, sequence and the event
+  logic mapped;
+  klt_kind_e mapped_kind;
+  logic keep;
+  logic skip_unmapped;
+  klt_kind_e kind;
+  klt_event_t event_d;
+
+  always_comb begin
+    mapped = 1'b0;
+    mapped_kind = KindNone;
+    for (int i = TypeMapEntries - 1; i >= 0; i--) begin
+      if (profile.type_map[i].valid && (s2_q.type_value == 64'(profile.type_map[i].value))) begin
+        mapped = 1'b1;
+        mapped_kind = profile.type_map[i].kind;
+      end
+    end
+    keep = 1'b1;
+    skip_unmapped = 1'b0;
+    kind = mapped_kind;
+    if (ctx_q.action.role == RoleFeed) begin
+      if (!mapped || !((mapped_kind == KindUpdate) || (mapped_kind == KindSeqOnly))) begin
+        kind = KindSeqOnly;
+        skip_unmapped = 1'b1;
+      end
+    end else begin
+      if (!mapped || !((mapped_kind == KindOrder) || (mapped_kind == KindAck) || (mapped_kind == KindFill))) begin
+        keep = 1'b0;
+        skip_unmapped = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    event_d = '0;
+    event_d.kind = kind;
+    event_d.port = PortW'(Port);
+    event_d.rule = ctx_q.rule;
+    event_d.line_b = ctx_q.action.line_b;
+    event_d.channel = ctx_q.action.channel_from_field ? s2_q.chan_value[ChannelW-1:0] : ctx_q.action.channel;
+    event_d.session = ctx_q.action.session;
+    event_d.seq = profile.seq_per_packet ?
+        {pkt_seq_q[63:32] + 32'(s2_q.pkt_seq_low[32]), s2_q.pkt_seq_low[31:0]} : s2_q.seq_value;
+    event_d.order_id = s2_q.oid_value;
+    event_d.key = ctx_q.key;
+    event_d.ts = {s2_q.ts_high + 40'(s2_q.ts_low[40]), s2_q.ts_low[39:0]};
+    event_d.step_cnt = ctx_q.step_cnt;
+    event_d.stream_a_en = ctx_q.action.stream_a_en;
+    event_d.stream_a = ctx_q.action.stream_a;
+    event_d.stream_b_en = ctx_q.action.stream_b_en;
+    event_d.stream_b = ctx_q.action.stream_b;
+    event_d.stream_c_en = ctx_q.action.stream_c_en;
+    event_d.stream_c = ctx_q.action.stream_c;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ev_valid_o <= 1'b0;
+      ev_o <= '0;
+      done_o <= 1'b0;
+      unmapped_o <= 1'b0;
+      framing_err_o <= 1'b0;
+    end else begin
+      ev_valid_o <= s2_valid_q && keep;
+      if (s2_valid_q) ev_o <= event_d;
+      unmapped_o <= s2_valid_q && skip_unmapped;
+      done_o <= s2_done_q;
+      framing_err_o <= s2_framing_err_q;
+    end
+  end
+
+  assign busy_o = active_q || s1_valid_q || s1_done_q || s2_valid_q || s2_done_q;
+
+`ifndef SYNTHESIS
+  a_window_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      take |-> in_word.idx == win_base_q + klt_widx_t'(win_cnt_q));
+  a_position_advances :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) emit |-> msg_len != '0);
+  a_no_start_while_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !busy_o);
+  a_carry_fits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      start_i |-> ctx_i.carry_len <= CarryLenW'(CarryMax));
+  a_preload_is_carry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      start_i |-> preload <= klt_widx_t'(OverlayBytes / 8 - 1));
+`endif
+
+endmodule
