@@ -41,7 +41,7 @@ package klt_pkg;
       NumStreams: 64,
       NumBins: 1024,
       NumPct: 3,
-      EventFifoDepth: 64,
+      EventFifoDepth: 256,
       PayloadBufDepth: 512,
       HistQueueDepth: 64,
       MergerSkewCycles: 384,

@@ -1,0 +1,205 @@
+Kiskadee-LTAP interface specification
+=====================================
+
+Kiskadee-LTAP is a receive-only latency tap with eight 25GbE ports. Each port
+delivers one 64-bit XGMII word with eight control bits per cycle of a single
+390.625 MHz clock (2.56 ns). The same clock runs the measurement pipeline, the
+AXI4-Lite register port and the 256-bit AXI4 write master. The block never
+transmits on the ports and never reads host memory.
+
+Frames are delineated, checked and timestamped per port, parsed into message
+events with the configured flow rules and extractor profiles, merged into one
+order by key, paired by the feed store and the order table into measurements,
+binned, counted in per-interval histograms, tracked for percentiles and alarms,
+and exported to host memory as records, snapshots and alarm records.
+
+This document states what is visible at the ports and registers. The sections
+of each unit follow the common definitions below.
+
+Ports
+-----
+
+The top module is ``klt_top``. It takes the configuration struct ``Cfg``
+(``klt_pkg::klt_cfg_t``) and the AXI request and response structs as type
+parameters. The field names of those structs are the ones of
+``klt_pkg::klt_axil_req_t``, ``klt_axil_rsp_t``, ``klt_axi_req_t`` and
+``klt_axi_rsp_t``. A user type must keep those names.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 12 56
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk_i``
+     - in
+     - 1
+     - 390.625 MHz clock for the whole block
+   * - ``rst_ni``
+     - in
+     - 1
+     - active-low reset, asserted asynchronously, released on the clock
+       inside the block; also ARESETn of both AXI interfaces
+   * - ``xgmii_rxd_i``
+     - in
+     - 8 x 64
+     - receive data per port, lane i in bits 8i+7:8i, lane 0 first on the wire
+   * - ``xgmii_rxc_i``
+     - in
+     - 8 x 8
+     - receive control per port, bit i for lane i
+   * - ``pps_i``
+     - in
+     - 1
+     - pulse per second, asynchronous, rising edge captured
+   * - ``axil_req_i`` / ``axil_rsp_o``
+     - in / out
+     - struct
+     - AXI4-Lite slave, 32-bit address and data
+   * - ``axi_req_o`` / ``axi_rsp_i``
+     - out / in
+     - struct
+     - AXI4 master, 64-bit address, 256-bit data, write channels only
+       (``ar_valid`` is always low)
+   * - ``irq_o``
+     - out
+     - 1
+     - level interrupt, OR of the enabled interrupt status bits
+
+Configurations
+--------------
+
+Two configurations are shipped. ``KltCfgFull`` is the product. ``KltCfgReduced``
+keeps every format and shrinks the storage for layout.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Full
+     - Reduced
+   * - ports
+     - 8
+     - 8
+   * - flow rules, extractor profiles
+     - 64, 8
+     - 16, 4
+   * - feed channels, ring entries each
+     - 4, 16,384
+     - 4, 256
+   * - order table sets x ways
+     - 4,096 x 4
+     - 64 x 4
+   * - measurement streams
+     - 64
+     - 4
+   * - bins per stream, percentiles per stream
+     - 1,024, 3
+     - 1,024, 3
+   * - event FIFO per port, histogram queue
+     - 256, 64
+     - 64, 64
+   * - merger skew
+     - 384 cycles
+     - 384 cycles
+
+Time formats
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Quantity
+     - Format
+     - Notes
+   * - time
+     - 64.16 ns
+     - published by the time base, carried by every event
+   * - stored time
+     - 40.16 ns
+     - kept in the tables; a latency computed from stored times is exact
+       while the true difference is under 2^39 ns
+   * - tap time, key
+     - 32 bits
+     - free-running count of 1.28 ns columns, two per cycle, zero at reset
+       release, never stepped or slewed; compared modulo 2^32 as a signed
+       difference
+   * - age stamp
+     - key bits 31..10
+     - 1.31 us units; every age limit is programmed in these units
+   * - latency
+     - signed 41.16 ns
+     - difference of two stored times
+   * - log2
+     - 5.18
+     - of a latency in ns
+   * - percentile q
+     - 0.24 fraction
+     - rank q*N is computed exactly in 32.24
+
+A frame's key is the tap time of the column that holds its /S/ character, and
+every message carries the key of its frame. A message completed from a TCP
+carry carries the key of the segment that completes it. Keys of one port never
+decrease.
+
+Bins and percentiles
+--------------------
+
+A stream's histogram has 1,024 bins of 32-bit saturating counts. Bin 0 counts
+latencies below 1 ns. A latency L with 1 <= L < 2^30 ns falls in bin
+1 + floor(32 log2 L). Bin 961 counts latencies of 2^30 ns and above. Bins 962 to
+1023 always read zero. Bins are exact. A latency exactly on a power of two
+2^k falls in bin 1 + 32k.
+
+For a percentile q of a stream with N counted samples the rank is q*N, and the
+percentile's bin is the lowest m with cum(m-1) < q*N <= cum(m), where cum(m) is
+the number of samples in bins 0 to m. The exact scan, the tracker and the
+conversion unit all use this rule. Negative latencies are counted per stream
+and never binned. For the sum of log2, an underflow sample counts as 0 and an
+overflow sample as 30.
+
+Intervals
+---------
+
+Interval boundaries fall on integer multiples of the interval length in time
+base nanoseconds. When the time base reaches a boundary it records the tap time
+of that cycle as the boundary key. A measurement belongs to the interval in
+which the key of its closing message falls. A frame is parsed with the flow
+rules in force at its key. A boundary that comes fewer than 262,144 cycles of
+tap time after the last accepted one is ignored and counted, and that interval
+runs to the next multiple. This keeps a time-base step from swapping histogram
+copies before the previous exact scan has cleared one.
+
+Reset
+-----
+
+``rst_ni`` resets the whole block. There is one clock domain and one reset, so
+no part of the block is reset alone. While ``rst_ni`` is low the AXI4-Lite
+ready and valid outputs are low, the AXI4 master's valid outputs are low and
+XGMII input is ignored. Registers are writable in the first cycle after the
+release. The RAM-backed tables then run an initialization sweep, and every port
+discards and counts frames until the init done status bit is set. A reset in
+mid-traffic abandons everything in flight, including AXI4 bursts, so the
+interconnect ports attached to the block must be reset with it. To reset the
+block while the host stays up, software disables the rings and waits for the
+DMA idle status before asserting ``rst_ni``.
+
+Unit behaviour
+--------------
+
+.. toctree::
+   :maxdepth: 1
+
+   interface/frontend
+   interface/timebase
+   interface/parser
+   interface/flow
+   interface/merger
+   interface/tables
+   interface/histogram
+   interface/tracker
+   interface/export
+   interface/registers
