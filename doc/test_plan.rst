@@ -1,0 +1,262 @@
+Top-level test plan
+===================
+
+The top-level tests drive ``klt_top`` through a C++ harness under Verilator and
+compare everything the block writes to host memory, and every counter it
+exposes, with a transaction-level reference model. The model and the tests are
+written from the interface specification alone. A disagreement between the
+block and the model is settled by the specification.
+
+Harness
+-------
+
+The harness runs one ``eval`` per clock edge at 390.625 MHz and starts every
+test from random initial state (``+verilator+rand+reset+2``) with the seed given
+by ``+seed``. Assertions are enabled from the end of the first reset. The
+harness contains these components.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Component
+     - Behaviour
+   * - XGMII driver
+     - one per port. Sends pcap frames with preamble, SFD, a computed FCS and
+       /T/, starting /S/ in lane 0 or 4 only, no earlier than the frame's pcap
+       time and with at least 12 idle bytes between frames, /T/ included
+       (configurable). Injects a bad FCS, /E/, truncation by the next /S/,
+       runts, oversize frames and local fault ordered sets.
+   * - AXI4-Lite master
+     - one access at a time, AW and W together, addresses and fields from
+       ``klt_regs.h``. Logs the handshake cycle of every write, from which the
+       model takes the time base settings (they act two cycles later).
+   * - Host memory
+     - AXI4 write slave with configurable AW and W ready probability, write
+       response latency and SLVERR injection on a chosen burst. Checks every
+       burst: size 32 bytes, INCR, at most 16 beats, no 4 KB crossing, WLAST on
+       the last beat, at most 16 bursts outstanding, ``ar_valid`` never high, and
+       no valid output during reset.
+   * - Ring reader
+     - reads every entry below ``RING_PRODUCER`` of the record, snapshot and
+       alarm rings and decodes them with the layouts of the export section.
+
+Stimulus is written by ``dv/stim/klt_stim.py`` (scapy) into
+``dv/tests/cases/`` when a test starts. A pcap packet's time is the earliest
+start of its frame in ns after the start of traffic. The message format is
+defined by the test's extractor profiles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Item
+     - Definition
+   * - update
+     - 12 bytes: length (2, big-endian), type 0x55, channel (1), sequence
+       number (8, big-endian)
+   * - order, ack, fill
+     - 20 bytes: length, type 0x4F, 0x41 or 0x46, channel, sequence number
+       (the cited update on an order), client order ID (8, big-endian)
+   * - heartbeat
+     - an update layout with type 0x48, not mapped, so a seq-only event
+   * - feed lines
+     - line A on even ports (UDP port 6000), line B on odd ports (UDP port
+       6001), channel taken from the message
+   * - order session 0
+     - TCP, outbound on port 2 (destination port 9000), inbound on port 3
+       (source port 9000)
+   * - streams
+     - 0 A/B, 1 B-leads, 2 tick-to-trade, 3 order-to-ack, 4 order-to-first-fill
+
+Model
+-----
+
+The model (``dv/model``) takes the frames as they went on the wire, with the
+cycle of each /S/, and the register writes. It computes the time base exactly
+(internal value in 2^-32 ns, increments and steps as written, boundaries with
+the spacing rule), the timestamp and key of every frame and message, the
+front-end verdict, header parsing and rule matching, message extraction with
+TCP tracking (retransmission, gaps with resynchronization, carry), the merge
+by key with the boundary tokens, the feed rings and order table with every
+outcome of the tables section, exact bins, per-interval histograms and
+statistics, the exact scan, the converted values, the threshold alarms and the
+counters.
+
+Only one constant is taken from the block: the cycle in which the time base
+leaves reset, found from a ``TB_TIME``/``TB_TAP`` read at start-up, because the
+depth of the reset synchronizer is not specified. It must lie within four
+cycles of the release of ``rst_ni``.
+
+Checks
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Check
+     - Rule
+   * - records
+     - count and order equal to the model's enabled records. Every field is
+       compared: kind, outcome, port, line, rule, channel, ``meas_valid``,
+       stream and bin of measurements, interval, insert status of orders,
+       step count, timestamp and latency.
+   * - counters
+     - every front-end, parser, merger, feed, order, histogram drop and record
+       write counter equals the model. Probe, scrub, link-fault and stale
+       write-back counts are not predicted. A frame with a bad verdict is
+       still parsed for the counters, as the parser section requires.
+   * - live statistics
+     - ``LIVE_*`` of streams 0 to 5 after traffic: count, negatives, minimum,
+       maximum and sum exact, sum of log2 within N x 2^-12.
+   * - results window
+     - after a snapshot, the 16 words of streams 0 to 7 read through
+       ``RES_ADDR``/``RES_DATA``: interval, count, stream word and exact bins
+       exact, values within 0.1%
+   * - snapshots
+     - for every finished interval: header times, every bin exact, trailer
+       statistics as above, rank, bin, below and bin count of the scan exact,
+       geometric mean and percentile values within 0.1%, ``miss`` consistent
+       with marker and bin.
+   * - NumPy
+     - ``dv/top/pct_check.py`` recomputes every exported bin and every
+       percentile bin from the records with ``numpy.percentile`` (inverted CDF)
+       and from the rank rule, and both must equal the scan.
+   * - alarms
+     - every alarm record equal to the model's in stream, percentile,
+       threshold, count, interval, merger index and time. A marker more than
+       one bin from the exact percentile is printed.
+   * - invariants
+     - per-port timestamps in the records never decrease between steps, no
+       order is recorded twice, and the snapshot counts equal the binned
+       records of each interval.
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Test
+     - Stimulus and purpose
+   * - ``top_regs``
+     - reset value, read/write pattern and byte strobes of every register in
+       the header, read-only and unmapped addresses, counter clamp, CTRL
+       commands, interrupt enable and clear, correction write while enabled,
+       time and tap rate, an access in the first cycle after two resets, and a
+       reset restoring every register
+   * - ``top_pps``
+     - three PPS pulses: ``TB_PPS_TIME`` is the time of the cycle that
+       samples the last rising edge, ``TB_PPS_COUNT`` is 3 and the PPS
+       interrupt is raised
+   * - ``top_single_ab``
+     - one update on line A and its B copy 300 ns later
+   * - ``top_feed_mix``
+     - two channels with several messages per packet, gaps, duplicates, B
+       leading, missing B copies, heartbeats, a bad FCS and an /E/ frame
+   * - ``top_orders``
+     - a feed and one TCP session with orders, acks, partial fills,
+       retransmissions with full and partial overlap and messages cut across
+       segments
+   * - ``top_feed_orders``
+     - the two above together
+   * - ``top_tcp_gap``
+     - a TCP gap resynchronized at a message boundary and a gap into the middle
+       of a message (skipped and counted)
+   * - ``top_tcp_back_to_back``
+     - 40 segments of one session at the minimum gap, each ending inside a
+       message, one of them with a bad FCS and sent again at once: no gap, no
+       loss
+   * - ``top_ab_lead``
+     - A leads by 300 ns on 90% of the messages and B by 40 ns on the rest,
+       with a +20 ns correction on line A: A and B wins and the B-leads stream
+   * - ``top_errors``
+     - bad FCS, /E/, truncation, runt and oversize frames among good ones
+   * - ``top_pow2``
+     - with a 4 ns increment, A/B differences of exactly 4 ns to 65,536 ns:
+       every power of two lands in its octave's first bin
+   * - ``top_seq_wrap``
+     - a sequence number 16,384 above a stored one takes its entry; the old B
+       copy is stale and an order citing the old number is expired
+   * - ``top_negative_step``
+     - a backward step of 50 us between an order and its ack: the ack is
+       negative, counted and not binned, and the step count shows in the
+       records
+   * - ``top_order_before_b``
+     - an order cites an update between its A and B copies
+   * - ``top_aging``
+     - age limits of 5 units (6.55 us): an order and an ack that find dead
+       entries are expired, a B copy after the limit is a new first arrival
+   * - ``top_swap_inflight``
+     - 700 us intervals, A/B pairs with equal differences every 40 ns
+       straddling the first boundary: every measurement is counted once in the
+       interval of its key
+   * - ``top_apply``
+     - new streams on both feed rules and a new p50 written to the shadow
+       copies and applied at the first boundary: records before the boundary
+       key use the old streams, later ones the new, and each snapshot uses its
+       interval's percentiles
+   * - ``top_swap_load``
+     - 700 us intervals, full-load bursts on all ports across two
+       boundaries: exact histograms of every interval and the NumPy check
+   * - ``top_full_load``
+     - eight ports of back-to-back 64-byte frames with write responses after
+       250 cycles: nothing dropped, and the delay from the last byte of the
+       message named by the first alarm record (the 3,000th A/B sample) to
+       ``irq_o``, which must be at most 98 cycles (96 plus the status and
+       interrupt registers)
+   * - ``top_reset_traffic``
+     - reset in mid-traffic with the host memory reset alongside, an access in
+       the first cycle after it, then new traffic compared in full
+   * - ``top_random``
+     - random feed and order traffic with frame errors, AXI ready probability
+       0.6 and 0.7 and write responses after 1 to 250 cycles
+   * - ``top_random_seed2``, ``top_random_seed3``
+     - as ``top_random`` with other stimulus seeds (``+case_seed``)
+   * - ``top_random_errors``
+     - as ``top_random`` with a SLVERR on one record burst: the ring stops
+       with the error status and interrupt, and the records before it are
+       correct
+
+Cover points
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Cover point
+     - Test
+   * - every record outcome (stored, measured, negative, expired, missing,
+       stale, unmatched, duplicate, subsequent fill, late fill)
+     - ``top_feed_mix``, ``top_orders``, ``top_seq_wrap``, ``top_negative_step``
+   * - every insert status but overflow
+     - ``top_orders``
+   * - dead entries in both tables
+     - ``top_aging``
+   * - shadow apply at a boundary
+     - ``top_apply``
+   * - A win, B win, B-leads stream
+     - ``top_feed_mix``
+   * - seq-only event (unmapped type on a feed rule)
+     - ``top_feed_mix``
+   * - TCP retransmission, partial overlap, carry, gap, resync failure
+     - ``top_orders``, ``top_tcp_gap``
+   * - each front-end error flag
+     - ``top_errors``
+   * - frame starting in lane 4
+     - every test at the 12-byte gap
+   * - interval swap, snapshot, NumPy check
+     - ``top_swap_inflight``, ``top_swap_load``
+   * - alarm record and interrupt
+     - ``top_full_load``
+   * - power-of-two latency
+     - ``top_pow2``
+   * - negative latency from a time-base step
+     - ``top_negative_step``
+   * - AXI backpressure, long write response, SLVERR
+     - ``top_random``, ``top_random_errors``
+   * - reset in mid-traffic, access in the first cycle after reset
+     - ``top_reset_traffic``, ``top_regs``

@@ -1,0 +1,976 @@
+#include "klt_model.h"
+
+#include <algorithm>
+#include <cmath>
+#include <cstring>
+
+#include "klt_regs.h"
+
+namespace kltm {
+
+const char *kind_name(int kind) {
+  static const char *names[] = {"none", "update", "order", "ack", "fill", "seq-only", "?", "token"};
+  return (kind >= 0 && kind < 8) ? names[kind] : "?";
+}
+
+const char *outcome_name(int outcome) {
+  static const char *names[] = {"none",    "stored",    "measured",   "negative", "expired",  "missing",
+                                "stale",   "unmatched", "duplicate",  "subsequent", "late-fill", "dropped"};
+  return (outcome >= 0 && outcome < 12) ? names[outcome] : "?";
+}
+
+u32 crc32(const u8 *data, size_t length) {
+  static u32 table[256];
+  static bool ready = false;
+  if (!ready) {
+    for (u32 n = 0; n < 256; n++) {
+      u32 c = n;
+      for (int k = 0; k < 8; k++) c = (c & 1) ? 0xEDB88320u ^ (c >> 1) : c >> 1;
+      table[n] = c;
+    }
+    ready = true;
+  }
+  u32 crc = 0xFFFFFFFFu;
+  for (size_t i = 0; i < length; i++) crc = table[(crc ^ data[i]) & 0xFF] ^ (crc >> 8);
+  return crc ^ 0xFFFFFFFFu;
+}
+
+// bins
+
+unsigned bin_of(i128 latency) {
+  const i128 one = (i128)1 << TimeFrac;
+  if (latency < one) return 0;
+  if (latency >= (one << 30)) return BinOverflow;
+  int exponent = 0;
+  while ((latency >> (TimeFrac + exponent + 1)) != 0) exponent++;
+
+  // the sub-bin edges 2^(j/32) are irrational for j > 0, so only j = 0 can tie
+  long double mantissa = (long double)(u64)latency / (long double)((u64)1 << (TimeFrac + exponent));
+  unsigned sub = 0;
+  for (unsigned j = 1; j < 32; j++) {
+    if (mantissa >= powl(2.0L, (long double)j / 32.0L)) sub = j;
+  }
+  return 1 + 32 * exponent + sub;
+}
+
+double bin_edge_ns(unsigned bin) {
+  if (bin == 0) return 0.0;
+  return std::exp2((double)(bin - 1) / 32.0);
+}
+
+double log2_of(i128 latency) {
+  unsigned bin = bin_of(latency);
+  if (bin == 0) return 0.0;
+  if (bin == BinOverflow) return 30.0;
+  return (double)std::log2((long double)(u64)latency / 65536.0L);
+}
+
+PctResult percentile(const std::vector<u64> &bins, u64 count, u32 q) {
+  PctResult result;
+  if (count == 0) return result;
+  result.empty = false;
+  result.rank = (u128)q * count;
+  u128 cum = 0;
+  for (unsigned m = 0; m < bins.size(); m++) {
+    u128 next = cum + bins[m];
+    if ((cum << QFrac) < result.rank && result.rank <= (next << QFrac)) {
+      result.bin = m;
+      result.below = (u64)cum;
+      result.bin_count = bins[m];
+      break;
+    }
+    cum = next;
+  }
+  result.value_ns = pct_value_ns(result);
+  return result;
+}
+
+double pct_value_ns(const PctResult &result) {
+  if (result.empty || result.bin == 0 || result.bin >= (unsigned)BinOverflow || result.bin_count == 0) return 0.0;
+  long double fraction = ((long double)result.rank / (long double)(1u << QFrac) - (long double)result.below) /
+                         (long double)result.bin_count;
+  return (double)exp2l(((long double)result.bin - 1.0L + fraction) / 32.0L);
+}
+
+// time base
+
+u64 Model::incr_at(i64 k) const {
+  u64 value = 0x28F5C28F6ull;
+  for (const auto &change : incr_changes)
+    if (tb_cycle(change.first) <= k) value = change.second;
+  return value;
+}
+
+// sum of I(k) for k = -1 .. last
+i128 Model::incr_sum(i64 last) const {
+  if (last < -1) return 0;
+  std::vector<std::pair<i64, u64>> pieces = {{-1, 0x28F5C28F6ull}};
+  for (const auto &change : incr_changes) pieces.push_back({std::max<i64>(tb_cycle(change.first), -1), change.second});
+  i128 sum = 0;
+  for (size_t i = 0; i < pieces.size(); i++) {
+    i64 from = pieces[i].first;
+    i64 to = i + 1 < pieces.size() ? pieces[i + 1].first - 1 : last;
+    to = std::min(to, last);
+    if (to >= from) sum += (i128)pieces[i].second * (i128)(to - from + 1);
+  }
+  return sum;
+}
+
+// internal time A(n) in 2^-32 ns
+i128 Model::fine(i64 n) const {
+  if (n <= 3) return 0;
+  i128 value = incr_sum(n - 5);
+  for (const Step &step : steps)
+    if (step.fire && (i64)step.fire + 4 <= n) value += step.offset << 16;
+  return value;
+}
+
+unsigned Model::step_count(i64 n) const {
+  unsigned count = 0;
+  for (const Step &step : steps)
+    if (step.fire && (i64)step.fire + 4 <= n) count++;
+  return count;
+}
+
+i64 Model::first_reaching(i64 from, i128 time, i64 limit) const {
+  if (now(from) >= time) return from;
+  i64 stride = 1;
+  i64 low = from;
+  i64 high = from + 1;
+  while (high < limit && now(high) < time) {
+    low = high;
+    stride *= 2;
+    high = from + stride;
+  }
+  if (high >= limit && now(limit) < time) return -1;
+  high = std::min(high, limit);
+  while (high - low > 1) {
+    i64 mid = low + (high - low) / 2;
+    if (now(mid) >= time)
+      high = mid;
+    else
+      low = mid;
+  }
+  return high;
+}
+
+void Model::compute_steps() {
+  std::sort(steps.begin(), steps.end(), [](const Step &a, const Step &b) { return a.arm_cycle < b.arm_cycle; });
+  for (Step &step : steps) step.fire = 0;
+  for (Step &step : steps) {
+    i64 from = tb_cycle(step.arm_cycle) + 2;
+    i64 fire = first_reaching(from, step.at, from + (1ll << 40));
+    step.fire = fire > 0 ? (u64)fire : 0;
+  }
+}
+
+bool Model::aged(u32 stamp, u64 key, u32 limit) const {
+  u32 now = (u32)(key >> 10) & 0x3FFFFF;
+  u32 age = (now - stamp) & 0x3FFFFF;
+  return age > limit;
+}
+
+unsigned Model::order_set(unsigned session, u64 order_id) const {
+  unsigned bits = 0;
+  while ((1u << bits) < cfg.order_sets) bits++;
+  u32 salt = cfg.order_salt;
+  u128 key = ((u128)(session & 0x3F) << 64) | order_id;
+  u128 pattern = ((u128)(salt & 0x3F) << 64) | ((u128)salt << 32) | salt;
+  key ^= pattern;
+  unsigned set = 0;
+  for (unsigned at = 0; at < 70; at += bits) set ^= (unsigned)(key >> at) & ((1u << bits) - 1);
+  return set;
+}
+
+void Model::count_feed(unsigned channel, unsigned item, u64 amount) { counters.add(KLT_CNT_FEED(channel, item), amount); }
+
+// front end
+
+static u64 read_field(const u8 *data, size_t available, unsigned offset, unsigned width, bool big_endian) {
+  u64 value = 0;
+  for (unsigned i = 0; i < width; i++) {
+    unsigned at = big_endian ? offset + i : offset + width - 1 - i;
+    u8 byte = at < available ? data[at] : 0;
+    value = (value << 8) | byte;
+  }
+  return value;
+}
+
+void Model::front_end(const WireFrame &frame, u64 index) {
+  const PortCfg &port = cfg.port[frame.port];
+  size_t length = frame.bytes.size();
+  if (!port.enable) {
+    counters.add(KLT_CNT_FE(frame.port, KLT_CNT_FE_DISCARD));
+    return;
+  }
+
+  // every flag counts on its own
+  bool cut = length > port.max_len;
+  if (cut) length = 8 * (port.max_len / 8 + 1);
+  bool ended_at_t = !frame.truncated && !frame.ended_other;
+  bool crc_bad = ended_at_t && !cut && crc32(frame.bytes.data(), length) != 0x2144DF1Cu;
+  bool runt = length < 64;
+  bool oversize = length > port.max_len;
+  bool err_char = frame.err_char || frame.ended_other;
+  bool good = !crc_bad && !runt && !oversize && !err_char && !frame.truncated;
+  counters.add(KLT_CNT_FE(frame.port, KLT_CNT_FE_FRAME));
+  if (good) counters.add(KLT_CNT_FE(frame.port, KLT_CNT_FE_BYTES), length);
+  if (crc_bad) counters.add(KLT_CNT_FE(frame.port, KLT_CNT_FE_CRC_ERR));
+  if (runt) counters.add(KLT_CNT_FE(frame.port, KLT_CNT_FE_RUNT));
+  if (oversize) counters.add(KLT_CNT_FE(frame.port, KLT_CNT_FE_OVERSIZE));
+  if (err_char) counters.add(KLT_CNT_FE(frame.port, KLT_CNT_FE_ERR_CHAR));
+  if (frame.truncated) counters.add(KLT_CNT_FE(frame.port, KLT_CNT_FE_TRUNCATED));
+  // the parser still works on a bad frame and counts it, then rolls its events back
+  if (!good) {
+    counting_only_ = true;
+    rules_ = &cfg;
+    if (length >= 18) parse(frame, index, 0, 0);
+    counting_only_ = false;
+    return;
+  }
+
+  i64 start = tb_cycle(frame.cycle);
+  i128 correction = (i128)port.corr_ps * 65536;
+  i128 rounded = correction >= 0 ? (correction + 500) / 1000 : -((-correction + 500) / 1000);
+  i128 ts = now(start) + (frame.lane4 ? half_incr(start) : 0) + rounded;
+  u64 key = 2 * (u64)start + (frame.lane4 ? 1 : 0);
+  port_ts[frame.port].push_back(ts);
+  correction_ = rounded;
+  rules_ = key >= apply_key_ ? &applied : &cfg;
+  parse(frame, index, key, step_count(start));
+}
+
+// parser
+
+static bool prefix_match(u32 address, u32 prefix, unsigned length) {
+  if (length == 0) return true;
+  if (length >= 32) return address == prefix;
+  return ((address ^ prefix) >> (32 - length)) == 0;
+}
+
+void Model::parse(const WireFrame &frame, u64 index, u64 key, unsigned step_cnt) {
+  const u8 *b = frame.bytes.data();
+  size_t delivered = std::min(frame.bytes.size(), (size_t)8 * (cfg.port[frame.port].max_len / 8 + 1));
+  size_t frame_end = delivered >= 4 ? delivered - 4 : 0;
+  auto count = [&](unsigned item) { counters.add(KLT_CNT_PARSER(frame.port, item)); };
+
+  // ethernet and up to two vlan tags
+  if (delivered <= 24) return count(KLT_CNT_PARSER_NON_IP);
+  size_t at = 12;
+  bool vlan_valid = false;
+  unsigned vlan_id = 0;
+  unsigned ethertype = (b[at] << 8) | b[at + 1];
+  int tags = 0;
+  while (ethertype == 0x8100 || ethertype == 0x88A8) {
+    if (++tags > 2 || at + 8 > delivered) return count(KLT_CNT_PARSER_NON_IP);
+    if (!vlan_valid) vlan_id = ((b[at + 2] << 8) | b[at + 3]) & 0xFFF;
+    vlan_valid = true;
+    at += 4;
+    ethertype = (b[at] << 8) | b[at + 1];
+  }
+  at += 2;
+  if (ethertype != 0x0800) return count(KLT_CNT_PARSER_NON_IP);
+
+  // ipv4
+  const u8 *ip = b + at;
+  if (at + 20 > delivered || (ip[0] >> 4) != 4 || (ip[0] & 0xF) < 5) return count(KLT_CNT_PARSER_IP_BAD_CKSUM);
+  unsigned ihl = (ip[0] & 0xF) * 4;
+  if (at + ihl > delivered) return count(KLT_CNT_PARSER_IP_BAD_CKSUM);
+  u32 sum = 0;
+  for (unsigned i = 0; i < ihl; i += 2) sum += (ip[i] << 8) | ip[i + 1];
+  while (sum >> 16) sum = (sum & 0xFFFF) + (sum >> 16);
+  if (sum != 0xFFFF) return count(KLT_CNT_PARSER_IP_BAD_CKSUM);
+  unsigned proto = ip[9];
+  unsigned total = (ip[2] << 8) | ip[3];
+  size_t payload_end = std::min(at + total, frame_end);
+  size_t l4_at = at + ihl;
+  size_t header = 0;
+  if (proto == 17 || proto == 6) {
+    header = 8;
+    if (proto == 6) {
+      if (l4_at + 13 > delivered) return count(KLT_CNT_PARSER_IP_BAD_CKSUM);
+      header = (size_t)(b[l4_at + 12] >> 4) * 4;
+      if (header < 20) return count(KLT_CNT_PARSER_IP_BAD_CKSUM);
+    }
+    size_t last_word = (l4_at + header - 1) / 8;
+    if (delivered <= 8 * last_word || l4_at + header > payload_end) return count(KLT_CNT_PARSER_IP_BAD_CKSUM);
+  }
+  if ((ip[6] & 0x20) || (((ip[6] & 0x1F) << 8) | ip[7])) return count(KLT_CNT_PARSER_IP_FRAGMENT);
+  if (proto != 6 && proto != 17) return count(KLT_CNT_PARSER_NON_UDP_TCP);
+
+  // rule lookup
+  const u8 *l4 = b + l4_at;
+  u32 src = ((u32)ip[12] << 24) | (ip[13] << 16) | (ip[14] << 8) | ip[15];
+  u32 dst = ((u32)ip[16] << 24) | (ip[17] << 16) | (ip[18] << 8) | ip[19];
+  unsigned sport = (l4[0] << 8) | l4[1];
+  unsigned dport = (l4[2] << 8) | l4[3];
+  int hit = -1;
+  for (unsigned r = 0; r < rules_->num_rules && hit < 0; r++) {
+    const Rule &rule = rules_->rules[r];
+    if (!rule.valid || !((rule.port_mask >> frame.port) & 1)) continue;
+    if (rule.vlan_en && (!vlan_valid || vlan_id != rule.vlan_id)) continue;
+    if (!prefix_match(src, rule.src_ip, rule.src_plen)) continue;
+    if (!prefix_match(dst, rule.dst_ip, rule.dst_plen)) continue;
+    if (rule.proto != proto) continue;
+    if (rule.sport_en && rule.sport != sport) continue;
+    if (rule.dport_en && rule.dport != dport) continue;
+    hit = (int)r;
+  }
+  if (hit < 0 || rules_->rules[hit].action.role == RoleNone) return count(KLT_CNT_PARSER_NO_RULE);
+  if (counting_only_) count(KLT_CNT_PARSER_ROLLBACK);
+
+  const Rule &rule = rules_->rules[hit];
+  size_t payload_offset = l4_at + header;
+  bool tcp = proto == 6;
+  u32 tcp_seq = tcp ? ((u32)l4[4] << 24) | (l4[5] << 16) | (l4[6] << 8) | l4[7] : 0;
+  bool syn = tcp && (l4[13] & 0x02);
+  extract(rule, hit, frame, index, b + payload_offset, payload_end - payload_offset, payload_offset, key, step_cnt,
+          tcp, tcp_seq, syn);
+}
+
+void Model::make_event(const Rule &rule, int rule_index, const WireFrame &frame, u64 index, const u8 *message,
+                       size_t available, unsigned msg_index, i128 ts, u64 key, unsigned step_cnt,
+                       const u8 *packet_payload, size_t packet_length) {
+  const Profile &profile = rules_->profiles[rule.action.profile];
+  unsigned type = (unsigned)read_field(message, available, profile.type.offset, profile.type.width,
+                                       profile.type.big_endian);
+  int kind = KindNone;
+  for (const TypeMap &map : profile.type_map) {
+    if (map.valid && map.value == type) {
+      kind = map.kind;
+      break;
+    }
+  }
+  bool feed = rule.action.role == RoleFeed;
+  bool usable = feed ? (kind == KindUpdate || kind == KindSeqOnly)
+                     : (kind == KindOrder || kind == KindAck || kind == KindFill);
+  if (!usable) {
+    counters.add(KLT_CNT_PARSER(frame.port, KLT_CNT_PARSER_UNMAPPED));
+    if (!feed) return;
+    kind = KindSeqOnly;
+  }
+  counters.add(KLT_CNT_PARSER(frame.port, KLT_CNT_PARSER_MESSAGES));
+  if (counting_only_) return;
+  Event event;
+  event.kind = kind;
+  event.port = frame.port;
+  event.rule = rule_index;
+  event.line_b = rule.action.line_b;
+  event.session = rule.action.session;
+  event.action = rule.action;
+  event.key = key;
+  event.ts = ts;
+  event.step_cnt = step_cnt;
+  event.frame_index = index;
+  u64 channel = read_field(message, available, profile.chan.offset, profile.chan.width, profile.chan.big_endian);
+  event.channel = rule.action.channel_from_field ? (unsigned)(channel & 3) : rule.action.channel;
+  if (profile.seq_per_packet) {
+    event.seq = read_field(packet_payload, packet_length, profile.pkt_seq_offset, profile.pkt_seq_width,
+                           profile.pkt_seq_big_endian) +
+                msg_index;
+  } else {
+    event.seq = read_field(message, available, profile.seq.offset, profile.seq.width, profile.seq.big_endian);
+  }
+  event.order_id = read_field(message, available, profile.oid.offset, profile.oid.width, profile.oid.big_endian);
+  if (holding_)
+    held_.push_back(event);
+  else
+    events.push_back(event);
+}
+
+// length of the message at data, 0 for a framing error, -1 when the length field is incomplete
+static i64 message_length(const Profile &profile, const u8 *data, size_t available) {
+  if (profile.len.width == 0) return profile.min_len;
+  if (profile.len.offset + profile.len.width > available) return -1;
+  u64 value = read_field(data, available, profile.len.offset, profile.len.width, profile.len.big_endian);
+  if (value >= 65536) return 0;
+  i64 length = (i64)value + profile.len_adjust;
+  if (length < (i64)profile.min_len || length < 1) return 0;
+  return length;
+}
+
+void Model::extract(const Rule &rule, int rule_index, const WireFrame &frame, u64 index, const u8 *payload,
+                    size_t length, size_t payload_offset, u64 key, unsigned step_cnt, bool tcp, u32 tcp_seq,
+                    bool syn) {
+  const Profile &profile = rules_->profiles[rule.action.profile];
+  i64 start = tb_cycle(frame.cycle);
+  i128 half = half_incr(start);
+  auto column_ts = [&](size_t frame_byte) {
+    i64 word_cycle = start + 1 + (i64)(frame_byte / 8);
+    i128 time = now(word_cycle) + (frame.lane4 ? half_incr(word_cycle) : 0) + correction_;
+    if (frame_byte % 8 >= 4) time += half;
+    return time;
+  };
+  auto framing = [&]() { counters.add(KLT_CNT_PARSER(frame.port, KLT_CNT_PARSER_FRAMING_ERR)); };
+
+  if (!tcp) {
+    size_t at = profile.first_offset;
+    unsigned msg_index = 0;
+    while (at < length) {
+      i64 msg_len = message_length(profile, payload + at, length - at);
+      if (msg_len <= 0 || (size_t)msg_len > length - at) {
+        framing();
+        break;
+      }
+      make_event(rule, rule_index, frame, index, payload + at, (size_t)msg_len, msg_index,
+                 column_ts(payload_offset + at), key, step_cnt, payload, length);
+      msg_index++;
+      at += (size_t)msg_len;
+    }
+    return;
+  }
+
+  // tcp: one byte stream per rule, changed only by good segments
+  TcpState scratch = tcp_[rule_index];
+  TcpState &state = counting_only_ ? scratch : tcp_[rule_index];
+  auto tcp_count = [&](unsigned item) {
+    if (!counting_only_) counters.add(KLT_CNT_PARSER(frame.port, item));
+  };
+  size_t skip = 0;
+  bool resync = state.resync;
+  if (syn) {
+    if (state.carry_valid) tcp_count(KLT_CNT_PARSER_TCP_CARRY_DROP);
+    state = TcpState();
+    state.valid = true;
+    state.expected = tcp_seq + 1;
+    resync = false;
+    if (length == 0) return;
+    tcp_seq += 1;
+  } else if (!state.valid) {
+    state = TcpState();
+    state.valid = true;
+    state.expected = tcp_seq;
+    resync = false;
+  }
+  if (length == 0) return;
+  i32 diff = (i32)(tcp_seq - state.expected);
+  if (diff < 0) {
+    tcp_count(KLT_CNT_PARSER_TCP_RETRANS);
+    if ((i32)(tcp_seq + (u32)length - state.expected) <= 0) return;
+    skip = (size_t)(state.expected - tcp_seq);
+  } else if (diff > 0) {
+    tcp_count(KLT_CNT_PARSER_TCP_GAP);
+    if (state.carry_valid) tcp_count(KLT_CNT_PARSER_TCP_CARRY_DROP);
+    state.carry_valid = false;
+    state.carry.clear();
+    resync = true;
+  }
+  state.expected = tcp_seq + (u32)length;
+
+  // a resynchronized segment must chain exactly to its end
+  if (resync) {
+    holding_ = true;
+    held_.clear();
+    size_t at = skip;
+    bool chained = false;
+    while (at < length) {
+      i64 msg_len = message_length(profile, payload + at, length - at);
+      if (msg_len <= 0 || (size_t)msg_len > length - at) break;
+      make_event(rule, rule_index, frame, index, payload + at, (size_t)msg_len, 0, column_ts(payload_offset + at),
+                 key, step_cnt, payload, length);
+      at += (size_t)msg_len;
+      if (at == length) chained = true;
+    }
+    holding_ = false;
+    if (chained) {
+      if (!counting_only_)
+        for (const Event &event : held_) events.push_back(event);
+      state.resync = false;
+    } else {
+      tcp_count(KLT_CNT_PARSER_TCP_RESYNC_FAIL);
+      state.resync = true;
+    }
+    held_.clear();
+    return;
+  }
+
+  size_t at = skip;
+  holding_ = true;
+  held_.clear();
+  bool failed = false;
+
+  // complete the carried message first
+  if (state.carry_valid) {
+    std::vector<u8> joined = state.carry;
+    size_t seen = state.carry_seen;
+    i64 total = state.carry_remaining ? (i64)(seen + state.carry_remaining) : -1;
+    while (at < length) {
+      if (total < 0) {
+        if (joined.size() < 32) joined.push_back(payload[at]);
+        seen++;
+        at++;
+        total = message_length(profile, joined.data(), joined.size());
+        if (total == 0) break;
+        if (total > 0 && (size_t)total <= seen) break;
+        continue;
+      }
+      size_t take = std::min((size_t)total - seen, length - at);
+      for (size_t i = 0; i < take; i++)
+        if (joined.size() < 32) joined.push_back(payload[at + i]);
+      seen += take;
+      at += take;
+      break;
+    }
+    if (total == 0 || (total > 0 && (size_t)total < seen)) {
+      framing();
+      failed = true;
+    } else if (total > 0 && seen == (size_t)total) {
+      state.carry_valid = false;
+      state.carry.clear();
+      make_event(rule, rule_index, frame, index, joined.data(), joined.size(), 0, column_ts(payload_offset + skip),
+                 key, step_cnt, payload, length);
+    } else {
+      state.carry = joined;
+      state.carry_seen = seen;
+      state.carry_remaining = total > 0 ? (unsigned)(total - (i64)seen) : 0;
+      at = length;
+    }
+  }
+
+  while (!failed && at < length) {
+    i64 msg_len = message_length(profile, payload + at, length - at);
+    if (msg_len == 0) {
+      framing();
+      failed = true;
+      break;
+    }
+    if (msg_len < 0 || (size_t)msg_len > length - at) {
+      state.carry_valid = true;
+      state.carry.assign(payload + at, payload + std::min(length, at + 32));
+      state.carry_seen = length - at;
+      state.carry_remaining = msg_len < 0 ? 0 : (unsigned)((size_t)msg_len - (length - at));
+      break;
+    }
+    make_event(rule, rule_index, frame, index, payload + at, (size_t)msg_len, 0, column_ts(payload_offset + at), key,
+               step_cnt, payload, length);
+    at += (size_t)msg_len;
+  }
+  holding_ = false;
+
+  // a framing error removes the segment's events and resynchronizes the next one
+  if (failed) {
+    tcp_count(KLT_CNT_PARSER_TCP_RESYNC_FAIL);
+    state.carry_valid = false;
+    state.carry.clear();
+    state.resync = true;
+  } else if (!counting_only_) {
+    for (const Event &event : held_) events.push_back(event);
+  }
+  held_.clear();
+}
+
+// intervals
+
+void Model::compute_boundaries(i64 end) {
+  boundary_keys.clear();
+  boundary_cycles.clear();
+  boundaries_skipped = 0;
+
+  // cycles that start a new computation of the next boundary
+  struct Recompute {
+    i64 cycle;
+    bool step;
+    u64 length;
+  };
+  std::vector<Recompute> recomputes;
+  u64 length = 0;
+  std::vector<std::pair<i64, u64>> lengths = {{0, 1000000}};
+  for (const auto &change : interval_changes) lengths.push_back({std::max<i64>(tb_cycle(change.first), 0), change.second});
+  std::stable_sort(lengths.begin(), lengths.end(), [](auto &a, auto &b) { return a.first < b.first; });
+  for (const auto &entry : lengths) {
+    if (entry.second != length) recomputes.push_back({entry.first, false, entry.second});
+    length = entry.second;
+  }
+  for (const Step &step : steps)
+    if (step.fire) recomputes.push_back({(i64)step.fire + 4, true, 0});
+  std::stable_sort(recomputes.begin(), recomputes.end(), [](auto &a, auto &b) { return a.cycle < b.cycle; });
+  recomputes.push_back({end, false, ~0ull});
+
+  u64 current = 0;
+  bool have_next = false;
+  i128 next = 0;
+  i64 compare_from = 0, allowed_from = 0, last_accepted = 0;
+  bool accepted_any = false;
+  for (const Recompute &event : recomputes) {
+    while (have_next && current) {
+      i64 limit = std::min(event.cycle, end);
+      i64 from = std::max(compare_from, allowed_from);
+      if (from > limit) break;
+      i64 reached = first_reaching(from, next << 16, limit);
+      if (reached < 0 || reached > limit || (reached == event.cycle && !event.step)) break;
+      if (!accepted_any || reached - last_accepted >= (i64)cfg.min_boundary_cycles) {
+        boundary_keys.push_back(2 * (u64)reached);
+        boundary_cycles.push_back(reached);
+        last_accepted = reached;
+        accepted_any = true;
+      } else {
+        boundaries_skipped++;
+      }
+      next += current;
+      allowed_from = reached + 3;
+    }
+    if (event.length == ~0ull) break;
+    if (!event.step) current = event.length;
+    if (current) {
+      i128 whole = now(event.cycle) >> 16;
+      next = (whole / current + 1) * current;
+      have_next = true;
+      compare_from = event.cycle + 69;
+    } else {
+      have_next = false;
+    }
+  }
+}
+
+void Model::start_interval(u32 number, u64 key, i128 time) {
+  Interval interval;
+  interval.number = number;
+  interval.start_key = key;
+  interval.start_time = time;
+  interval.q = tracker_->q;
+  intervals.push_back(interval);
+  for (auto &entry : trackers_) entry.second.armed.fill(true);
+}
+
+void Model::close_interval(Interval &interval) {
+  for (unsigned s = 0; s < cfg.num_streams; s++) {
+    StreamInterval &stream = interval.streams[s];
+    for (int p = 0; p < NumPct; p++) stream.pct[p] = percentile(stream.bins, stream.stats.count, interval.q[p]);
+    stream.gmean_ns = stream.stats.count ? std::exp2(stream.stats.sum_log2 / (double)stream.stats.count) : 0.0;
+  }
+}
+
+// tables
+
+bool Model::record_enabled(const Record &record) const {
+  return ((cfg.kind_en >> record.kind) & 1) && ((cfg.outcome_en >> record.outcome) & 1);
+}
+
+void Model::hist_negative(unsigned stream, u32) {
+  StreamInterval &si = intervals.back().streams[stream];
+  si.stats.neg_count++;
+}
+
+void Model::hist_update(const Measurement &m) {
+  StreamInterval &si = intervals.back().streams[m.stream];
+  Stats &stats = si.stats;
+  si.bins[m.bin]++;
+  if (stats.count == 0 || m.latency < stats.min_lat) stats.min_lat = m.latency;
+  if (stats.count == 0 || m.latency > stats.max_lat) stats.max_lat = m.latency;
+  stats.count++;
+  stats.sum_lat += m.latency;
+  stats.sum_log2 += log2_of(m.latency);
+
+  // threshold alarms on the exact counts
+  Tracker &tracker = trackers_[m.stream];
+  for (int p = 0; p < NumPct; p++) {
+    const Threshold &th = tracker_->thresh[m.stream][p];
+    if (!th.enable || !tracker_->alarm_en[m.stream][p]) continue;
+    u128 rank = (u128)intervals.back().q[p] * stats.count;
+    u64 below_threshold = 0, below_hysteresis = 0;
+    for (unsigned b = 0; b < th.threshold && b < NumBins; b++) below_threshold += si.bins[b];
+    for (unsigned b = 0; b < th.hysteresis && b < NumBins; b++) below_hysteresis += si.bins[b];
+    if (tracker.armed[p] && ((u128)below_threshold << QFrac) < rank && stats.count >= th.min_count) {
+      tracker.armed[p] = false;
+      Alarm alarm;
+      alarm.stream = m.stream;
+      alarm.pct = p;
+      alarm.interval = m.interval;
+      alarm.count = stats.count;
+      alarm.threshold = th.threshold;
+      alarm.exact_bin = percentile(si.bins, stats.count, intervals.back().q[p]).bin;
+      alarm.msg_idx = m.msg_idx;
+      alarm.key = m.key;
+      alarm.ts = m.ts;
+      alarms.push_back(alarm);
+    } else if (!tracker.armed[p] && ((u128)below_hysteresis << QFrac) >= rank) {
+      tracker.armed[p] = true;
+    }
+  }
+}
+
+// a closed latency: binned in one stream and/or counted negative in another
+void Model::measure(const Event &event, Record &record, unsigned stream, bool stream_en, unsigned neg_stream,
+                    bool neg_stream_en, i128 latency, u64 msg_idx, u32 interval) {
+  const i128 limit = ((i128)1 << 47) - 1;
+  record.latency = std::max(-limit - 1, std::min(limit, latency));
+  record.outcome = latency >= 0 ? OutMeasured : OutNegative;
+  Measurement m;
+  m.msg_idx = msg_idx;
+  m.interval = interval;
+  m.key = event.key;
+  m.ts = event.ts;
+  bool binned = false;
+  if (stream_en) {
+    m.stream = stream;
+    m.latency = latency >= 0 ? latency : -latency;
+    m.negative = latency < 0;
+    m.bin = bin_of(m.latency);
+    record.meas_valid = true;
+    record.stream = stream;
+    record.bin = m.bin;
+    measurements.push_back(m);
+    hist_update(m);
+    binned = true;
+  }
+  if (neg_stream_en) {
+    record.meas_valid = true;
+    if (!binned) record.stream = neg_stream;
+    hist_negative(neg_stream, interval);
+  }
+}
+
+void Model::feed_update(const Event &event, Record &record, u64 msg_idx, u32 interval) {
+  unsigned ch = event.channel;
+  u32 seq = (u32)event.seq;
+  unsigned index_bits = 0;
+  while ((1u << index_bits) < cfg.ring_depth) index_bits++;
+  unsigned tag_bits = 32 - index_bits;
+  u32 tag_mask = (u32)((1ull << tag_bits) - 1);
+  u32 index = seq & (cfg.ring_depth - 1);
+  u32 tag = seq >> index_bits;
+  RingEntry &entry = ring_[ch][index];
+  int line = event.line_b ? 1 : 0;
+  bool live = entry.written && !entry.marked && !aged(entry.stamp, event.key, cfg.feed_age_limit);
+  u32 tag_diff = (entry.tag - tag) & tag_mask;
+  bool entry_newer = tag_diff != 0 && tag_diff < (1u << (tag_bits - 1));
+
+  if (live && entry.tag == tag) {
+    if (entry.seen[line]) {
+      record.outcome = OutDuplicate;
+      count_feed(ch, KLT_CNT_FEED_DUPLICATE);
+      return;
+    }
+    entry.seen[line] = true;
+    if (event.kind == KindSeqOnly || entry.seq_only) {
+      record.outcome = OutNone;
+      return;
+    }
+    i128 t_a = line ? entry.ts : event.ts;
+    i128 t_b = line ? event.ts : entry.ts;
+    i128 d = t_b - t_a;
+    if (event.ts < entry.ts) {
+      entry.ts = event.ts;
+      entry.line_b = event.line_b;
+    }
+    if (d > 0) count_feed(ch, KLT_CNT_FEED_A_WINS);
+    if (d < 0) count_feed(ch, KLT_CNT_FEED_B_WINS);
+    count_feed(ch, KLT_CNT_FEED_AB_MEASURED);
+    if (d >= 0)
+      measure(event, record, event.action.stream_a, event.action.stream_a_en, 0, false, d, msg_idx, interval);
+    else
+      measure(event, record, event.action.stream_b, event.action.stream_b_en, event.action.stream_a,
+              event.action.stream_a_en, d, msg_idx, interval);
+    return;
+  }
+  if (live && entry_newer) {
+    record.outcome = OutStale;
+    count_feed(ch, KLT_CNT_FEED_STALE);
+    return;
+  }
+
+  // first arrival
+  entry.written = true;
+  entry.seq_only = event.kind == KindSeqOnly;
+  entry.tag = tag;
+  entry.ts = event.ts;
+  entry.line_b = event.line_b;
+  entry.stamp = (u32)(event.key >> 10) & 0x3FFFFF;
+  entry.seen[0] = line == 0;
+  entry.seen[1] = line == 1;
+  entry.marked = false;
+
+  i32 delta = (i32)(seq - high_seq_[ch]);
+  if (!high_valid_[ch] || delta >= 0) {
+    record.outcome = OutStored;
+    count_feed(ch, KLT_CNT_FEED_STORED);
+    if (high_valid_[ch] && delta > 1) {
+      count_feed(ch, KLT_CNT_FEED_GAP);
+      count_feed(ch, KLT_CNT_FEED_MISSING, std::min<u64>((u64)delta - 1, 65535));
+    }
+    if (!high_valid_[ch] || delta > 0) high_seq_[ch] = seq;
+    high_valid_[ch] = true;
+  } else {
+    record.outcome = OutLateFill;
+    count_feed(ch, KLT_CNT_FEED_LATE_FILL);
+  }
+}
+
+void Model::feed_cite(const Event &event, Record &record, u64 msg_idx, u32 interval) {
+  record.cited_seq = event.seq & 0xFFFF;
+  if (!event.action.stream_a_en) {
+    record.outcome = OutNone;
+    return;
+  }
+  unsigned ch = event.channel;
+  u32 seq = (u32)event.seq;
+  unsigned index_bits = 0;
+  while ((1u << index_bits) < cfg.ring_depth) index_bits++;
+  u32 index = seq & (cfg.ring_depth - 1);
+  u32 tag = seq >> index_bits;
+  RingEntry &entry = ring_[ch][index];
+  bool live = entry.written && !entry.marked && !aged(entry.stamp, event.key, cfg.feed_age_limit);
+  if (!entry.written || (live && entry.tag == tag && entry.seq_only)) {
+    record.outcome = OutMissing;
+    count_feed(ch, KLT_CNT_FEED_T2T_MISSING);
+  } else if (!live || entry.tag != tag) {
+    record.outcome = OutExpired;
+    count_feed(ch, KLT_CNT_FEED_T2T_EXPIRED);
+  } else {
+    count_feed(ch, KLT_CNT_FEED_T2T_MEASURED);
+    i128 latency = event.ts - entry.ts;
+    if (latency >= 0)
+      measure(event, record, event.action.stream_a, true, 0, false, latency, msg_idx, interval);
+    else
+      measure(event, record, 0, false, event.action.stream_a, true, latency, msg_idx, interval);
+  }
+}
+
+void Model::order_insert(const Event &event, Record &record) {
+  auto &set = order_[order_set(event.session, event.order_id)];
+  int free_way = -1;
+  for (unsigned w = 0; w < set.size(); w++) {
+    OrderEntry &entry = set[w];
+    bool live = entry.valid && !aged(entry.stamp, event.key, cfg.order_age_limit);
+    if (live && entry.session == event.session && entry.order_id == event.order_id) {
+      record.ins = InsDuplicate;
+      counters.add(KLT_CNT_ORDER(KLT_CNT_ORDER_DUP_ORDER));
+      return;
+    }
+    if (!live && free_way < 0) free_way = (int)w;
+  }
+  if (free_way < 0) {
+    record.ins = InsOverflow;
+    counters.add(KLT_CNT_ORDER(KLT_CNT_ORDER_OVERFLOW));
+    return;
+  }
+  OrderEntry &entry = set[free_way];
+  entry = OrderEntry();
+  entry.valid = true;
+  entry.session = event.session;
+  entry.order_id = event.order_id;
+  entry.ts = event.ts;
+  entry.stamp = (u32)(event.key >> 10) & 0x3FFFFF;
+  record.ins = InsInserted;
+  counters.add(KLT_CNT_ORDER(KLT_CNT_ORDER_INSERTED));
+}
+
+void Model::order_lookup(const Event &event, Record &record, u64 msg_idx, u32 interval) {
+  auto &set = order_[order_set(event.session, event.order_id)];
+  OrderEntry *live_hit = nullptr;
+  bool dead_hit = false;
+  for (OrderEntry &entry : set) {
+    if (!entry.valid || entry.session != event.session || entry.order_id != event.order_id) continue;
+    if (aged(entry.stamp, event.key, cfg.order_age_limit))
+      dead_hit = true;
+    else if (!live_hit)
+      live_hit = &entry;
+  }
+  if (!live_hit) {
+    record.outcome = dead_hit ? OutExpired : OutUnmatched;
+    counters.add(KLT_CNT_ORDER(dead_hit ? KLT_CNT_ORDER_EXPIRED : KLT_CNT_ORDER_UNMATCHED));
+    return;
+  }
+  bool ack = event.kind == KindAck;
+  bool &flag = ack ? live_hit->acked : live_hit->filled;
+  if (flag) {
+    record.outcome = ack ? OutDuplicate : OutSubsequent;
+    counters.add(KLT_CNT_ORDER(ack ? KLT_CNT_ORDER_DUP_ACK : KLT_CNT_ORDER_SUBSEQUENT_FILL));
+    return;
+  }
+  flag = true;
+  i128 latency = event.ts - live_hit->ts;
+  counters.add(KLT_CNT_ORDER(ack ? KLT_CNT_ORDER_ACK_MEASURED : KLT_CNT_ORDER_FILL_MEASURED));
+  if (latency < 0) counters.add(KLT_CNT_ORDER(KLT_CNT_ORDER_NEGATIVE));
+  bool enable = ack ? event.action.stream_a_en : event.action.stream_b_en;
+  unsigned stream = ack ? event.action.stream_a : event.action.stream_b;
+  if (latency >= 0)
+    measure(event, record, stream, enable, 0, false, latency, msg_idx, interval);
+  else
+    measure(event, record, 0, false, stream, enable, latency, msg_idx, interval);
+}
+
+void Model::process(const Event &event, u64 msg_idx, u32 interval) {
+  Record record;
+  record.kind = event.kind;
+  record.port = event.port;
+  record.line_b = event.line_b;
+  record.rule = event.rule;
+  record.session = event.session;
+  record.channel = event.channel;
+  record.interval = interval;
+  record.step_cnt = event.step_cnt;
+  record.ts = event.ts;
+  record.key = event.key;
+  bool feed = event.kind == KindUpdate || event.kind == KindSeqOnly;
+  record.ident = feed ? event.seq : event.order_id;
+
+  if (feed) {
+    feed_update(event, record, msg_idx, interval);
+  } else if (event.kind == KindOrder) {
+    feed_cite(event, record, msg_idx, interval);
+    order_insert(event, record);
+  } else if (event.kind == KindAck || event.kind == KindFill) {
+    order_lookup(event, record, msg_idx, interval);
+  }
+  records.push_back(record);
+}
+
+void Model::run(u64 end_cycle) {
+  events.clear();
+  records.clear();
+  measurements.clear();
+  intervals.clear();
+  alarms.clear();
+  tcp_.clear();
+  trackers_.clear();
+  counters = Counters();
+  for (auto &list : port_ts) list.clear();
+  ring_.assign(4, std::vector<RingEntry>(cfg.ring_depth));
+  order_.assign(cfg.order_sets, std::vector<OrderEntry>(cfg.order_ways));
+  high_valid_.fill(false);
+  compute_steps();
+  compute_boundaries(tb_cycle(end_cycle));
+  apply_key_ = ~0ull;
+  apply_boundary_ = ~(size_t)0;
+  tracker_ = &cfg;
+  if (apply_requested) {
+    for (size_t b = 0; b < boundary_cycles.size() && apply_boundary_ == ~(size_t)0; b++) {
+      if (boundary_cycles[b] > tb_cycle(apply_cycle)) {
+        apply_boundary_ = b;
+        apply_key_ = boundary_keys[b];
+      }
+    }
+  }
+
+  // front ends and parsers in wire order
+  std::stable_sort(frames_.begin(), frames_.end(), [](const WireFrame &a, const WireFrame &b) {
+    return a.cycle != b.cycle ? a.cycle < b.cycle : a.lane4 < b.lane4;
+  });
+  for (u64 i = 0; i < frames_.size(); i++) front_end(frames_[i], i);
+
+  // merge by key, ties by port, ports keep their own order
+  std::stable_sort(events.begin(), events.end(), [](const Event &a, const Event &b) {
+    return a.key != b.key ? a.key < b.key : a.port < b.port;
+  });
+
+  for (unsigned s = 0; s < cfg.num_streams; s++) trackers_[s].armed.fill(true);
+  start_interval(0, 0, 0);
+  size_t next_boundary = 0;
+  u64 msg_idx = 0;
+  auto swap = [&]() {
+    close_interval(intervals.back());
+    i128 time = now(boundary_cycles[next_boundary]);
+    intervals.back().end_time = time;
+    if (next_boundary == apply_boundary_) tracker_ = &applied;
+    start_interval(intervals.back().number + 1, boundary_keys[next_boundary], time);
+    next_boundary++;
+  };
+  for (const Event &event : events) {
+    while (next_boundary < boundary_keys.size() && event.key >= boundary_keys[next_boundary]) swap();
+    process(event, msg_idx++, intervals.back().number);
+  }
+  while (next_boundary < boundary_keys.size()) swap();
+}
+
+}  // namespace kltm

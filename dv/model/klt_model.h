@@ -1,0 +1,412 @@
+#pragma once
+
+#include <algorithm>
+#include <array>
+#include <cstdint>
+#include <map>
+#include <string>
+#include <vector>
+
+namespace kltm {
+
+using u8 = uint8_t;
+using u16 = uint16_t;
+using u32 = uint32_t;
+using u64 = uint64_t;
+using i64 = int64_t;
+using u128 = unsigned __int128;
+using i128 = __int128;
+using i32 = int32_t;
+
+constexpr int NumPorts = 8;
+constexpr int NumPct = 3;
+constexpr int NumBins = 1024;
+constexpr int BinOverflow = 961;
+constexpr int TimeFrac = 16;
+constexpr int QFrac = 24;
+constexpr int Log2Frac = 18;
+
+enum Kind { KindNone = 0, KindUpdate = 1, KindOrder = 2, KindAck = 3, KindFill = 4, KindSeqOnly = 5, KindToken = 7 };
+
+enum Outcome {
+  OutNone = 0,
+  OutStored = 1,
+  OutMeasured = 2,
+  OutNegative = 3,
+  OutExpired = 4,
+  OutMissing = 5,
+  OutStale = 6,
+  OutUnmatched = 7,
+  OutDuplicate = 8,
+  OutSubsequent = 9,
+  OutLateFill = 10,
+  OutDropped = 11
+};
+
+enum Insert { InsNone = 0, InsInserted = 1, InsDuplicate = 2, InsOverflow = 3 };
+
+enum Role { RoleNone = 0, RoleFeed = 1, RoleOrder = 2 };
+
+const char *kind_name(int kind);
+const char *outcome_name(int outcome);
+
+// configuration, as the host programs it
+
+struct Field {
+  unsigned offset = 0;
+  unsigned width = 0;
+  bool big_endian = true;
+};
+
+struct TypeMap {
+  bool valid = false;
+  u16 value = 0;
+  int kind = KindNone;
+};
+
+struct Profile {
+  unsigned first_offset = 0;
+  Field len, type, chan, seq, oid;
+  int len_adjust = 0;
+  unsigned min_len = 0;
+  bool seq_per_packet = false;
+  unsigned pkt_seq_offset = 0;
+  unsigned pkt_seq_width = 0;
+  bool pkt_seq_big_endian = true;
+  std::array<TypeMap, 8> type_map{};
+};
+
+struct Action {
+  int role = RoleNone;
+  unsigned profile = 0;
+  unsigned channel = 0;
+  bool channel_from_field = false;
+  bool line_b = false;
+  unsigned session = 0;
+  bool inbound = false;
+  bool stream_a_en = false;
+  unsigned stream_a = 0;
+  bool stream_b_en = false;
+  unsigned stream_b = 0;
+  bool stream_c_en = false;
+  unsigned stream_c = 0;
+};
+
+struct Rule {
+  bool valid = false;
+  u8 port_mask = 0;
+  bool vlan_en = false;
+  unsigned vlan_id = 0;
+  u32 src_ip = 0;
+  unsigned src_plen = 0;
+  u32 dst_ip = 0;
+  unsigned dst_plen = 0;
+  unsigned proto = 0;
+  bool sport_en = false;
+  unsigned sport = 0;
+  bool dport_en = false;
+  unsigned dport = 0;
+  Action action;
+};
+
+struct Threshold {
+  bool enable = false;
+  unsigned threshold = 0;
+  unsigned hysteresis = 0;
+  u32 min_count = 0;
+};
+
+struct PortCfg {
+  bool enable = false;
+  unsigned max_len = 1522;
+  i64 corr_ps = 0;
+};
+
+struct Config {
+  // block size
+  unsigned num_rules = 64;
+  unsigned num_profiles = 8;
+  unsigned num_streams = 64;
+  unsigned ring_depth = 16384;
+  unsigned order_sets = 4096;
+  unsigned order_ways = 4;
+  unsigned min_boundary_cycles = 262144;
+
+  std::array<PortCfg, NumPorts> port{};
+  std::vector<Rule> rules = std::vector<Rule>(64);
+  std::vector<Profile> profiles = std::vector<Profile>(8);
+
+  // time base: increment in ns with 32 fraction bits, interval length in ns
+  u64 incr = (u64)(2.56 * 4294967296.0 + 0.5);
+  u64 interval_len = 1000000000ull;
+
+  u32 feed_age_limit = 0x3fffff;
+  u32 order_age_limit = 0x3fffff;
+  u32 order_salt = 0;
+
+  std::array<u32, NumPct> q{};
+  std::array<std::array<bool, NumPct>, 64> alarm_en{};
+  std::array<std::array<Threshold, NumPct>, 64> thresh{};
+
+  u8 kind_en = 0xff;
+  u16 outcome_en = 0xffff;
+};
+
+// what went on the wire
+
+struct WireFrame {
+  int port = 0;
+  u64 cycle = 0;          // cycle whose word carries /S/
+  bool lane4 = false;
+  std::vector<u8> bytes;  // frame bytes with FCS, no preamble
+  bool err_char = false;
+  bool truncated = false;     // ended by the next /S/
+  bool ended_other = false;   // ended by a control character other than /T/ and /S/
+};
+
+// time base settings as the host wrote them, by harness cycle
+
+struct Step {
+  u64 arm_cycle = 0;  // cycle of the one-cycle arm pulse
+  i128 at = 0;        // 64.16 ns
+  i128 offset = 0;    // signed 64.16 ns
+  u64 fire = 0;       // time base cycle in which it fires (computed)
+};
+
+// results
+
+struct Event {
+  int kind = KindNone;
+  int port = 0;
+  int rule = 0;
+  bool line_b = false;
+  unsigned channel = 0;
+  unsigned session = 0;
+  u64 seq = 0;
+  u64 order_id = 0;
+  u64 key = 0;   // unwrapped tap time in columns
+  i128 ts = 0;   // 64.16
+  unsigned step_cnt = 0;
+  Action action;
+  u64 frame_index = 0;
+};
+
+struct Record {
+  int kind = 0;
+  int outcome = 0;
+  int port = 0;
+  bool line_b = false;
+  int rule = 0;
+  unsigned session = 0;
+  unsigned channel = 0;
+  unsigned stream = 0;
+  bool meas_valid = false;
+  u32 interval = 0;
+  unsigned bin = 0;
+  int ins = 0;
+  unsigned step_cnt = 0;
+  i128 ts = 0;
+  i128 latency = 0;
+  u64 cited_seq = 0;
+  u64 ident = 0;
+  u64 key = 0;
+};
+
+struct Measurement {
+  u64 msg_idx = 0;
+  u32 interval = 0;
+  unsigned stream = 0;
+  bool negative = false;
+  i128 latency = 0;  // 64.16, magnitude when binned in a B-leads stream
+  unsigned bin = 0;
+  u64 key = 0;
+  i128 ts = 0;
+  u64 ident = 0;
+};
+
+struct Stats {
+  u64 count = 0;
+  u64 neg_count = 0;
+  i128 min_lat = 0;
+  i128 max_lat = 0;
+  i128 sum_lat = 0;
+  double sum_log2 = 0;  // exact log2, the design's may differ by 2^-12 per sample
+};
+
+struct PctResult {
+  bool empty = true;
+  unsigned bin = 0;
+  u128 rank = 0;  // 32.24
+  u64 below = 0;
+  u64 bin_count = 0;
+  double value_ns = 0;
+};
+
+struct StreamInterval {
+  std::vector<u64> bins = std::vector<u64>(NumBins, 0);
+  Stats stats;
+  std::array<PctResult, NumPct> pct{};
+  double gmean_ns = 0;
+};
+
+struct Alarm {
+  unsigned stream = 0;
+  unsigned pct = 0;
+  u32 interval = 0;
+  u64 count = 0;
+  unsigned threshold = 0;
+  unsigned exact_bin = 0;
+  u64 msg_idx = 0;
+  u64 key = 0;
+  i128 ts = 0;
+  u64 ident = 0;
+};
+
+struct Interval {
+  u32 number = 0;
+  u64 start_key = 0;
+  i128 start_time = 0;
+  i128 end_time = 0;
+  std::map<unsigned, StreamInterval> streams;
+  std::array<u32, NumPct> q{};
+};
+
+// counters by their register index
+struct Counters {
+  std::map<unsigned, u64> value;
+  void add(unsigned index, u64 amount = 1) {
+    u64 &count = value[index];
+    count = std::min<u64>(count + amount, 0xFFFFFFFFull);
+  }
+  u64 get(unsigned index) const {
+    auto it = value.find(index);
+    return it == value.end() ? 0 : it->second;
+  }
+};
+
+// exact bin of a latency in 64.16 ns (non-negative)
+unsigned bin_of(i128 latency);
+// lower edge of a bin in ns
+double bin_edge_ns(unsigned bin);
+double log2_of(i128 latency);
+u32 crc32(const u8 *data, size_t length);
+
+class Model {
+ public:
+  Config cfg;
+  u64 cycle0 = 0;  // harness cycle of time base cycle 0 (first cycle after reset)
+  std::vector<std::pair<u64, u64>> incr_changes;      // harness cycle from which, increment 8.32
+  std::vector<std::pair<u64, u64>> interval_changes;  // harness cycle from which, length in ns
+  std::vector<Step> steps;
+
+  // shadow set applied at the first boundary after apply_cycle
+  bool apply_requested = false;
+  u64 apply_cycle = 0;
+  Config applied;
+
+  void add_frame(const WireFrame &frame) { frames_.push_back(frame); }
+  void run(u64 end_cycle);
+
+  // time base outputs in time base cycle n
+  i128 now(i64 n) const { return fine(n) >> 16; }
+  i128 half_incr(i64 n) const { return n >= 3 ? (i128)(incr_at(n - 4) >> 17) : 0; }
+  unsigned step_count(i64 n) const;
+  i64 tb_cycle(u64 harness_cycle) const { return (i64)harness_cycle - (i64)cycle0; }
+
+  std::vector<Event> events;
+  std::vector<Record> records;  // every message in merger order, before the enables
+  std::vector<Measurement> measurements;
+  std::vector<Interval> intervals;
+  std::vector<Alarm> alarms;
+  std::vector<u64> boundary_keys;
+  std::vector<i64> boundary_cycles;
+  u64 boundaries_skipped = 0;
+  Counters counters;
+  std::array<std::vector<i128>, NumPorts> port_ts;
+
+  bool record_enabled(const Record &record) const;
+
+ private:
+  struct TcpState {
+    bool valid = false;
+    u32 expected = 0;
+    bool resync = false;
+    bool carry_valid = false;
+    std::vector<u8> carry;  // first 32 bytes of a cut message
+    size_t carry_seen = 0;
+    unsigned carry_remaining = 0;  // 0 while the length field is incomplete
+  };
+  struct RingEntry {
+    bool written = false;
+    bool seq_only = false;
+    u32 tag = 0;
+    i128 ts = 0;
+    bool line_b = false;
+    u32 stamp = 0;
+    bool seen[2] = {false, false};
+    bool marked = false;
+  };
+  struct OrderEntry {
+    bool valid = false;
+    unsigned session = 0;
+    u64 order_id = 0;
+    i128 ts = 0;
+    u32 stamp = 0;
+    bool acked = false;
+    bool filled = false;
+  };
+  struct Tracker {
+    std::array<bool, NumPct> armed{};
+  };
+
+  std::vector<WireFrame> frames_;
+  std::map<int, TcpState> tcp_;
+  std::vector<std::vector<RingEntry>> ring_;
+  std::vector<std::vector<OrderEntry>> order_;
+  std::array<bool, 4> high_valid_{};
+  std::array<u32, 4> high_seq_{};
+  std::map<unsigned, Tracker> trackers_;
+  i128 correction_ = 0;
+  bool counting_only_ = false;
+  bool holding_ = false;
+  std::vector<Event> held_;
+  const Config *rules_ = &cfg;    // rule set in force for the frame being parsed
+  const Config *tracker_ = &cfg;  // thresholds in force for the current interval
+  u64 apply_key_ = ~0ull;
+  size_t apply_boundary_ = ~(size_t)0;
+
+  void front_end(const WireFrame &frame, u64 index);
+  void parse(const WireFrame &frame, u64 index, u64 key, unsigned step_cnt);
+  void extract(const Rule &rule, int rule_index, const WireFrame &frame, u64 index, const u8 *payload, size_t length,
+               size_t payload_offset, u64 key, unsigned step_cnt, bool tcp, u32 tcp_seq, bool syn);
+  void make_event(const Rule &rule, int rule_index, const WireFrame &frame, u64 index, const u8 *message,
+                  size_t available, unsigned msg_index, i128 ts, u64 key, unsigned step_cnt, const u8 *packet_payload,
+                  size_t packet_length);
+
+  void compute_steps();
+  void compute_boundaries(i64 end);
+  u64 incr_at(i64 k) const;
+  i128 fine(i64 n) const;
+  i128 incr_sum(i64 last) const;
+  i64 first_reaching(i64 from, i128 time, i64 limit) const;
+  void process(const Event &event, u64 msg_idx, u32 interval);
+  void feed_update(const Event &event, Record &record, u64 msg_idx, u32 interval);
+  void feed_cite(const Event &event, Record &record, u64 msg_idx, u32 interval);
+  void order_insert(const Event &event, Record &record);
+  void order_lookup(const Event &event, Record &record, u64 msg_idx, u32 interval);
+  void measure(const Event &event, Record &record, unsigned stream, bool stream_en, unsigned neg_stream,
+               bool neg_stream_en, i128 latency, u64 msg_idx, u32 interval);
+  void hist_update(const Measurement &measurement);
+  void hist_negative(unsigned stream, u32 interval);
+  void close_interval(Interval &interval);
+  void start_interval(u32 number, u64 key, i128 time);
+  bool aged(u32 stamp, u64 key, u32 limit) const;
+  unsigned order_set(unsigned session, u64 order_id) const;
+  void count_feed(unsigned channel, unsigned item, u64 amount = 1);
+};
+
+// percentile of a histogram by the rank rule, rank in 32.24
+PctResult percentile(const std::vector<u64> &bins, u64 count, u32 q);
+double pct_value_ns(const PctResult &result);
+
+}  // namespace kltm

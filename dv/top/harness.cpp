@@ -1,0 +1,446 @@
+#include "harness.h"
+
+#include <algorithm>
+
+#include "Vklt_top.h"
+#include "verilated.h"
+
+namespace tb {
+
+// packed struct layouts of klt_pkg, msb first
+
+static const Layout AxilReq({{"aw_addr", 32}, {"aw_prot", 3}, {"aw_valid", 1}, {"w_data", 32}, {"w_strb", 4},
+                             {"w_valid", 1}, {"b_ready", 1}, {"ar_addr", 32}, {"ar_prot", 3}, {"ar_valid", 1},
+                             {"r_ready", 1}});
+
+static const Layout AxilRsp({{"aw_ready", 1}, {"w_ready", 1}, {"b_resp", 2}, {"b_valid", 1}, {"ar_ready", 1},
+                             {"r_data", 32}, {"r_resp", 2}, {"r_valid", 1}});
+
+static const Layout AxiReq({{"aw_id", 4},    {"aw_addr", 64},  {"aw_len", 8},    {"aw_size", 3},  {"aw_burst", 2},
+                            {"aw_lock", 1},  {"aw_cache", 4},  {"aw_prot", 3},   {"aw_qos", 4},   {"aw_valid", 1},
+                            {"w_data", 256}, {"w_strb", 32},   {"w_last", 1},    {"w_valid", 1},  {"b_ready", 1},
+                            {"ar_id", 4},    {"ar_addr", 64},  {"ar_len", 8},    {"ar_size", 3},  {"ar_burst", 2},
+                            {"ar_lock", 1},  {"ar_cache", 4},  {"ar_prot", 3},   {"ar_qos", 4},   {"ar_valid", 1},
+                            {"r_ready", 1}});
+
+static const Layout AxiRsp({{"aw_ready", 1}, {"w_ready", 1}, {"b_id", 4}, {"b_resp", 2}, {"b_valid", 1},
+                            {"ar_ready", 1}, {"r_id", 4}, {"r_data", 256}, {"r_resp", 2}, {"r_last", 1},
+                            {"r_valid", 1}});
+
+template <typename Wide>
+static u64 field(const Wide &wide, const Layout &layout, const char *name) {
+  const auto &entry = layout.at(name);
+  return get_bits(wide, entry.lsb, entry.width);
+}
+
+template <typename Wide>
+static void put(Wide &wide, const Layout &layout, const char *name, u64 value) {
+  const auto &entry = layout.at(name);
+  set_bits(wide, entry.lsb, entry.width, value);
+}
+
+FrameError parse_error(const std::string &name) {
+  if (name == "fcs") return FrameError::BadFcs;
+  if (name == "echar") return FrameError::ErrorChar;
+  if (name == "trunc") return FrameError::Truncate;
+  if (name == "runt") return FrameError::Runt;
+  if (name == "oversize") return FrameError::Oversize;
+  return FrameError::None;
+}
+
+// xgmii
+
+void XgmiiPort::reset_line() {
+  wire_.clear();
+  position_ = 0;
+  idle_count_ = 64;
+}
+
+void XgmiiPort::next_word(u64 cycle, u64 &data, u8 &ctrl, std::vector<kltm::WireFrame> &sent) {
+  data = 0;
+  ctrl = 0;
+  if (fault_words && position_ >= wire_.size()) {
+    // local fault ordered set in both halves
+    data = 0x0100009Cull | (0x0100009Cull << 32);
+    ctrl = 0x11;
+    fault_words--;
+    idle_count_ = 0;
+    return;
+  }
+  for (unsigned lane = 0; lane < 8; lane++) {
+    bool start_lane = lane == 0 || lane == 4;
+    bool ready = !queue.empty() && (force_next || (queue.front().earliest_cycle <= cycle && idle_count_ >= min_gap));
+    if (position_ >= wire_.size() && start_lane && ready) {
+      TxFrame frame = std::move(queue.front());
+      queue.pop_front();
+      force_next = false;
+      std::vector<u8> bytes = frame.bytes;
+      if (frame.error == FrameError::Runt) bytes.resize(40);
+      if (frame.error == FrameError::Oversize && bytes.size() < oversize_len) bytes.resize(oversize_len, 0);
+      if (frame.error == FrameError::Truncate && bytes.size() < 124) bytes.resize(124, 0);
+      u32 fcs = kltm::crc32(bytes.data(), bytes.size());
+      for (int i = 0; i < 4; i++) bytes.push_back((u8)(fcs >> (8 * i)));
+      if (frame.error == FrameError::BadFcs) bytes.back() ^= 0x5A;
+
+      wire_.clear();
+      wire_.push_back({0xFB, true});
+      for (int i = 0; i < 6; i++) wire_.push_back({0x55, false});
+      wire_.push_back({0xD5, false});
+      for (u8 byte : bytes) wire_.push_back({byte, false});
+      wire_.push_back({0xFD, true});
+      kltm::WireFrame record;
+      if (frame.error == FrameError::ErrorChar) {
+        size_t at = bytes.size() / 2;
+        wire_[8 + at] = {0xFE, true};
+        bytes[at] = 0xFE;
+        record.err_char = true;
+      }
+      if (frame.error == FrameError::Truncate) {
+        // cut on a column edge so that the next frame's /S/ ends this one
+        size_t keep = 8 + 88;
+        while ((lane + keep) % 4) keep++;
+        wire_.resize(keep);
+        bytes.resize(keep - 8);
+        record.truncated = true;
+        force_next = true;
+      }
+      position_ = 0;
+
+      record.port = port;
+      record.cycle = cycle;
+      record.lane4 = lane == 4;
+      record.bytes = bytes;
+      sent.push_back(record);
+    }
+    if (position_ < wire_.size()) {
+      data |= (u64)wire_[position_].first << (8 * lane);
+      if (wire_[position_].second) ctrl |= 1u << lane;
+      position_++;
+      if (position_ == wire_.size()) idle_count_ = wire_.back().first == 0xFD ? 1 : 0;
+    } else {
+      data |= (u64)0x07 << (8 * lane);
+      ctrl |= 1u << lane;
+      if (idle_count_ < 1000) idle_count_++;
+    }
+  }
+}
+
+// host memory
+
+void HostMemory::reset() {
+  bursts_open_.clear();
+  pending_w_.clear();
+  responses_.clear();
+  out_ = Out();
+  outstanding_ = 0;
+}
+
+HostMemory::Out HostMemory::prepare(u64 cycle) {
+  out_.aw_ready = uniform() < aw_ready_prob;
+  out_.w_ready = uniform() < w_ready_prob;
+  out_.b_valid = false;
+  if (!responses_.empty() && responses_.front().ready_cycle <= cycle) {
+    out_.b_valid = true;
+    out_.b_id = responses_.front().id;
+    out_.b_resp = responses_.front().resp;
+  }
+  return out_;
+}
+
+void HostMemory::write_beat(u64 cycle, Burst &burst, const Beat &data, u32 strb, bool last) {
+  u64 addr = burst.addr + (u64)burst.beat * 32;
+  Beat &line = lines[addr];
+  for (int i = 0; i < 32; i++)
+    if ((strb >> i) & 1) line.bytes[i] = data.bytes[i];
+  writes.push_back({cycle, addr, data, strb});
+  beats++;
+  check_.check(last == (burst.beat == burst.len), "axi: wlast %d on beat %u of a %u-beat burst at 0x%llx", last,
+               burst.beat, burst.len + 1, (unsigned long long)burst.addr);
+  burst.beat++;
+}
+
+void HostMemory::commit(u64 cycle, const In &in) {
+  if (in.ar_valid && !ar_reported_) {
+    check_.check(false, "axi: ar_valid asserted on a write-only master");
+    ar_reported_ = true;
+  }
+
+  if (in.aw_valid && out_.aw_ready) {
+    bool ok = in.aw_len <= 15 && in.aw_size == 5 && in.aw_burst == 1;
+    check_.check(ok, "axi: burst len %u size %u type %u at 0x%llx", in.aw_len + 1, in.aw_size, in.aw_burst,
+                 (unsigned long long)in.aw_addr);
+    check_.check((in.aw_addr & 31) == 0, "axi: unaligned address 0x%llx", (unsigned long long)in.aw_addr);
+    check_.check((in.aw_addr & 0xFFF) + (u64)(in.aw_len + 1) * 32 <= 4096, "axi: burst at 0x%llx of %u beats crosses 4 KB",
+                 (unsigned long long)in.aw_addr, in.aw_len + 1);
+    outstanding_++;
+    max_seen_outstanding = std::max(max_seen_outstanding, outstanding_);
+    check_.check(outstanding_ <= max_outstanding, "axi: %u bursts outstanding", outstanding_);
+    Burst burst;
+    burst.id = in.aw_id;
+    burst.addr = in.aw_addr;
+    burst.len = std::min(in.aw_len, 255u);
+    burst.error = (error_on_burst >= 0 && (u64)error_on_burst == bursts) || uniform() < error_prob;
+    bursts_open_.push_back(burst);
+    bursts++;
+  }
+
+  if (in.w_valid && out_.w_ready) pending_w_.push_back({in.w_data, {in.w_strb, in.w_last}});
+
+  // w beats follow the aw order
+  while (!pending_w_.empty() && !bursts_open_.empty()) {
+    Burst &burst = bursts_open_.front();
+    auto beat = pending_w_.front();
+    pending_w_.pop_front();
+    write_beat(cycle, burst, beat.first, beat.second.first, beat.second.second);
+    if (burst.beat > burst.len) {
+      unsigned span = b_latency_max > b_latency_min ? b_latency_max - b_latency_min + 1 : 1;
+      unsigned latency = b_latency_min + (unsigned)(rng_() % span);
+      responses_.push_back({cycle + latency, burst.id, burst.error ? 2u : 0u});
+      if (burst.error) errors_sent++;
+      bursts_open_.pop_front();
+    }
+  }
+  if (!pending_w_.empty() && pending_w_.size() > 64) {
+    check_.check(false, "axi: %zu write beats without an address", pending_w_.size());
+    pending_w_.clear();
+  }
+
+  if (out_.b_valid && in.b_ready) {
+    responses_.pop_front();
+    if (outstanding_) outstanding_--;
+  }
+}
+
+u32 HostMemory::read32(u64 addr) const {
+  Beat beat = read_beat(addr & ~31ull);
+  unsigned at = addr & 31;
+  return beat.bytes[at] | (beat.bytes[at + 1] << 8) | (beat.bytes[at + 2] << 16) | ((u32)beat.bytes[at + 3] << 24);
+}
+
+Beat HostMemory::read_beat(u64 addr) const {
+  auto it = lines.find(addr);
+  return it == lines.end() ? Beat() : it->second;
+}
+
+// harness
+
+Harness::Harness(VerilatedContext *context, Checker &checker, u64 seed)
+    : check(checker), rng(seed), top(new Vklt_top(context)), ports(8), memory(checker, seed * 7 + 1) {
+  for (int p = 0; p < 8; p++) ports[p].port = p;
+  // start high so that the first reset is a falling edge, with assertions off until it ends
+  context->assertOn(false);
+  top->clk_i = 0;
+  top->rst_ni = 1;
+  top->pps_i = 0;
+  top->eval();
+  top->rst_ni = 0;
+  top->eval();
+}
+
+Harness::~Harness() { top->final(); }
+
+void Harness::drive_inputs() {
+  // xgmii
+  for (int p = 0; p < 8; p++) {
+    u64 data = 0x0707070707070707ull;
+    u8 ctrl = 0xFF;
+    if (!in_reset) ports[p].next_word(cycle, data, ctrl, sent);
+    top->xgmii_rxd_i[2 * p] = (u32)data;
+    top->xgmii_rxd_i[2 * p + 1] = (u32)(data >> 32);
+    set_bits64(top->xgmii_rxc_i, 8 * p, 8, ctrl);
+  }
+  top->pps_i = pps;
+
+  // axi4-lite master
+  bool active = lite_.active && !in_reset;
+  put(top->axil_req_i, AxilReq, "aw_addr", lite_.addr);
+  put(top->axil_req_i, AxilReq, "aw_prot", 0);
+  put(top->axil_req_i, AxilReq, "aw_valid", active && lite_.write && !lite_.aw_done);
+  put(top->axil_req_i, AxilReq, "w_data", lite_.data);
+  put(top->axil_req_i, AxilReq, "w_strb", lite_.strb);
+  put(top->axil_req_i, AxilReq, "w_valid", active && lite_.write && !lite_.w_done);
+  put(top->axil_req_i, AxilReq, "b_ready", 1);
+  put(top->axil_req_i, AxilReq, "ar_addr", lite_.addr);
+  put(top->axil_req_i, AxilReq, "ar_prot", 0);
+  put(top->axil_req_i, AxilReq, "ar_valid", active && !lite_.write && !lite_.ar_done);
+  put(top->axil_req_i, AxilReq, "r_ready", 1);
+
+  // host memory
+  HostMemory::Out out;
+  if (!in_reset) out = memory.prepare(cycle);
+  put(top->axi_rsp_i, AxiRsp, "aw_ready", out.aw_ready);
+  put(top->axi_rsp_i, AxiRsp, "w_ready", out.w_ready);
+  put(top->axi_rsp_i, AxiRsp, "b_id", out.b_id);
+  put(top->axi_rsp_i, AxiRsp, "b_resp", out.b_resp);
+  put(top->axi_rsp_i, AxiRsp, "b_valid", out.b_valid);
+  put(top->axi_rsp_i, AxiRsp, "ar_ready", 0);
+  put(top->axi_rsp_i, AxiRsp, "r_valid", 0);
+}
+
+void Harness::sample_and_commit() {
+  u64 rsp = top->axil_rsp_o;
+  auto lite = [&](const char *name) { return get_bits64(rsp, AxilRsp.lsb(name), AxilRsp.width(name)); };
+
+  if (in_reset) {
+    check.check(!lite("aw_ready") && !lite("w_ready") && !lite("ar_ready"), "axi4-lite ready during reset");
+    check.check(!lite("b_valid") && !lite("r_valid"), "axi4-lite response valid during reset");
+    // report a valid during reset once, not in every cycle
+    bool quiet = !field(top->axi_req_o, AxiReq, "aw_valid") && !field(top->axi_req_o, AxiReq, "w_valid");
+    if (!reset_valid_reported_) {
+      check.check(quiet, "axi4 master valid during reset (aw %d w %d)", (int)field(top->axi_req_o, AxiReq, "aw_valid"),
+                  (int)field(top->axi_req_o, AxiReq, "w_valid"));
+      reset_valid_reported_ = !quiet;
+    }
+  }
+
+  if (lite_.active && !in_reset) {
+    if (lite_.write) {
+      bool before = lite_.aw_done && lite_.w_done;
+      if (!lite_.aw_done && lite("aw_ready")) lite_.aw_done = true;
+      if (!lite_.w_done && lite("w_ready")) lite_.w_done = true;
+      if (!before && lite_.aw_done && lite_.w_done) write_log.push_back({lite_.addr, lite_.data, cycle});
+    } else if (!lite_.ar_done && lite("ar_ready")) {
+      lite_.ar_done = true;
+      last_ar_cycle = cycle;
+    }
+  }
+  if (lite("b_valid")) {
+    bool expected = lite_.active && lite_.write;
+    check.check(expected, "axi4-lite: b_valid without a write");
+    if (expected) {
+      lite_.resp = (unsigned)lite("b_resp");
+      lite_.active = false;
+    }
+  }
+  if (lite("r_valid")) {
+    bool expected = lite_.active && !lite_.write && lite_.ar_done;
+    check.check(expected, "axi4-lite: r_valid without a read");
+    if (expected) {
+      lite_.rdata = (u32)lite("r_data");
+      lite_.resp = (unsigned)lite("r_resp");
+      lite_.active = false;
+    }
+  }
+
+  if (!in_reset) {
+    HostMemory::In in;
+    in.aw_valid = field(top->axi_req_o, AxiReq, "aw_valid");
+    in.aw_id = (unsigned)field(top->axi_req_o, AxiReq, "aw_id");
+    in.aw_addr = field(top->axi_req_o, AxiReq, "aw_addr");
+    in.aw_len = (unsigned)field(top->axi_req_o, AxiReq, "aw_len");
+    in.aw_size = (unsigned)field(top->axi_req_o, AxiReq, "aw_size");
+    in.aw_burst = (unsigned)field(top->axi_req_o, AxiReq, "aw_burst");
+    in.w_valid = field(top->axi_req_o, AxiReq, "w_valid");
+    unsigned data_lsb = AxiReq.lsb("w_data");
+    for (int i = 0; i < 32; i++) in.w_data.bytes[i] = (u8)get_bits(top->axi_req_o, data_lsb + 8 * i, 8);
+    in.w_strb = (u32)field(top->axi_req_o, AxiReq, "w_strb");
+    in.w_last = field(top->axi_req_o, AxiReq, "w_last");
+    in.b_ready = field(top->axi_req_o, AxiReq, "b_ready");
+    in.ar_valid = field(top->axi_req_o, AxiReq, "ar_valid");
+    memory.commit(cycle, in);
+  }
+
+  bool irq = top->irq_o;
+  if (irq) irq_cycles++;
+  if (irq && !irq_level) irq_rises.push_back(cycle);
+  irq_level = irq;
+}
+
+void Harness::tick() {
+  top->clk_i = 0;
+  if (in_reset && top->rst_ni) {
+    top->rst_ni = 0;
+    top->eval();
+  }
+  top->rst_ni = !in_reset;
+  drive_inputs();
+  top->eval();
+  sample_and_commit();
+  top->contextp()->timeInc(1);
+  top->clk_i = 1;
+  top->eval();
+  top->contextp()->timeInc(1);
+  cycle++;
+}
+
+void Harness::run(u64 cycles) {
+  for (u64 i = 0; i < cycles; i++) tick();
+}
+
+bool Harness::run_until(const std::function<bool()> &done, u64 limit) {
+  for (u64 i = 0; i < limit; i++) {
+    if (done()) return true;
+    tick();
+  }
+  return done();
+}
+
+void Harness::reset(unsigned cycles, bool memory_too) {
+  in_reset = true;
+  lite_ = Lite();
+  for (auto &port : ports) port.reset_line();
+  if (memory_too) memory.reset();
+  run(cycles);
+  in_reset = false;
+  release_cycle = cycle;
+  top->contextp()->assertOn(true);
+}
+
+bool Harness::ports_idle() const {
+  for (const auto &port : ports)
+    if (!port.idle()) return false;
+  return true;
+}
+
+void Harness::post_write(u32 addr, u32 data) {
+  lite_ = Lite();
+  lite_.active = true;
+  lite_.write = true;
+  lite_.addr = addr;
+  lite_.data = data;
+  lite_.strb = 0xF;
+  lite_.started = cycle;
+}
+
+void Harness::post_read(u32 addr) {
+  lite_ = Lite();
+  lite_.active = true;
+  lite_.write = false;
+  lite_.addr = addr;
+  lite_.started = cycle;
+}
+
+bool Harness::write32(u32 addr, u32 data, u32 strb) {
+  post_write(addr, data);
+  lite_.strb = strb;
+  bool done = run_until([&] { return !lite_.active; }, 2000);
+  check.check(done, "axi4-lite write to 0x%x timed out", addr);
+  if (!done) lite_ = Lite();
+  last_resp = lite_.resp;
+  return done && lite_.resp == 0;
+}
+
+u32 Harness::read32(u32 addr) {
+  post_read(addr);
+  bool done = run_until([&] { return !lite_.active; }, 2000);
+  check.check(done, "axi4-lite read of 0x%x timed out", addr);
+  if (!done) lite_ = Lite();
+  last_resp = lite_.resp;
+  return lite_.rdata;
+}
+
+void Harness::queue_pcap(int port, const std::string &path, u64 start_cycle) {
+  std::vector<PcapPacket> packets;
+  if (!read_pcap(path, packets)) {
+    check.check(false, "cannot read %s", path.c_str());
+    return;
+  }
+  for (auto &packet : packets) {
+    TxFrame frame;
+    frame.bytes = std::move(packet.bytes);
+    frame.earliest_cycle = start_cycle + (packet.time_ns * 100 + 255) / 256;
+    ports[port].queue.push_back(std::move(frame));
+  }
+}
+
+}  // namespace tb

@@ -1,0 +1,195 @@
+#pragma once
+
+#include <deque>
+#include <functional>
+#include <map>
+#include <memory>
+#include <random>
+#include <string>
+#include <unordered_map>
+#include <vector>
+
+#include "klt_model.h"
+#include "tb_util.h"
+
+class Vklt_top;
+class VerilatedContext;
+
+namespace tb {
+
+// xgmii receive words of one port
+
+enum class FrameError { None, BadFcs, ErrorChar, Truncate, Runt, Oversize };
+
+FrameError parse_error(const std::string &name);
+
+struct TxFrame {
+  std::vector<u8> bytes;  // without FCS
+  u64 earliest_cycle = 0;
+  FrameError error = FrameError::None;
+};
+
+class XgmiiPort {
+ public:
+  int port = 0;
+  unsigned min_gap = 12;  // idle bytes between frames, /T/ included
+  unsigned oversize_len = 1600;
+  std::deque<TxFrame> queue;
+  bool force_next = false;
+  unsigned fault_words = 0;
+
+  void next_word(u64 cycle, u64 &data, u8 &ctrl, std::vector<kltm::WireFrame> &sent);
+  bool idle() const { return queue.empty() && position_ >= wire_.size() && fault_words == 0; }
+  void reset_line();
+
+ private:
+  std::vector<std::pair<u8, bool>> wire_;
+  size_t position_ = 0;
+  unsigned idle_count_ = 64;
+};
+
+// axi4 write slave standing for host memory
+
+struct AxiWrite {
+  u64 cycle;
+  u64 addr;
+  Beat data;
+  u32 strb;
+};
+
+class HostMemory {
+ public:
+  double aw_ready_prob = 1.0;
+  double w_ready_prob = 1.0;
+  unsigned b_latency_min = 2;
+  unsigned b_latency_max = 2;
+  double error_prob = 0.0;
+  long error_on_burst = -1;  // inject SLVERR on this burst number
+  unsigned max_outstanding = 16;
+
+  std::vector<AxiWrite> writes;
+  std::unordered_map<u64, Beat> lines;
+  u64 bursts = 0;
+  u64 beats = 0;
+  u64 errors_sent = 0;
+  unsigned max_seen_outstanding = 0;
+
+  struct In {
+    bool aw_valid = false;
+    unsigned aw_id = 0;
+    u64 aw_addr = 0;
+    unsigned aw_len = 0, aw_size = 0, aw_burst = 0;
+    bool w_valid = false;
+    Beat w_data;
+    u32 w_strb = 0;
+    bool w_last = false;
+    bool b_ready = false;
+    bool ar_valid = false;
+  };
+  struct Out {
+    bool aw_ready = false;
+    bool w_ready = false;
+    bool b_valid = false;
+    unsigned b_id = 0;
+    unsigned b_resp = 0;
+  };
+
+  HostMemory(Checker &checker, u64 seed) : check_(checker), rng_(seed) {}
+  Out prepare(u64 cycle);
+  void commit(u64 cycle, const In &in);
+  void reset();
+  u32 read32(u64 addr) const;
+  Beat read_beat(u64 addr) const;
+  bool idle() const { return bursts_open_.empty() && responses_.empty() && pending_w_.empty(); }
+  unsigned outstanding() const { return outstanding_; }
+
+ private:
+  struct Burst {
+    unsigned id;
+    u64 addr;
+    unsigned len;
+    unsigned beat = 0;
+    bool error = false;
+  };
+  struct Response {
+    u64 ready_cycle;
+    unsigned id;
+    unsigned resp;
+  };
+  Checker &check_;
+  std::mt19937_64 rng_;
+  std::deque<Burst> bursts_open_;
+  std::deque<std::pair<Beat, std::pair<u32, bool>>> pending_w_;
+  std::deque<Response> responses_;
+  Out out_;
+  unsigned outstanding_ = 0;
+  bool ar_reported_ = false;
+  double uniform() { return std::uniform_real_distribution<double>(0, 1)(rng_); }
+  void write_beat(u64 cycle, Burst &burst, const Beat &data, u32 strb, bool last);
+};
+
+// the block with its drivers, one call per clock cycle
+
+class Harness {
+ public:
+  Harness(VerilatedContext *context, Checker &checker, u64 seed);
+  ~Harness();
+
+  Checker &check;
+  std::mt19937_64 rng;
+  std::unique_ptr<Vklt_top> top;
+  std::vector<XgmiiPort> ports;
+  HostMemory memory;
+  std::vector<kltm::WireFrame> sent;
+  u64 cycle = 0;
+  u64 release_cycle = 0;  // first cycle sampled with rst_ni high
+  bool in_reset = true;
+  bool pps = false;
+  bool irq_level = false;
+  u64 irq_cycles = 0;
+  std::vector<u64> irq_rises;
+
+  void tick();
+  void run(u64 cycles);
+  void reset(unsigned cycles, bool memory_too = true);
+  bool run_until(const std::function<bool()> &done, u64 limit);
+  bool ports_idle() const;
+
+  // axi4-lite, one access at a time; b/r responses land in last_resp
+  bool write32(u32 addr, u32 data, u32 strb = 0xF);
+  u32 read32(u32 addr);
+  unsigned last_resp = 0;
+  // start an access in the next cycle without waiting (first-cycle tests)
+  void post_write(u32 addr, u32 data);
+  void post_read(u32 addr);
+  bool access_done() const { return !lite_.active; }
+  u32 access_data() const { return lite_.rdata; }
+
+  void queue_pcap(int port, const std::string &path, u64 start_cycle);
+
+  // completed register writes, with the cycle of the later of the AW and W handshakes
+  struct WriteEvent {
+    u32 addr;
+    u32 data;
+    u64 cycle;
+  };
+  std::vector<WriteEvent> write_log;
+  u64 last_ar_cycle = 0;
+
+ private:
+  struct Lite {
+    bool active = false;
+    bool write = false;
+    u32 addr = 0, data = 0, strb = 0xF;
+    bool aw_done = false, w_done = false, ar_done = false;
+    u64 handshake = 0;
+    u32 rdata = 0;
+    unsigned resp = 0;
+    u64 started = 0;
+  } lite_;
+  bool reset_valid_reported_ = false;
+  void drive_inputs();
+  void sample_and_commit();
+};
+
+}  // namespace tb

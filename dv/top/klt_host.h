@@ -1,0 +1,69 @@
+#pragma once
+
+#include <string>
+#include <vector>
+
+#include "harness.h"
+#include "klt_model.h"
+#include "klt_regs.h"
+
+namespace tb {
+
+// lab setup shared with the stimulus scripts
+
+constexpr unsigned TypeUpdate = 0x55;
+constexpr unsigned TypeOrder = 0x4F;
+constexpr unsigned TypeAck = 0x41;
+constexpr unsigned TypeFill = 0x46;
+
+constexpr unsigned StreamAb = 0;
+constexpr unsigned StreamBLeads = 1;
+constexpr unsigned StreamTickToTrade = 2;
+constexpr unsigned StreamOrderAck = 3;
+constexpr unsigned StreamOrderFill = 4;
+
+constexpr u64 RingBase[3] = {0x10000000ull, 0x20000000ull, 0x30000000ull};
+constexpr unsigned RingSizeLog2[3] = {16, 16, 10};
+
+kltm::Config lab_config();
+
+// register access
+
+void write_rule(Harness &h, unsigned index, const kltm::Rule &rule);
+void write_profile(Harness &h, unsigned index, const kltm::Profile &profile);
+void write_config(Harness &h, const kltm::Config &cfg);
+void setup_rings(Harness &h);
+void enable_ports(Harness &h, const kltm::Config &cfg);
+bool wait_init_done(Harness &h);
+u32 read_counter(Harness &h, unsigned index);
+std::string counter_name(unsigned index);
+std::vector<unsigned> counter_indices(unsigned ports, unsigned streams);
+
+// time base readout
+struct TimeSample {
+  __int128 time;
+  u32 tap;
+  u64 read_cycle;  // AR handshake of the TB_TIME(0) read that latched both
+};
+TimeSample read_time(Harness &h);
+void arm_step(Harness &h, __int128 at, __int128 offset);
+
+// records as exported
+
+struct HostRecord {
+  u64 ident;
+  u32 cited_seq;
+  __int128 latency;
+  u64 ts;
+  unsigned step_cnt, ins, bin, interval, stream, channel, session, rule, port, outcome, kind;
+  bool meas_valid, line_b;
+};
+
+HostRecord decode_record(const Beat &beat);
+std::vector<Beat> read_ring(Harness &h, unsigned ring, u32 *producer = nullptr);
+
+// test case stimulus from the pcap generator
+
+bool load_case(Harness &h, const std::string &case_name, const std::string &file_name, u64 seed, u64 start_cycle);
+
+}  // namespace tb

@@ -1,0 +1,1064 @@
+#include <cmath>
+#include <cstdio>
+#include <cstring>
+#include <functional>
+#include <map>
+#include <memory>
+#include <set>
+#include <string>
+
+#include "Vklt_top.h"
+#include "harness.h"
+#include "klt_host.h"
+#include "klt_model.h"
+#include "klt_regs.h"
+#include "verilated.h"
+
+using namespace tb;
+using kltm::i128;
+
+namespace {
+
+struct Env {
+  std::string test;
+  u64 seed = 1;
+  VerilatedContext context;
+  Checker check;
+  std::unique_ptr<Harness> h;
+  kltm::Model model;
+  kltm::Config cfg;
+  u64 traffic_start = 0;
+};
+
+std::string plusarg(const char *name, const char *fallback) {
+  const char *value = Verilated::commandArgsPlusMatch(name);
+  std::string text = value ? value : "";
+  std::string prefix = std::string("+") + name + "=";
+  if (text.rfind(prefix, 0) == 0) return text.substr(prefix.size());
+  return fallback;
+}
+
+// register map: address, reset value, writable bits (0 for read-only)
+struct RegSpec {
+  u32 addr;
+  u32 reset;
+  u32 mask;
+  const char *name;
+};
+
+std::vector<RegSpec> register_table() {
+  std::vector<RegSpec> table = {
+      {KLT_ID, KLT_ID_VALUE, 0, "ID"},
+      {KLT_VERSION, KLT_VERSION_VALUE, 0, "VERSION"},
+      {KLT_CAPS, 8u | (64u << KLT_CAPS_RULES_SHIFT) | (64u << KLT_CAPS_STREAMS_SHIFT) | (8u << KLT_CAPS_PROFILES_SHIFT), 0,
+       "CAPS"},
+      {KLT_CTRL, 0, 0, "CTRL"},
+      {KLT_IRQ_STATUS, 0, 0, "IRQ_STATUS"},
+      {KLT_IRQ_ENABLE, 0, KLT_IRQ_ALL, "IRQ_ENABLE"},
+      {KLT_SCRATCH, 0, 0xFFFFFFFF, "SCRATCH"},
+      {KLT_TB_INCR_LO, KLT_TB_INCR_RESET_LO, 0xFFFFFFFF, "TB_INCR_LO"},
+      {KLT_TB_INCR_HI, KLT_TB_INCR_RESET_HI, KLT_TB_INCR_HI_MASK, "TB_INCR_HI"},
+      {KLT_TB_INTERVAL_LO, KLT_TB_INTERVAL_RESET_LO, 0xFFFFFFFF, "TB_INTERVAL_LO"},
+      {KLT_TB_INTERVAL_HI, 0, KLT_TB_INTERVAL_HI_MASK, "TB_INTERVAL_HI"},
+      {KLT_TB_STEP_OFFSET(0), 0, 0xFFFFFFFF, "TB_STEP_OFFSET0"},
+      {KLT_TB_STEP_OFFSET(1), 0, 0xFFFFFFFF, "TB_STEP_OFFSET1"},
+      {KLT_TB_STEP_AT(0), 0, 0xFFFFFFFF, "TB_STEP_AT0"},
+      {KLT_TB_STEP_AT(1), 0, 0xFFFFFFFF, "TB_STEP_AT1"},
+      {KLT_TB_STEP_AT(2), 0, KLT_TB_TIME_WORD2_MASK, "TB_STEP_AT2"},
+      {KLT_TB_SLEW_OFFSET, 0, 0xFFFFFFFF, "TB_SLEW_OFFSET"},
+      {KLT_TB_SLEW_CYCLES, 0, 0xFFFFFFFF, "TB_SLEW_CYCLES"},
+      {KLT_TB_SLEW_AT(0), 0, 0xFFFFFFFF, "TB_SLEW_AT0"},
+      {KLT_TB_SLEW_AT(1), 0, 0xFFFFFFFF, "TB_SLEW_AT1"},
+      {KLT_TB_SLEW_AT(2), 0, KLT_TB_TIME_WORD2_MASK, "TB_SLEW_AT2"},
+      {KLT_TB_ARM, 0, 0, "TB_ARM"},
+      {KLT_TB_STATUS, 0, 0, "TB_STATUS"},
+      {KLT_TB_PPS_TIME(0), 0, 0, "TB_PPS_TIME0"},
+      {KLT_TB_PPS_TIME(1), 0, 0, "TB_PPS_TIME1"},
+      {KLT_TB_PPS_TIME(2), 0, 0, "TB_PPS_TIME2"},
+      {KLT_TB_PPS_COUNT, 0, 0, "TB_PPS_COUNT"},
+      {KLT_TB_STEP_COUNT, 0, 0, "TB_STEP_COUNT"},
+      {KLT_TB_INTERVAL_NUM, 0, 0, "TB_INTERVAL_NUM"},
+      {KLT_TB_BOUNDARIES_SKIPPED, 0, 0, "TB_BOUNDARIES_SKIPPED"},
+      {KLT_FEED_AGE_LIMIT, KLT_FEED_AGE_LIMIT_RESET, KLT_AGE_LIMIT_MASK, "FEED_AGE_LIMIT"},
+      {KLT_ORDER_AGE_LIMIT, KLT_ORDER_AGE_LIMIT_RESET, KLT_AGE_LIMIT_MASK, "ORDER_AGE_LIMIT"},
+      {KLT_ORDER_SALT, 0, 0xFFFFFFFF, "ORDER_SALT"},
+      {KLT_PCT_Q(0), KLT_PCT_Q0_RESET, KLT_PCT_Q_MASK, "PCT_Q0"},
+      {KLT_PCT_Q(1), KLT_PCT_Q1_RESET, KLT_PCT_Q_MASK, "PCT_Q1"},
+      {KLT_PCT_Q(2), KLT_PCT_Q2_RESET, KLT_PCT_Q_MASK, "PCT_Q2"},
+      {KLT_EXPORT_KIND_EN, KLT_EXPORT_KIND_EN_RESET, 0xFF, "EXPORT_KIND_EN"},
+      {KLT_EXPORT_OUTCOME_EN, KLT_EXPORT_OUTCOME_EN_RESET, 0xFFFF, "EXPORT_OUTCOME_EN"},
+      {KLT_EXPORT_SNAP_TIMEOUT, KLT_EXPORT_SNAP_TIMEOUT_RESET, 0xFFFFFFFF, "EXPORT_SNAP_TIMEOUT"},
+      {KLT_LIVE_STATUS, 0, 0, "LIVE_STATUS"},
+      {KLT_CONV_STATUS, 0, 0, "CONV_STATUS"},
+      {KLT_CONV_VALUE_LO, 0, 0, "CONV_VALUE_LO"},
+      {KLT_CONV_VALUE_HI, 0, 0, "CONV_VALUE_HI"},
+      {KLT_CONV_FLAGS, 0, 0, "CONV_FLAGS"},
+      {KLT_RES_ADDR, 0, KLT_RES_ADDR_MASK, "RES_ADDR"},
+  };
+  for (u32 a = KLT_LIVE_COUNT; a <= KLT_LIVE_SUM_LOG2(1); a += 4) table.push_back({a, 0, 0, "LIVE_*"});
+  for (unsigned p = 0; p < 3; p++)
+    for (unsigned half = 0; half < 2; half++) table.push_back({KLT_ALARM_STATUS(p, half), 0, 0, "ALARM_STATUS"});
+  for (unsigned s = 0; s < 64; s++) {
+    for (unsigned p = 0; p < 3; p++) {
+      table.push_back({KLT_THRESH_CTRL(s, p), 0, 0x83FF03FF, "THRESH_CTRL"});
+      table.push_back({KLT_THRESH_MIN_COUNT(s, p), 0, 0xFFFFFFFF, "THRESH_MIN_COUNT"});
+    }
+  }
+  static const u32 rule_masks[7] = {0x00FFFF0F, 0x3F3F0FFF, 0xFFFFFFFF, 0xFFFFFFFF, 0xFFFFFFFF, 0x003F7373, 0x00BFBFBF};
+  for (unsigned r = 0; r < 64; r++)
+    for (unsigned w = 0; w < 7; w++) table.push_back({KLT_RULE(r, w), 0, rule_masks[w], "RULE"});
+  static const u32 profile_masks[5] = {0x00F307FF, 0xFFFF07FF, 0x1F1F1F1F, 0x1F1F1F1F, 0x00001F1F};
+  for (unsigned f = 0; f < 8; f++) {
+    for (unsigned w = 0; w < 5; w++) table.push_back({KLT_PROFILE(f, w), 0, profile_masks[w], "PROFILE"});
+    for (unsigned e = 0; e < 8; e++) table.push_back({KLT_PROFILE(f, KLT_PROFILE_TYPE_MAP(e)), 0, 0x8007FFFF, "TYPE_MAP"});
+  }
+  for (unsigned n = 0; n < 8; n++) {
+    table.push_back({KLT_PORT_CTRL(n), 0, KLT_PORT_CTRL_ENABLE, "PORT_CTRL"});
+    table.push_back({KLT_PORT_MAX_LEN(n), KLT_PORT_MAX_LEN_RESET, KLT_PORT_MAX_LEN_MASK, "PORT_MAX_LEN"});
+    table.push_back({KLT_PORT_CORR_PS(n), 0, 0xFFFFFFFF, "PORT_CORR_PS"});
+  }
+  for (unsigned k = 0; k < 3; k++) {
+    table.push_back({KLT_RING_BASE_LO(k), 0, 0xFFFFFFFF, "RING_BASE_LO"});
+    table.push_back({KLT_RING_BASE_HI(k), 0, 0xFFFFFFFF, "RING_BASE_HI"});
+    table.push_back({KLT_RING_SIZE_LOG2(k), 0, KLT_RING_SIZE_LOG2_MASK, "RING_SIZE_LOG2"});
+    table.push_back({KLT_RING_CONSUMER(k), 0, 0xFFFFFFFF, "RING_CONSUMER"});
+    table.push_back({KLT_RING_PRODUCER(k), 0, 0, "RING_PRODUCER"});
+    table.push_back({KLT_RING_STATUS(k), 0, 0, "RING_STATUS"});
+  }
+  for (unsigned index : counter_indices(8, 64)) table.push_back({KLT_CNT(index), 0, 0, "CNT"});
+  return table;
+}
+
+// test 1: every register of the header
+
+void test_regs(Env &env) {
+  Harness &h = *env.h;
+  Checker &c = env.check;
+
+  // an access in the first cycle after the release
+  h.reset(10);
+  h.post_write(KLT_SCRATCH, 0xA5C30F96);
+  c.check(h.run_until([&] { return h.access_done(); }, 100), "first-cycle write did not complete");
+  c.check(h.read32(KLT_SCRATCH) == 0xA5C30F96, "first-cycle write lost, SCRATCH = 0x%08x", h.read32(KLT_SCRATCH));
+
+  h.reset(7);
+  h.post_read(KLT_ID);
+  c.check(h.run_until([&] { return h.access_done(); }, 100), "first-cycle read did not complete");
+  c.check(h.access_data() == KLT_ID_VALUE, "first-cycle read of ID = 0x%08x", h.access_data());
+  c.check(h.read32(KLT_SCRATCH) == 0, "SCRATCH not reset: 0x%08x", h.read32(KLT_SCRATCH));
+
+  // status right after reset, then after the sweep
+  u32 status = h.read32(KLT_STATUS);
+  c.check((status & (KLT_STATUS_APPLY_PENDING | KLT_STATUS_DMA_IDLE | KLT_STATUS_PORTS_DISABLED)) ==
+              (KLT_STATUS_DMA_IDLE | KLT_STATUS_PORTS_DISABLED),
+          "STATUS after reset 0x%08x", status);
+  wait_init_done(h);
+
+  // reset values
+  auto table = register_table();
+  for (const RegSpec &reg : table) {
+    u32 value = h.read32(reg.addr);
+    c.check(value == reg.reset && h.last_resp == 0, "%s at 0x%04x resets to 0x%08x resp %u, expected 0x%08x",
+            reg.name, reg.addr, value, h.last_resp, reg.reset);
+  }
+
+  // read/write: ones, zeros and a pattern in the writable bits
+  const u32 patterns[3] = {0xFFFFFFFF, 0x00000000, 0x5A3C96E1};
+  for (const RegSpec &reg : table) {
+    if (!reg.mask) continue;
+    for (u32 pattern : patterns) {
+      h.write32(reg.addr, pattern);
+      u32 value = h.read32(reg.addr);
+      c.check((value & reg.mask) == (pattern & reg.mask) && (value & ~reg.mask) == 0,
+              "%s at 0x%04x: wrote 0x%08x read 0x%08x (mask 0x%08x)", reg.name, reg.addr, pattern, value, reg.mask);
+    }
+    h.write32(reg.addr, reg.reset);
+  }
+
+  // byte strobes on a read/write register
+  h.write32(KLT_SCRATCH, 0x11223344);
+  h.write32(KLT_SCRATCH, 0xAABBCCDD, 0x5);
+  c.check(h.read32(KLT_SCRATCH) == 0x11BB33DD, "SCRATCH after strobes 0101: 0x%08x", h.read32(KLT_SCRATCH));
+
+  // read-only registers ignore writes with OKAY
+  c.check(h.write32(KLT_ID, 0) && h.read32(KLT_ID) == KLT_ID_VALUE, "write to ID changed it or failed");
+  c.check(h.write32(KLT_RING_PRODUCER(0), 55) && h.read32(KLT_RING_PRODUCER(0)) == 0, "write to RING_PRODUCER");
+
+  // unmapped addresses answer SLVERR and read zero
+  const u32 holes[] = {0x0024, KLT_RULE(0, 7), KLT_PROFILE(0, 5), KLT_PROFILE(0, 7), KLT_THRESH_CTRL(0, 3),
+                       KLT_CNT(9), KLT_CNT(258), 0x9000, 0xFFFC};
+  for (u32 addr : holes) {
+    u32 value = h.read32(addr);
+    c.check(h.last_resp == 2 && value == 0, "read of unmapped 0x%04x gave 0x%08x resp %u", addr, value, h.last_resp);
+    h.write32(addr, 0xFFFFFFFF);
+    c.check(h.last_resp == 2, "write to unmapped 0x%04x resp %u", addr, h.last_resp);
+  }
+
+  // counters clamp at zero on a subtracting write
+  h.write32(KLT_CNT(KLT_CNT_FE(0, KLT_CNT_FE_FRAME)), 5);
+  c.check(h.read32(KLT_CNT(KLT_CNT_FE(0, KLT_CNT_FE_FRAME))) == 0, "counter below zero after a subtracting write");
+
+  // CTRL reads zero, APPLY_NOW with every port disabled raises APPLY_DONE
+  h.write32(KLT_IRQ_ENABLE, KLT_IRQ_APPLY_DONE);
+  h.write32(KLT_CTRL, KLT_CTRL_APPLY_NOW);
+  h.run(4);
+  c.check(h.read32(KLT_CTRL) == 0, "CTRL reads non-zero");
+  c.check(h.read32(KLT_IRQ_STATUS) & KLT_IRQ_APPLY_DONE, "APPLY_DONE not set by apply-now");
+  c.check(h.top->irq_o, "irq_o low with APPLY_DONE enabled");
+  h.write32(KLT_IRQ_STATUS, KLT_IRQ_APPLY_DONE);
+  h.run(2);
+  c.check(!(h.read32(KLT_IRQ_STATUS) & KLT_IRQ_APPLY_DONE), "APPLY_DONE not cleared by W1C");
+  c.check(!h.top->irq_o, "irq_o high after the clear");
+
+  // APPLY waits for a boundary and is visible as pending
+  h.write32(KLT_CTRL, KLT_CTRL_APPLY);
+  c.check(h.read32(KLT_STATUS) & KLT_STATUS_APPLY_PENDING, "APPLY_PENDING not set");
+
+  // a port enable clears PORTS_DISABLED, and apply-now is then ignored
+  h.write32(KLT_PORT_CTRL(3), KLT_PORT_CTRL_ENABLE);
+  c.check(!(h.read32(KLT_STATUS) & KLT_STATUS_PORTS_DISABLED), "PORTS_DISABLED set with port 3 enabled");
+  h.write32(KLT_PORT_CORR_PS(3), 1234);
+  c.check(h.read32(KLT_PORT_CORR_PS(3)) == 0, "PORT_CORR_PS written while the port is enabled");
+
+  // time and tap move at the configured rate
+  TimeSample first = read_time(h);
+  h.run(1000);
+  TimeSample second = read_time(h);
+  i128 elapsed = second.time - first.time;
+  u32 taps = second.tap - first.tap;
+  i128 expected = ((i128)taps * (((u64)KLT_TB_INCR_RESET_HI << 32) | KLT_TB_INCR_RESET_LO) / 2) >> 16;
+  c.check(taps > 2000 && elapsed >= expected - 2 && elapsed <= expected + 2,
+          "time advanced %lld/65536 ns over %u columns, expected %lld", (long long)elapsed, taps, (long long)expected);
+
+  // a reset in the middle restores every register
+  h.write32(KLT_SCRATCH, 77);
+  h.write32(KLT_RULE(5, 0), 0x301);
+  h.reset(3);
+  c.check(h.read32(KLT_SCRATCH) == 0 && h.read32(KLT_RULE(5, 0)) == 0, "registers kept across reset");
+}
+
+// traffic tests
+
+// time base cycle 0 from a tap readout: the read samples in the cycle after its AR handshake
+u64 locate_cycle0(Env &env) {
+  Harness &h = *env.h;
+  TimeSample sample = read_time(h);
+  u64 sampled = sample.read_cycle + 1;
+  u64 cycle0 = sampled - sample.tap / 2;
+  std::printf("time base cycle 0 is cycle %llu, rst_ni released in cycle %llu\n", (unsigned long long)cycle0,
+              (unsigned long long)h.release_cycle);
+  env.check.check(cycle0 >= h.release_cycle && cycle0 <= h.release_cycle + 4,
+                  "tap time starts %lld cycles after the reset release", (long long)cycle0 - (long long)h.release_cycle);
+  return cycle0;
+}
+
+void bring_up(Env &env) {
+  Harness &h = *env.h;
+  h.reset(10);
+  h.write_log.clear();
+  wait_init_done(h);
+  env.model.cycle0 = locate_cycle0(env);
+  write_config(h, env.cfg);
+  setup_rings(h);
+  enable_ports(h, env.cfg);
+  h.run(20);
+  env.traffic_start = h.cycle + 50;
+}
+
+void drain(Env &env, u64 limit = 2000000) {
+  Harness &h = *env.h;
+  env.check.check(h.run_until([&] { return h.ports_idle(); }, limit), "traffic did not finish within %llu cycles",
+                  (unsigned long long)limit);
+  h.run(3000);
+  for (int i = 0; i < 100; i++) {
+    if ((h.read32(KLT_STATUS) & KLT_STATUS_DMA_IDLE) && h.memory.idle()) break;
+    h.run(100);
+  }
+  h.run(200);
+}
+
+// time base settings from the register writes, which act two cycles after their handshake
+void run_model(Env &env) {
+  kltm::Model &m = env.model;
+  Harness &h = *env.h;
+  m.cfg = env.cfg;
+  u64 incr = 0x28F5C28F6ull, length = KLT_TB_INTERVAL_RESET_LO;
+  u64 step_words[3] = {0, 0, 0}, at_words[3] = {0, 0, 0};
+  for (const auto &write : h.write_log) {
+    u64 effective = write.cycle + 2;
+    switch (write.addr) {
+      case KLT_TB_INCR_LO:
+        incr = (incr & ~0xFFFFFFFFull) | write.data;
+        m.incr_changes.push_back({effective, incr});
+        break;
+      case KLT_TB_INCR_HI:
+        incr = (incr & 0xFFFFFFFFull) | ((u64)(write.data & KLT_TB_INCR_HI_MASK) << 32);
+        m.incr_changes.push_back({effective, incr});
+        break;
+      case KLT_TB_INTERVAL_LO:
+        length = (length & ~0xFFFFFFFFull) | write.data;
+        m.interval_changes.push_back({effective, length});
+        break;
+      case KLT_TB_INTERVAL_HI:
+        length = (length & 0xFFFFFFFFull) | ((u64)(write.data & KLT_TB_INTERVAL_HI_MASK) << 32);
+        m.interval_changes.push_back({effective, length});
+        break;
+      case KLT_TB_ARM:
+        if (write.data & KLT_TB_ARM_STEP) {
+          kltm::Step step;
+          step.arm_cycle = effective;
+          step.offset = ((i128)(int16_t)step_words[2] << 64) | ((i128)step_words[1] << 32) | step_words[0];
+          step.at = ((i128)(at_words[2] & 0xFFFF) << 64) | ((i128)at_words[1] << 32) | at_words[0];
+          m.steps.push_back(step);
+        }
+        break;
+      default:
+        for (unsigned w = 0; w < 3; w++) {
+          if (write.addr == KLT_TB_STEP_OFFSET(w)) step_words[w] = write.data;
+          if (write.addr == KLT_TB_STEP_AT(w)) at_words[w] = write.data;
+        }
+    }
+  }
+  for (const auto &frame : h.sent) m.add_frame(frame);
+  m.run(h.cycle);
+  std::printf("model: %zu frames, %zu messages, %zu measurements, %zu boundaries, %zu alarms\n", h.sent.size(),
+              m.records.size(), m.measurements.size(), m.boundary_keys.size(), m.alarms.size());
+}
+
+void compare_records(Env &env, std::vector<HostRecord> &host) {
+  Checker &c = env.check;
+  auto beats = read_ring(*env.h, KLT_RING_RECORDS);
+  for (const Beat &beat : beats) host.push_back(decode_record(beat));
+  std::vector<const kltm::Record *> expected;
+  for (const auto &record : env.model.records)
+    if (env.model.record_enabled(record)) expected.push_back(&record);
+
+  c.check(host.size() == expected.size(), "record ring holds %zu records, model %zu", host.size(), expected.size());
+  size_t count = std::min(host.size(), expected.size());
+  u64 mismatches = 0;
+  for (size_t i = 0; i < count; i++) {
+    const HostRecord &got = host[i];
+    const kltm::Record &want = *expected[i];
+    bool same = got.kind == (unsigned)want.kind && got.outcome == (unsigned)want.outcome &&
+                got.port == (unsigned)want.port && got.line_b == want.line_b && got.rule == (unsigned)want.rule &&
+                got.channel == want.channel && got.meas_valid == want.meas_valid &&
+                got.interval == (want.interval & 0xFFFF) && got.step_cnt == (want.step_cnt & 0xF);
+    if (want.kind == kltm::KindOrder) same = same && got.ins == (unsigned)want.ins;
+    if (want.meas_valid) same = same && got.stream == want.stream && got.bin == want.bin;
+    if (want.outcome == kltm::OutMeasured || want.outcome == kltm::OutNegative)
+      same = same && got.latency == want.latency;
+    same = same && got.ts == (u64)want.ts;
+    if (!same && ++mismatches <= 5) {
+      c.note("record %zu differs", i);
+      c.note("  seen     kind %s outcome %s port %u line %c rule %u ch %u meas %d stream %u bin %u int %u ins %u "
+             "lat %lld ts %llu ident %llu",
+             kltm::kind_name(got.kind), kltm::outcome_name(got.outcome), got.port, got.line_b ? 'B' : 'A', got.rule,
+             got.channel, got.meas_valid, got.stream, got.bin, got.interval, got.ins, (long long)got.latency,
+             (unsigned long long)got.ts, (unsigned long long)got.ident);
+      c.note("  expected kind %s outcome %s port %d line %c rule %d ch %u meas %d stream %u bin %u int %u ins %d "
+             "lat %lld ts %llu ident %llu",
+             kltm::kind_name(want.kind), kltm::outcome_name(want.outcome), want.port, want.line_b ? 'B' : 'A',
+             want.rule, want.channel, want.meas_valid, want.stream, want.bin, want.interval, want.ins,
+             (long long)want.latency, (unsigned long long)(u64)want.ts, (unsigned long long)want.ident);
+    }
+  }
+  c.check(mismatches == 0, "%llu of %zu records differ", (unsigned long long)mismatches, count);
+}
+
+void compare_counters(Env &env) {
+  Harness &h = *env.h;
+  std::set<unsigned> skipped = {KLT_CNT_HIST_PROBES, KLT_CNT_TRACKER_MISS, KLT_CNT_EXPORT_WRITE(1),
+                                KLT_CNT_EXPORT_WRITE(2), KLT_CNT_TRACKER_ALARM, KLT_CNT_ORDER(KLT_CNT_ORDER_SCRUBBED)};
+  for (unsigned n = 0; n < 8; n++) {
+    skipped.insert(KLT_CNT_FE(n, KLT_CNT_FE_LINK_FAULT));
+    skipped.insert(KLT_CNT_PARSER(n, KLT_CNT_PARSER_TCP_STALE_WB));
+  }
+  for (unsigned ch = 0; ch < 4; ch++) skipped.insert(KLT_CNT_FEED(ch, KLT_CNT_FEED_SCRUBBED));
+  for (unsigned index : counter_indices(8, env.cfg.num_streams)) {
+    if (skipped.count(index)) continue;
+    u64 expected = env.model.counters.get(index);
+    if (index == KLT_CNT_EXPORT_WRITE(0)) {
+      expected = 0;
+      for (const auto &record : env.model.records) expected += env.model.record_enabled(record);
+    }
+    u32 value = read_counter(h, index);
+    env.check.check(value == expected, "counter %u (%s) = %u, model %llu", index, counter_name(index).c_str(), value,
+                    (unsigned long long)expected);
+  }
+}
+
+// live statistics of the current interval against the model
+void compare_live_stats(Env &env, unsigned streams) {
+  Harness &h = *env.h;
+  const kltm::Interval &interval = env.model.intervals.back();
+  for (unsigned s = 0; s < streams; s++) {
+    h.write32(KLT_LIVE_REQ, s);
+    bool done = h.run_until([&] { return (h.read32(KLT_LIVE_STATUS) & KLT_LIVE_STATUS_DONE) != 0; }, 2000);
+    if (!env.check.check(done, "live statistics of stream %u never arrived", s)) continue;
+    auto found = interval.streams.find(s);
+    kltm::Stats want = found == interval.streams.end() ? kltm::Stats() : found->second.stats;
+    u64 count = h.read32(KLT_LIVE_COUNT), neg = h.read32(KLT_LIVE_NEG_COUNT);
+    u64 min = h.read32(KLT_LIVE_MIN(0)) | ((u64)h.read32(KLT_LIVE_MIN(1)) << 32);
+    u64 max = h.read32(KLT_LIVE_MAX(0)) | ((u64)h.read32(KLT_LIVE_MAX(1)) << 32);
+    i128 sum = (i128)h.read32(KLT_LIVE_SUM(0)) | ((i128)h.read32(KLT_LIVE_SUM(1)) << 32) |
+               ((i128)h.read32(KLT_LIVE_SUM(2)) << 64);
+    u64 sum_log2 = h.read32(KLT_LIVE_SUM_LOG2(0)) | ((u64)h.read32(KLT_LIVE_SUM_LOG2(1)) << 32);
+    u64 want_min = want.count ? (u64)want.min_lat & ((1ull << 56) - 1) : (1ull << 56) - 1;
+    u64 want_max = want.count ? (u64)want.max_lat & ((1ull << 56) - 1) : 0;
+    double log2_error = std::fabs((double)sum_log2 / 262144.0 - want.sum_log2);
+    env.check.check(count == want.count && neg == want.neg_count, "live stream %u: count %llu neg %llu, model %llu %llu",
+                    s, (unsigned long long)count, (unsigned long long)neg, (unsigned long long)want.count,
+                    (unsigned long long)want.neg_count);
+    env.check.check(min == want_min && max == want_max, "live stream %u: min %llu max %llu, model %llu %llu", s,
+                    (unsigned long long)min, (unsigned long long)max, (unsigned long long)want_min,
+                    (unsigned long long)want_max);
+    env.check.check(sum == (want.sum_lat & (((i128)1 << 96) - 1)), "live stream %u: sum of latencies differs", s);
+    env.check.check(log2_error <= (double)want.count / 4096.0 + 1e-5, "live stream %u: sum of log2 off by %g", s,
+                    log2_error);
+  }
+}
+
+// snapshots of finished intervals
+
+struct SnapValue {
+  u64 value;
+  bool underflow, overflow, empty;
+};
+
+SnapValue snap_value(const Beat &beat, unsigned lsb) {
+  return {beat.field(lsb, 46), (bool)beat.field(lsb + 48, 1), (bool)beat.field(lsb + 49, 1),
+          (bool)beat.field(lsb + 50, 1)};
+}
+
+bool value_close(const SnapValue &got, double want_ns, bool empty, unsigned bin, bool percentile) {
+  if (empty) return got.empty && got.value == 0;
+  if (percentile && bin == 0) return got.underflow && got.value == 0;
+  if (percentile && bin >= kltm::BinOverflow) return got.overflow;
+  if (want_ns >= 1073741824.0) return got.overflow;
+  double ns = (double)got.value / 65536.0;
+  return std::fabs(ns - want_ns) <= 1e-3 * want_ns + 1.0 / 65536.0;
+}
+
+struct ScanRow {
+  unsigned interval, stream, pct;
+  u32 q;
+  u64 count;
+  unsigned bin;
+};
+
+unsigned compare_snapshots(Env &env, std::vector<ScanRow> &rows, u64 &marker_checks, u64 &marker_misses) {
+  Harness &h = *env.h;
+  Checker &c = env.check;
+  const kltm::Model &m = env.model;
+  unsigned streams = env.cfg.num_streams;
+  auto beats = read_ring(h, KLT_RING_SNAPSHOTS);
+  size_t at = 0;
+  unsigned snapshots = 0;
+  while (at < beats.size()) {
+    const Beat &header = beats[at];
+    if (!c.check(header.field(224, 32) == 0x4B4C5448, "snapshot entry %zu is not a header", at)) break;
+    unsigned number = (unsigned)header.field(0, 32);
+    c.check(header.field(32, 8) == streams && header.field(40, 8) == 1, "snapshot header stream count or version");
+    if (at + 2 + 133 * (size_t)streams > beats.size()) {
+      c.check(false, "snapshot of interval %u is incomplete", number);
+      break;
+    }
+    const kltm::Interval *want = nullptr;
+    for (const auto &interval : m.intervals)
+      if (interval.number == number) want = &interval;
+    if (!c.check(want != nullptr && number + 1 < m.intervals.size(), "snapshot of interval %u the model did not finish",
+                 number)) {
+      at += 2 + 133 * streams;
+      continue;
+    }
+    c.check((i128)header.field(64, 64) == (want->start_time & (((i128)1 << 64) - 1)) &&
+                (i128)header.field(144, 64) == (want->end_time & (((i128)1 << 64) - 1)),
+            "snapshot %u start or end time", number);
+    snapshots++;
+    at++;
+    for (unsigned s = 0; s < streams; s++) {
+      auto found = want->streams.find(s);
+      kltm::StreamInterval empty;
+      const kltm::StreamInterval &si = found == want->streams.end() ? empty : found->second;
+      u64 bin_errors = 0;
+      for (unsigned w = 0; w < 128; w++, at++)
+        for (unsigned i = 0; i < 8; i++)
+          if (beats[at].field(32 * i, 32) != si.bins[8 * w + i]) bin_errors++;
+      c.check(bin_errors == 0, "interval %u stream %u: %llu bins differ", number, s, (unsigned long long)bin_errors);
+      const Beat *t = &beats[at];
+      at += 5;
+      const kltm::Stats &st = si.stats;
+      u64 want_min = st.count ? (u64)st.min_lat & ((1ull << 56) - 1) : (1ull << 56) - 1;
+      u64 want_max = st.count ? (u64)st.max_lat & ((1ull << 56) - 1) : 0;
+      c.check(t[0].field(0, 32) == st.count && t[0].field(32, 32) == st.neg_count,
+              "interval %u stream %u: count %llu neg %llu, model %llu %llu", number, s,
+              (unsigned long long)t[0].field(0, 32), (unsigned long long)t[0].field(32, 32),
+              (unsigned long long)st.count, (unsigned long long)st.neg_count);
+      c.check(t[0].field(64, 56) == want_min && t[0].field(128, 56) == want_max, "interval %u stream %u: min or max",
+              number, s);
+      double log2_error = std::fabs((double)t[0].field(192, 64) / 262144.0 - st.sum_log2);
+      c.check(log2_error <= (double)st.count / 4096.0 + 1e-5, "interval %u stream %u: sum of log2 off by %g", number, s,
+              log2_error);
+      i128 sum = (i128)t[1].field(0, 64) | ((i128)t[1].field(64, 32) << 64);
+      c.check(sum == (st.sum_lat & (((i128)1 << 96) - 1)), "interval %u stream %u: sum of latencies", number, s);
+      c.check(t[1].field(96, 32) == number && t[1].field(128, 6) == s, "interval %u stream %u: trailer labels", number,
+              s);
+      c.check(value_close(snap_value(t[1], 192), si.gmean_ns, st.count == 0, 1, false),
+              "interval %u stream %u: geometric mean %.4f ns, model %.4f", number, s,
+              (double)t[1].field(192, 46) / 65536.0, si.gmean_ns);
+      for (unsigned p = 0; p < 3; p++) {
+        const Beat &b = t[2 + p];
+        const kltm::PctResult &r = si.pct[p];
+        kltm::u128 rank = b.field(0, 56);
+        unsigned bin = (unsigned)b.field(128, 10), marker = (unsigned)b.field(144, 10);
+        bool expect_zero = r.rank == 0;
+        unsigned want_bin = expect_zero ? 0 : r.bin;
+        u64 want_below = expect_zero ? 0 : r.below;
+        u64 want_count = expect_zero ? si.bins[0] : r.bin_count;
+        c.check(rank == r.rank && bin == want_bin && b.field(64, 32) == want_below && b.field(96, 32) == want_count,
+                "interval %u stream %u p%u: bin %u below %llu count %llu, model bin %u below %llu count %llu", number,
+                s, p, bin, (unsigned long long)b.field(64, 32), (unsigned long long)b.field(96, 32), want_bin,
+                (unsigned long long)want_below, (unsigned long long)want_count);
+        bool miss = b.field(160, 1);
+        c.check(miss == (std::abs((int)marker - (int)bin) > 1), "interval %u stream %u p%u: miss flag", number, s, p);
+        if (st.count) {
+          marker_checks++;
+          if (miss) {
+            marker_misses++;
+            std::printf("marker miss: interval %u stream %u p%u marker %u exact %u\n", number, s, p, marker, bin);
+          }
+          rows.push_back({number, s, p, want->q[p], t[0].field(0, 32), bin});
+        }
+        c.check(value_close(snap_value(b, 192), r.value_ns, st.count == 0, want_bin, true),
+                "interval %u stream %u p%u: value %.4f ns, model %.4f", number, s, p,
+                (double)b.field(192, 46) / 65536.0, r.value_ns);
+      }
+    }
+    const Beat &end = beats[at++];
+    c.check(end.field(224, 32) == 0x4B4C5445 && end.field(0, 32) == number && end.field(32, 8) == streams &&
+                !end.field(40, 1),
+            "snapshot %u end beat", number);
+  }
+  size_t finished = m.intervals.size() - 1;
+  c.check(snapshots == finished, "%u snapshots, model finished %zu intervals", snapshots, finished);
+  return snapshots;
+}
+
+// results window: the conversion results of the last finished interval
+void compare_results(Env &env, unsigned streams) {
+  Harness &h = *env.h;
+  const kltm::Model &m = env.model;
+  if (m.intervals.size() < 2) return;
+  const kltm::Interval &last = m.intervals[m.intervals.size() - 2];
+  for (unsigned s = 0; s < streams; s++) {
+    h.write32(KLT_RES_ADDR, s * 16);
+    u32 words[16];
+    for (unsigned w = 0; w < 16; w++) words[w] = h.read32(KLT_RES_DATA);
+    auto found = last.streams.find(s);
+    if (found == last.streams.end()) continue;
+    const kltm::StreamInterval &si = found->second;
+    auto value = [&](unsigned w) {
+      SnapValue v;
+      v.value = words[w] | ((u64)(words[w + 1] & 0x3FFF) << 32);
+      v.empty = (words[w + 1] >> 29) & 1;
+      v.underflow = (words[w + 1] >> 30) & 1;
+      v.overflow = (words[w + 1] >> 31) & 1;
+      return v;
+    };
+    env.check.check(words[0] == last.number && words[1] == si.stats.count && words[13] == (0x80000000u | s),
+                    "results of stream %u: interval %u count %u word 13 0x%x", s, words[0], words[1], words[13]);
+    env.check.check(value_close(value(2), si.gmean_ns, si.stats.count == 0, 1, false),
+                    "results of stream %u: geometric mean", s);
+    for (unsigned p = 0; p < 3; p++) {
+      unsigned bin = si.stats.count ? si.pct[p].bin : 0;
+      env.check.check(value_close(value(4 + 2 * p), si.pct[p].value_ns, si.stats.count == 0, bin, true) &&
+                          (words[10 + p] & 0x3FF) == bin,
+                      "results of stream %u p%u: bin %u value %.4f ns, model bin %u %.4f ns", s, p,
+                      words[10 + p] & 0x3FF, (double)value(4 + 2 * p).value / 65536.0, bin, si.pct[p].value_ns);
+    }
+  }
+}
+
+void compare_alarms(Env &env) {
+  auto beats = read_ring(*env.h, KLT_RING_ALARMS);
+  const auto &want = env.model.alarms;
+  env.check.check(beats.size() == want.size(), "%zu alarm records, model %zu", beats.size(), want.size());
+  for (size_t i = 0; i < beats.size() && i < want.size(); i++) {
+    const Beat &b = beats[i];
+    const kltm::Alarm &a = want[i];
+    env.check.check(b.field(0, 6) == a.stream && b.field(6, 2) == a.pct && b.field(8, 10) == a.threshold &&
+                        b.field(28, 32) == a.count && b.field(60, 32) == a.interval && b.field(92, 32) == (u32)a.msg_idx &&
+                        b.field(124, 64) == (u64)a.ts && b.field(188, 64) == 0,
+                    "alarm %zu: stream %llu p%llu count %llu msg %llu, model stream %u p%u count %llu msg %llu", i,
+                    (unsigned long long)b.field(0, 6), (unsigned long long)b.field(6, 2),
+                    (unsigned long long)b.field(28, 32), (unsigned long long)b.field(92, 32), a.stream, a.pct,
+                    (unsigned long long)a.count, (unsigned long long)a.msg_idx);
+    int marker = (int)b.field(18, 10);
+    if (std::abs(marker - (int)a.exact_bin) > 1)
+      std::printf("alarm %zu: marker %d, exact percentile bin %u\n", i, marker, a.exact_bin);
+  }
+}
+
+// numpy percentiles over the exported records against the exact scan
+void numpy_check(Env &env, const std::vector<HostRecord> &host, const std::vector<ScanRow> &rows) {
+  std::string base = "build/test/logs/" + env.test;
+  FILE *records = std::fopen((base + ".records.csv").c_str(), "w");
+  FILE *scan = std::fopen((base + ".scan.csv").c_str(), "w");
+  if (!env.check.check(records && scan, "cannot write the percentile check inputs")) return;
+  for (const HostRecord &r : host) {
+    if (!r.meas_valid) continue;
+    bool binned = r.outcome == kltm::OutMeasured ||
+                  (r.outcome == kltm::OutNegative && (r.kind == kltm::KindUpdate) &&
+                   env.cfg.rules[r.rule].action.stream_b_en && r.stream == env.cfg.rules[r.rule].action.stream_b);
+    if (!binned) continue;
+    long long magnitude = (long long)(r.latency < 0 ? -r.latency : r.latency);
+    std::fprintf(records, "%u,%u,%lld,%u\n", r.interval, r.stream, magnitude, r.bin);
+  }
+  for (const ScanRow &row : rows)
+    std::fprintf(scan, "%u,%u,%u,%u,%llu,%u\n", row.interval, row.stream, row.pct, row.q,
+                 (unsigned long long)row.count, row.bin);
+  std::fclose(records);
+  std::fclose(scan);
+  std::fflush(stdout);
+  std::string command = "python3 dv/top/pct_check.py " + base + ".records.csv " + base + ".scan.csv";
+  env.check.check(std::system(command.c_str()) == 0, "numpy percentile check failed");
+}
+
+// invariants of the requirements, on the exported records
+void check_invariants(Env &env, const std::vector<HostRecord> &host) {
+  Checker &c = env.check;
+  std::map<unsigned, u64> last_ts;
+  std::map<unsigned, unsigned> last_step;
+  std::set<std::pair<unsigned, u64>> orders;
+  for (const HostRecord &r : host) {
+    if (last_ts.count(r.port) && last_step[r.port] == r.step_cnt)
+      c.check(r.ts >= last_ts[r.port], "port %u timestamp decreased: %llu after %llu", r.port,
+              (unsigned long long)r.ts, (unsigned long long)last_ts[r.port]);
+    last_ts[r.port] = r.ts;
+    last_step[r.port] = r.step_cnt;
+    if (r.kind == kltm::KindOrder) {
+      c.check(orders.insert({r.session, r.ident}).second || r.ins == kltm::InsDuplicate,
+              "order %llu of session %u paired twice", (unsigned long long)r.ident, r.session);
+    }
+  }
+}
+
+struct TrafficOptions {
+  bool absolute = false;  // pcap times count from the reset release
+  std::function<void(Env &)> tune;
+  std::function<void(Env &)> during;
+  std::function<void(Env &, std::vector<HostRecord> &)> extra;
+  u64 limit = 3000000;
+  u64 settle = 0;  // extra cycles for a scan and snapshot still running
+};
+
+void traffic_test(Env &env, const std::string &case_name, const TrafficOptions &options = TrafficOptions()) {
+  if (options.tune) options.tune(env);
+  bring_up(env);
+  u64 start = options.absolute ? env.model.cycle0 : env.traffic_start;
+  load_case(*env.h, case_name, env.test, env.seed, start);
+  if (options.during) options.during(env);
+  drain(env, options.limit);
+  if (options.settle) {
+    env.h->run(options.settle);
+    drain(env, options.limit);
+  }
+  run_model(env);
+  std::vector<HostRecord> host;
+  compare_records(env, host);
+  compare_counters(env);
+  check_invariants(env, host);
+  compare_live_stats(env, 6);
+  compare_alarms(env);
+  std::vector<ScanRow> rows;
+  u64 marker_checks = 0, marker_misses = 0;
+  if (compare_snapshots(env, rows, marker_checks, marker_misses)) {
+    compare_results(env, 8);
+    numpy_check(env, host, rows);
+    std::printf("marker misses: %llu of %llu interval ends\n", (unsigned long long)marker_misses,
+                (unsigned long long)marker_checks);
+  }
+  if (options.extra) options.extra(env, host);
+}
+
+// cycle of the last byte of a message, from its frame and byte offset
+u64 last_byte_cycle(const kltm::WireFrame &frame, size_t last_byte) {
+  return frame.cycle + ((frame.lane4 ? 4 : 0) + 8 + last_byte) / 8;
+}
+
+void test_pow2(Env &env) {
+  TrafficOptions options;
+  options.tune = [](Env &e) { e.cfg.incr = 4ull << 32; };
+  options.extra = [](Env &e, std::vector<HostRecord> &host) {
+    const unsigned expected_bins[] = {65, 97, 129, 193, 257, 321, 385, 513};
+    unsigned index = 0;
+    for (const HostRecord &r : host) {
+      if (!r.meas_valid || r.stream != StreamAb) continue;
+      if (index < 8)
+        e.check.check(r.bin == expected_bins[index], "power of two %u ns in bin %u, expected %u", 4u << index, r.bin,
+                      expected_bins[index]);
+      index++;
+    }
+    e.check.check(index == 11, "%u A/B measurements, expected 11", index);
+  };
+  traffic_test(env, "pow2", options);
+}
+
+void test_seq_wrap(Env &env) {
+  TrafficOptions options;
+  options.extra = [](Env &e, std::vector<HostRecord> &host) {
+    unsigned orders = 0;
+    for (const HostRecord &r : host) {
+      if (r.kind != kltm::KindOrder) continue;
+      if (orders == 0)
+        e.check.check(r.outcome == kltm::OutExpired && !r.meas_valid, "order citing the overwritten entry: %s",
+                      kltm::outcome_name(r.outcome));
+      else
+        e.check.check(r.outcome == kltm::OutMeasured, "order citing the live entry: %s", kltm::outcome_name(r.outcome));
+      orders++;
+    }
+    e.check.check(orders == 2, "%u order records, expected 2", orders);
+  };
+  traffic_test(env, "seq_wrap", options);
+}
+
+void test_negative_step(Env &env) {
+  TrafficOptions options;
+  options.during = [](Env &e) {
+    // a step back by 50 us between the order and its ack
+    TimeSample now = read_time(*e.h);
+    i128 at = now.time + ((i128)12000 << 16);
+    i128 offset = -((i128)50000 << 16);
+    arm_step(*e.h, at, offset);
+  };
+  options.extra = [](Env &e, std::vector<HostRecord> &host) {
+    bool seen = false;
+    for (const HostRecord &r : host) {
+      if (r.kind != kltm::KindAck) continue;
+      seen = true;
+      e.check.check(r.outcome == kltm::OutNegative && r.meas_valid && r.stream == StreamOrderAck && r.bin == 0 &&
+                        r.latency < 0 && r.step_cnt == 1,
+                    "ack across the step: %s meas %d stream %u bin %u step count %u", kltm::outcome_name(r.outcome),
+                    r.meas_valid, r.stream, r.bin, r.step_cnt);
+    }
+    e.check.check(seen, "no ack record");
+    e.check.check(read_counter(*e.h, KLT_CNT_ORDER(KLT_CNT_ORDER_NEGATIVE)) == 1, "order negative counter");
+  };
+  traffic_test(env, "negative_step", options);
+}
+
+void test_order_before_b(Env &env) {
+  TrafficOptions options;
+  options.extra = [](Env &e, std::vector<HostRecord> &host) {
+    bool order_seen = false, b_seen = false;
+    for (const HostRecord &r : host) {
+      if (r.kind == kltm::KindOrder) {
+        order_seen = true;
+        e.check.check(r.outcome == kltm::OutMeasured && r.meas_valid && r.stream == StreamTickToTrade,
+                      "order before the B copy: %s", kltm::outcome_name(r.outcome));
+      }
+      if (r.kind == kltm::KindUpdate && r.line_b) {
+        b_seen = true;
+        e.check.check(r.outcome == kltm::OutMeasured, "late B copy: %s", kltm::outcome_name(r.outcome));
+      }
+    }
+    e.check.check(order_seen && b_seen, "order or B copy missing from the records");
+  };
+  traffic_test(env, "order_before_b", options);
+}
+
+void test_full_load(Env &env) {
+  TrafficOptions options;
+  options.tune = [](Env &e) {
+    e.h->memory.b_latency_min = 250;
+    e.h->memory.b_latency_max = 250;
+    for (unsigned n = 1; n < 8; n += 2) e.cfg.port[n].corr_ps = 100000;
+    e.cfg.thresh[StreamAb][0] = {true, 0, 0, 3000};
+    e.cfg.alarm_en[StreamAb][0] = true;
+  };
+  options.during = [](Env &e) {
+    e.h->write32(KLT_IRQ_ENABLE, KLT_IRQ_ALARM);
+    e.h->irq_rises.clear();
+  };
+  options.extra = [](Env &e, std::vector<HostRecord> &) {
+    Harness &h = *e.h;
+    for (unsigned s = 0; s < 8; s++)
+      e.check.check(read_counter(h, KLT_CNT_HIST_DROP(s)) == 0, "histogram drops on stream %u", s);
+    e.check.check(read_counter(h, KLT_CNT_MERGER_LATE) == 0, "late events at full load");
+
+    // alarm latency: last byte of the message named by the first alarm record to the interrupt
+    auto alarms = read_ring(h, KLT_RING_ALARMS);
+    e.check.check(!alarms.empty(), "no alarm record");
+    e.check.check(!h.irq_rises.empty(), "no alarm interrupt");
+    if (alarms.empty() || h.irq_rises.empty()) return;
+    u64 alarm_ts = alarms.front().field(124, 64);
+    const kltm::Event *closing = nullptr;
+    for (const auto &event : e.model.events)
+      if ((u64)event.ts == alarm_ts) closing = &event;
+    if (!e.check.check(closing != nullptr, "no message has the alarm's time")) return;
+    const kltm::WireFrame *frame = nullptr;
+    for (const auto &sent : h.sent)
+      if (sent.port == closing->port && 2 * (sent.cycle - e.model.cycle0) + sent.lane4 == closing->key) frame = &sent;
+    if (!e.check.check(frame != nullptr, "frame of the closing message not found")) return;
+    u64 last = last_byte_cycle(*frame, 42 + 11);
+    long long latency = (long long)h.irq_rises.front() - (long long)last;
+    std::printf("alarm latency: %lld cycles from the last message byte to irq_o\n", latency);
+    e.check.check(latency > 0 && latency <= 96 + 2, "alarm latency %lld cycles", latency);
+  };
+  traffic_test(env, "full_load", options);
+}
+
+// every measurement counted once, in the interval of its key
+void check_swap(Env &env, std::vector<HostRecord> &host, unsigned min_intervals) {
+  env.check.check(env.model.boundary_keys.size() >= min_intervals, "model saw %zu boundaries, expected %u or more",
+                  env.model.boundary_keys.size(), min_intervals);
+  env.check.check(env.h->read32(KLT_TB_INTERVAL_NUM) == env.model.boundary_keys.size(),
+                  "TB_INTERVAL_NUM %u, model %zu", env.h->read32(KLT_TB_INTERVAL_NUM), env.model.boundary_keys.size());
+  std::map<std::pair<unsigned, unsigned>, u64> binned;
+  for (const HostRecord &r : host)
+    if (r.meas_valid && r.outcome == kltm::OutMeasured) binned[{r.interval, r.stream}]++;
+  for (const auto &interval : env.model.intervals) {
+    if (interval.number + 1 >= env.model.intervals.size()) break;
+    for (const auto &entry : interval.streams) {
+      if (!entry.second.stats.count) continue;
+      u64 seen = binned[{interval.number, entry.first}];
+      env.check.check(seen == entry.second.stats.count, "interval %u stream %u: %llu measured records, model %llu",
+                      interval.number, entry.first, (unsigned long long)seen,
+                      (unsigned long long)entry.second.stats.count);
+    }
+  }
+}
+
+void test_swap(Env &env, const std::string &case_name, unsigned intervals) {
+  TrafficOptions options;
+  options.absolute = true;
+  options.settle = 40000;
+  options.tune = [](Env &e) {
+    e.cfg.interval_len = 700000;
+    const long long corrections[4] = {100000, 130000, 170000, 250000};
+    for (unsigned n = 1; n < 8; n += 2) e.cfg.port[n].corr_ps = corrections[n / 2];
+  };
+  options.extra = [intervals](Env &e, std::vector<HostRecord> &host) { check_swap(e, host, intervals); };
+  traffic_test(env, case_name, options);
+}
+
+// a rule's streams and a percentile change at the first boundary
+void test_apply(Env &env) {
+  TrafficOptions options;
+  options.absolute = true;
+  options.settle = 40000;
+  options.during = [](Env &e) {
+    Harness &h = *e.h;
+    kltm::Config next = e.cfg;
+    for (unsigned r = 0; r < 2; r++) {
+      next.rules[r].action.stream_a = 5;
+      next.rules[r].action.stream_b = 6;
+      write_rule(h, r, next.rules[r]);
+    }
+    next.q[0] = 0x400000;
+    h.write32(KLT_PCT_Q(0), next.q[0]);
+    h.write32(KLT_CTRL, KLT_CTRL_APPLY);
+    e.model.apply_requested = true;
+    e.model.apply_cycle = h.write_log.back().cycle + 2;
+    e.model.applied = next;
+    e.check.check(h.read32(KLT_STATUS) & KLT_STATUS_APPLY_PENDING, "APPLY_PENDING not set");
+  };
+  options.extra = [](Env &e, std::vector<HostRecord> &host) {
+    check_swap(e, host, 1);
+    unsigned before = 0, after = 0;
+    for (const HostRecord &r : host) {
+      if (!r.meas_valid) continue;
+      if (r.interval == 0) before += r.stream == StreamAb || r.stream == StreamBLeads;
+      if (r.interval == 1) after += r.stream == 5 || r.stream == 6;
+    }
+    e.check.check(before > 0 && after > 0, "streams before and after the apply: %u, %u", before, after);
+    e.check.check(!(e.h->read32(KLT_STATUS) & KLT_STATUS_APPLY_PENDING), "APPLY_PENDING still set");
+    e.check.check(e.h->read32(KLT_PCT_Q(0)) == 0x400000, "PCT_Q(0) shadow lost");
+  };
+  traffic_test(env, "apply", options);
+}
+
+// a static correction on line A reverses the order of arrival
+void test_ab_lead(Env &env) {
+  TrafficOptions options;
+  options.tune = [](Env &e) { e.cfg.port[0].corr_ps = 20000; };
+  options.extra = [](Env &e, std::vector<HostRecord> &) {
+    u32 a_wins = read_counter(*e.h, KLT_CNT_FEED(1, KLT_CNT_FEED_A_WINS));
+    u32 b_wins = read_counter(*e.h, KLT_CNT_FEED(1, KLT_CNT_FEED_B_WINS));
+    e.check.check(a_wins > 0 && b_wins > 0, "A wins %u, B wins %u", a_wins, b_wins);
+  };
+  traffic_test(env, "ab_lead", options);
+}
+
+void test_aging(Env &env) {
+  TrafficOptions options;
+  options.tune = [](Env &e) {
+    e.cfg.feed_age_limit = 5;
+    e.cfg.order_age_limit = 5;
+  };
+  options.extra = [](Env &e, std::vector<HostRecord> &host) {
+    const int expected[][2] = {{kltm::KindUpdate, kltm::OutStored},  {kltm::KindOrder, kltm::OutMeasured},
+                               {kltm::KindOrder, kltm::OutExpired},  {kltm::KindUpdate, kltm::OutStored},
+                               {kltm::KindOrder, kltm::OutMeasured}, {kltm::KindAck, kltm::OutMeasured},
+                               {kltm::KindFill, kltm::OutMeasured},  {kltm::KindAck, kltm::OutExpired}};
+    e.check.check(host.size() == 8, "%zu records, expected 8", host.size());
+    for (size_t i = 0; i < host.size() && i < 8; i++)
+      e.check.check((int)host[i].kind == expected[i][0] && (int)host[i].outcome == expected[i][1],
+                    "aging record %zu: %s %s", i, kltm::kind_name(host[i].kind), kltm::outcome_name(host[i].outcome));
+  };
+  traffic_test(env, "aging", options);
+}
+
+// pps capture: the time of the cycle that samples the rising edge
+void test_pps(Env &env) {
+  Harness &h = *env.h;
+  bring_up(env);
+  h.write32(KLT_IRQ_ENABLE, KLT_IRQ_PPS);
+  std::vector<u64> edges;
+  for (int pulse = 0; pulse < 3; pulse++) {
+    h.run(1000 + 337 * pulse);
+    edges.push_back(h.cycle);
+    h.pps = true;
+    h.run(5 + pulse);
+    h.pps = false;
+  }
+  h.run(20);
+  run_model(env);
+  u32 w0 = h.read32(KLT_TB_PPS_TIME(0));
+  u32 w1 = h.read32(KLT_TB_PPS_TIME(1));
+  u32 w2 = h.read32(KLT_TB_PPS_TIME(2)) & KLT_TB_TIME_WORD2_MASK;
+  i128 captured = ((i128)w2 << 64) | ((i128)w1 << 32) | w0;
+  i128 expected = env.model.now(env.model.tb_cycle(edges.back()));
+  env.check.check(captured == expected, "PPS time %lld/65536 ns, model %lld/65536", (long long)captured,
+                  (long long)expected);
+  env.check.check(h.read32(KLT_TB_PPS_COUNT) == 3, "PPS count %u, expected 3", h.read32(KLT_TB_PPS_COUNT));
+  env.check.check(h.read32(KLT_IRQ_STATUS) & KLT_IRQ_PPS, "PPS interrupt status not set");
+  env.check.check(h.top->irq_o, "irq_o low with the PPS interrupt enabled");
+}
+
+void test_reset_traffic(Env &env) {
+  Harness &h = *env.h;
+  bring_up(env);
+  load_case(h, "feed_mix", env.test, env.seed, env.traffic_start);
+  h.run(6000);
+  env.check.check(h.run_until([&] { return h.memory.outstanding() > 0; }, 20000), "no burst in flight to reset into");
+
+  // reset in mid-traffic with the host memory reset alongside
+  h.sent.clear();
+  for (auto &port : h.ports) port.queue.clear();
+  h.reset(5, true);
+  h.memory.writes.clear();
+  h.memory.lines.clear();
+  h.post_write(KLT_SCRATCH, 0x600DF00D);
+  env.check.check(h.run_until([&] { return h.access_done(); }, 100), "first-cycle write after reset");
+  env.check.check(h.read32(KLT_SCRATCH) == 0x600DF00D, "first-cycle write lost");
+  env.check.check(read_counter(h, KLT_CNT_FE(0, KLT_CNT_FE_FRAME)) == 0, "frame counter kept across reset");
+
+  // traffic again
+  h.write_log.clear();
+  wait_init_done(h);
+  env.model.cycle0 = locate_cycle0(env);
+  write_config(h, env.cfg);
+  setup_rings(h);
+  enable_ports(h, env.cfg);
+  h.run(20);
+  env.traffic_start = h.cycle + 50;
+  load_case(h, "orders", env.test + "_after", env.seed, env.traffic_start);
+  drain(env);
+  run_model(env);
+  std::vector<HostRecord> host;
+  compare_records(env, host);
+  compare_counters(env);
+  check_invariants(env, host);
+}
+
+void test_random(Env &env, bool errors) {
+  Harness &h = *env.h;
+  h.memory.aw_ready_prob = 0.6;
+  h.memory.w_ready_prob = 0.7;
+  h.memory.b_latency_min = 1;
+  h.memory.b_latency_max = 250;
+  if (!errors) {
+    traffic_test(env, "random");
+    return;
+  }
+  h.memory.error_on_burst = 5 + (long)(env.seed % 7);
+  bring_up(env);
+  load_case(h, "random", env.test, env.seed, env.traffic_start);
+  h.write32(KLT_IRQ_ENABLE, KLT_IRQ_RING_ERROR(0) | KLT_IRQ_RING_ERROR(1) | KLT_IRQ_RING_ERROR(2));
+  drain(env);
+  run_model(env);
+  u32 status = h.read32(KLT_RING_STATUS(KLT_RING_RECORDS));
+  env.check.check(h.memory.errors_sent == 1, "%llu error responses sent", (unsigned long long)h.memory.errors_sent);
+  env.check.check((status & KLT_RING_STATUS_STOPPED) && ((status & KLT_RING_STATUS_RESP_MASK) >> 4) == 2,
+                  "record ring status 0x%x after SLVERR", status);
+  env.check.check(h.read32(KLT_IRQ_STATUS) & KLT_IRQ_RING_ERROR(0), "RING_ERROR(0) not raised");
+  env.check.check(h.top->irq_o, "irq_o low after a ring error");
+
+  // the records before the stop match the model
+  u32 producer = 0;
+  auto beats = read_ring(h, KLT_RING_RECORDS, &producer);
+  std::vector<const kltm::Record *> expected;
+  for (const auto &record : env.model.records)
+    if (env.model.record_enabled(record)) expected.push_back(&record);
+  env.check.check(producer < expected.size(), "record ring did not stop (%u of %zu)", producer, expected.size());
+  for (size_t i = 0; i < beats.size() && i < expected.size(); i++) {
+    HostRecord got = decode_record(beats[i]);
+    env.check.check(got.kind == (unsigned)expected[i]->kind && got.outcome == (unsigned)expected[i]->outcome &&
+                        got.ts == (u64)expected[i]->ts,
+                    "record %zu before the stop differs", i);
+  }
+}
+
+}  // namespace
+
+int main(int argc, char **argv) {
+  Env env;
+  env.context.commandArgs(argc, argv);
+  Verilated::commandArgs(argc, argv);
+  env.test = plusarg("test", "regs");
+  env.seed = std::stoull(plusarg("case_seed", plusarg("seed", "1").c_str()));
+  env.h.reset(new Harness(&env.context, env.check, env.seed));
+  env.cfg = lab_config();
+  std::printf("test %s seed %llu\n", env.test.c_str(), (unsigned long long)env.seed);
+
+  std::map<std::string, std::function<void()>> tests = {
+      {"regs", [&] { test_regs(env); }},
+      {"single_ab", [&] { traffic_test(env, "single_ab"); }},
+      {"feed_mix", [&] { traffic_test(env, "feed_mix"); }},
+      {"orders", [&] { traffic_test(env, "orders"); }},
+      {"feed_orders", [&] { traffic_test(env, "feed_orders"); }},
+      {"errors",
+       [&] {
+         TrafficOptions options;
+         options.during = [](Env &e) { e.h->ports[4].fault_words = 5; };
+         options.extra = [](Env &e, std::vector<HostRecord> &) {
+           u32 faults = read_counter(*e.h, KLT_CNT_FE(4, KLT_CNT_FE_LINK_FAULT));
+           e.check.check(faults == 5, "link faults on port 4: %u, expected 5", faults);
+         };
+         traffic_test(env, "errors", options);
+       }},
+      {"tcp_gap", [&] { traffic_test(env, "tcp_gap"); }},
+      {"pow2", [&] { test_pow2(env); }},
+      {"seq_wrap", [&] { test_seq_wrap(env); }},
+      {"negative_step", [&] { test_negative_step(env); }},
+      {"order_before_b", [&] { test_order_before_b(env); }},
+      {"full_load", [&] { test_full_load(env); }},
+      {"swap_inflight", [&] { test_swap(env, "swap_inflight", 1); }},
+      {"apply", [&] { test_apply(env); }},
+      {"ab_lead", [&] { test_ab_lead(env); }},
+      {"aging", [&] { test_aging(env); }},
+      {"pps", [&] { test_pps(env); }},
+      {"tcp_back_to_back", [&] { traffic_test(env, "tcp_back_to_back"); }},
+      {"swap_load", [&] { test_swap(env, "swap_load", 2); }},
+      {"reset_traffic", [&] { test_reset_traffic(env); }},
+      {"random", [&] { test_random(env, false); }},
+      {"random_errors", [&] { test_random(env, true); }},
+  };
+  auto found = tests.find(env.test);
+  if (found == tests.end())
+    env.check.check(false, "unknown test %s", env.test.c_str());
+  else
+    found->second();
+  return env.check.finish();
+}
