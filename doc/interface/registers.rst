@@ -1,0 +1,697 @@
+Registers
+=========
+
+The host reaches the block through an AXI4-Lite slave with 32-bit data and a
+byte address. The C header ``klt_regs.h`` gives every offset, field and counter
+index below under the same names with the prefix ``KLT_``.
+
+Bus behaviour
+-------------
+
+Every register is 32 bits wide and aligned. Address bits 1 and 0 and the
+protection bits are ignored. The slave holds one write and one read at a time.
+AW and W can arrive in either order or together. A write takes effect at the end
+of the cycle after the later of its AW and W handshakes, and its B response is
+valid in the cycle after that. A read samples the register file in the cycle
+after its AR handshake and its R response is valid two cycles later, except for
+``RES_DATA`` (see the results window). A read whose AR handshake comes in the
+same cycle as the later write handshake, or earlier, returns the value before
+that write. Reads and writes proceed independently, and a read never waits for
+a write.
+
+Byte strobes are honoured. On a read/write register the bytes whose strobe is
+low keep their value. On a write-one-to-clear, write-one-to-set or command
+register a byte whose strobe is low is taken as zero, and so is a byte of the
+value subtracted from a counter.
+
+An access to an address that no register occupies, including the unused words
+inside a rule, profile or threshold block and the entries beyond the
+configuration's rule, profile and stream counts, gets a SLVERR response. Such a
+read returns zero and such a write changes nothing. A write to a read-only
+register is ignored with an OKAY response.
+
+While ``rst_ni`` is low the AW, W and AR ready outputs and the B and R valid
+outputs are low. In the first cycle after the release every ready output is
+high and every register holds its reset value, so an access can start at once.
+
+Access types
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Type
+     - Behaviour
+   * - RW
+     - read/write
+   * - RWS
+     - read/write shadow copy, applied at the next applying boundary or at
+       apply-now; a read returns the shadow copy
+   * - RO
+     - read-only
+   * - W1C
+     - read, write one to clear; a set event in the same cycle as the clear
+       wins
+   * - CMD
+     - write-only command, the bits written as one act once and read as zero
+   * - CNT
+     - counter, a write subtracts the written value
+
+Register map
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 22 8 16 40
+
+   * - Offset
+     - Name
+     - Type
+     - Reset
+     - Description
+   * - 0x0000
+     - ``ID``
+     - RO
+     - 0x4B4C5441
+     - block identifier
+   * - 0x0004
+     - ``VERSION``
+     - RO
+     - 0x00010000
+     - major version in bits 31..16, minor in 15..0
+   * - 0x0008
+     - ``CAPS``
+     - RO
+     - per ``Cfg``
+     - ports (7..0), flow rules (15..8), streams (23..16), profiles (27..24)
+   * - 0x0010
+     - ``CTRL``
+     - CMD
+     - 0
+     - bit 0 ``APPLY``, bit 1 ``APPLY_NOW``
+   * - 0x0014
+     - ``STATUS``
+     - RO
+     - see fields
+     - bit 0 ``INIT_DONE``, bit 1 ``APPLY_PENDING``, bit 2 ``DMA_IDLE``,
+       bit 3 ``PORTS_DISABLED``
+   * - 0x0018
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - interrupt causes, see below
+   * - 0x001C
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - one enable per ``IRQ_STATUS`` bit
+   * - 0x0020
+     - ``SCRATCH``
+     - RW
+     - 0
+     - no effect
+   * - 0x0100, 0x0104
+     - ``TB_INCR_LO``, ``TB_INCR_HI``
+     - RW
+     - 0x8F5C28F6, 0x02
+     - time base increment per cycle, 8.32 ns (bits 31..0 and 39..32)
+   * - 0x0108, 0x010C
+     - ``TB_INTERVAL_LO``, ``TB_INTERVAL_HI``
+     - RW
+     - 1,000,000, 0
+     - interval length in ns, 34 bits (bits 31..0 and 33..32)
+   * - 0x0110 to 0x0118
+     - ``TB_STEP_OFFSET(0..2)``
+     - RW
+     - 0
+     - signed step, 64.16 ns in three words (bits 31..0, 63..32, 79..64)
+   * - 0x0120 to 0x0128
+     - ``TB_STEP_AT(0..2)``
+     - RW
+     - 0
+     - scheduled time of the step, 64.16 ns
+   * - 0x0130
+     - ``TB_SLEW_OFFSET``
+     - RW
+     - 0
+     - signed 0.32 ns added to the increment per cycle while slewing
+   * - 0x0134
+     - ``TB_SLEW_CYCLES``
+     - RW
+     - 0
+     - slew length in cycles
+   * - 0x0138 to 0x0140
+     - ``TB_SLEW_AT(0..2)``
+     - RW
+     - 0
+     - scheduled time of the slew, 64.16 ns
+   * - 0x0144
+     - ``TB_ARM``
+     - CMD
+     - 0
+     - bit 0 ``STEP``, bit 1 ``SLEW``
+   * - 0x0148
+     - ``TB_STATUS``
+     - RO
+     - 0
+     - bit 0 step pending, bit 1 slew pending, bit 2 slew active
+   * - 0x0150 to 0x0158
+     - ``TB_TIME(0..2)``
+     - RO
+     - 
+     - current time, 64.16 ns; a read of word 0 latches words 1 and 2 and
+       ``TB_TAP``
+   * - 0x015C
+     - ``TB_TAP``
+     - RO
+     - 
+     - tap time latched by the last read of ``TB_TIME(0)``
+   * - 0x0160 to 0x0168
+     - ``TB_PPS_TIME(0..2)``
+     - RO
+     - 0
+     - time of the last PPS edge; a read of word 0 latches words 1 and 2
+   * - 0x016C
+     - ``TB_PPS_COUNT``
+     - RO
+     - 0
+     - PPS edges since reset
+   * - 0x0170
+     - ``TB_STEP_COUNT``
+     - RO
+     - 0
+     - steps taken since reset, modulo 256
+   * - 0x0174
+     - ``TB_INTERVAL_NUM``
+     - RO
+     - 0
+     - number of the current interval
+   * - 0x0178
+     - ``TB_BOUNDARIES_SKIPPED``
+     - RO
+     - 0
+     - boundaries ignored because they came too soon after the last one
+   * - 0x0200
+     - ``FEED_AGE_LIMIT``
+     - RWS
+     - 1,000
+     - feed ring age limit, 22 bits, in 1,310.72 ns age-stamp units
+   * - 0x0204
+     - ``ORDER_AGE_LIMIT``
+     - RWS
+     - 100,000
+     - order table age limit, 22 bits, same units
+   * - 0x0208
+     - ``ORDER_SALT``
+     - RWS
+     - 0
+     - order table hash salt
+   * - 0x0300 to 0x0308
+     - ``PCT_Q(0..2)``
+     - RWS
+     - see text
+     - percentile q as a 0.24 fraction in bits 23..0
+   * - 0x1000 + 0x20 s + 0x8 p
+     - ``THRESH_CTRL(s, p)``
+     - RWS
+     - 0
+     - threshold bin (9..0), hysteresis bin (25..16), enable (31)
+   * - 0x1004 + 0x20 s + 0x8 p
+     - ``THRESH_MIN_COUNT(s, p)``
+     - RWS
+     - 0
+     - minimum stream count for an alarm
+   * - 0x2000 + 0x20 r + 4 w
+     - ``RULE(r, w)``
+     - RWS
+     - 0
+     - flow rule r, words 0 to 6
+   * - 0x3000 + 0x80 f + 4 w
+     - ``PROFILE(f, w)``
+     - RWS
+     - 0
+     - extractor profile f, words 0 to 4 and 8 to 15
+   * - 0x4000 + 0x10 n
+     - ``PORT_CTRL(n)``
+     - RW
+     - 0
+     - bit 0 ``ENABLE``
+   * - 0x4004 + 0x10 n
+     - ``PORT_MAX_LEN(n)``
+     - RW
+     - 1,522
+     - maximum frame length in bytes, 14 bits
+   * - 0x4008 + 0x10 n
+     - ``PORT_CORR_PS(n)``
+     - RW
+     - 0
+     - signed static timestamp correction in ps
+   * - 0x5000 + 0x40 k
+     - ``RING_BASE_LO(k)``
+     - RW
+     - 0
+     - ring base address bits 31..0
+   * - 0x5004 + 0x40 k
+     - ``RING_BASE_HI(k)``
+     - RW
+     - 0
+     - ring base address bits 63..32
+   * - 0x5008 + 0x40 k
+     - ``RING_SIZE_LOG2(k)``
+     - RW
+     - 0
+     - log2 of the ring size in 32-byte entries, 5 bits
+   * - 0x500C + 0x40 k
+     - ``RING_CTRL(k)``
+     - RW
+     - 0
+     - bit 0 ``ENABLE``
+   * - 0x5010 + 0x40 k
+     - ``RING_CONSUMER(k)``
+     - RW
+     - 0
+     - consumer index, written by the host
+   * - 0x5014 + 0x40 k
+     - ``RING_PRODUCER(k)``
+     - RO
+     - 0
+     - producer index
+   * - 0x5018 + 0x40 k
+     - ``RING_STATUS(k)``
+     - RO
+     - 0
+     - bit 0 stopped, bits 5..4 the error response that stopped the ring
+   * - 0x50C0
+     - ``EXPORT_KIND_EN``
+     - RW
+     - 0xFF
+     - record ring, one enable per message kind code
+   * - 0x50C4
+     - ``EXPORT_OUTCOME_EN``
+     - RW
+     - 0xFFFF
+     - record ring, one enable per outcome code
+   * - 0x50C8
+     - ``EXPORT_SNAP_TIMEOUT``
+     - RW
+     - 4,096
+     - snapshot bus wait limit in cycles
+   * - 0x6000
+     - ``LIVE_REQ``
+     - RW
+     - 0
+     - stream number (5..0); a write starts a request
+   * - 0x6004
+     - ``LIVE_STATUS``
+     - RO
+     - 0
+     - bit 0 ``DONE``, bit 1 ``BUSY``
+   * - 0x6008 to 0x6030
+     - ``LIVE_*``
+     - RO
+     - 0
+     - live statistics, see below
+   * - 0x6040
+     - ``CONV_REQ``
+     - RW
+     - 0
+     - stream (5..0), percentile (9..8); a write starts a request
+   * - 0x6044
+     - ``CONV_STATUS``
+     - RO
+     - 0
+     - bit 0 ``DONE``, bit 1 ``BUSY``
+   * - 0x6048, 0x604C
+     - ``CONV_VALUE_LO``, ``CONV_VALUE_HI``
+     - RO
+     - 0
+     - converted value, 30.16 ns in 46 bits (bits 31..0 and 45..32)
+   * - 0x6050
+     - ``CONV_FLAGS``
+     - RO
+     - 0
+     - bit 0 underflow, bit 1 overflow, bit 2 empty
+   * - 0x6080
+     - ``RES_ADDR``
+     - RW
+     - 0
+     - results word address, 12 bits
+   * - 0x6084
+     - ``RES_DATA``
+     - RO
+     - 
+     - results word at ``RES_ADDR``
+   * - 0x7000 + 0x8 p + 4 h
+     - ``ALARM_STATUS(p, h)``
+     - W1C
+     - 0
+     - alarm of stream 32 h + i and percentile p in bit i
+   * - 0x8000 + 4 i
+     - ``CNT(i)``
+     - CNT
+     - 0
+     - counter i, see the counter table
+
+In the reduced configuration the rule, profile and stream ranges end at 16
+rules, 4 profiles and 4 streams, and the addresses beyond them are unmapped.
+
+Control and status
+------------------
+
+Writing 1 to ``CTRL.APPLY`` sets ``APPLY_PENDING``. The time base then marks the
+next interval boundary as applying. In the cycle of that boundary's pulse, in
+which its token leaves the time base with ``apply`` set, every shadow copy is
+copied to the applied outputs and ``APPLY_PENDING`` clears. The applied values
+are visible from the next cycle. A shadow write that takes effect in the cycle
+of the pulse misses that apply. An apply request in that same cycle leaves
+``APPLY_PENDING`` set, so the following boundary applies again.
+
+Writing 1 to ``CTRL.APPLY_NOW`` copies every shadow copy at once when
+``PORTS_DISABLED`` is set (every port's ``ENABLE`` is 0). The applied values and
+the one-cycle apply-now pulse to the other units appear in the cycle after the
+write takes effect, and a pending apply is cleared. While any port is enabled
+the command is ignored. Writing both bits at once acts as ``APPLY_NOW`` when it
+is accepted and as ``APPLY`` otherwise.
+
+The shadowed settings are the flow rules, the extractor profiles, the
+percentiles, the thresholds and the table settings (``FEED_AGE_LIMIT``,
+``ORDER_AGE_LIMIT``, ``ORDER_SALT``). The feed store and the order table use the
+applied table settings from the cycle after the apply, for every event they
+handle from then on, including events still in the pipeline with earlier keys.
+A changed salt loses the orders in the table, so it should only be changed
+with apply-now on an idle block.
+
+``INIT_DONE`` is set once the tables have finished their initialization sweep
+after reset. ``DMA_IDLE`` is set while the export DMA has no burst outstanding.
+
+Interrupts
+----------
+
+``irq_o`` is high while any bit is set in both ``IRQ_STATUS`` and
+``IRQ_ENABLE``. It follows a change of either register by one cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 70
+
+   * - Bit
+     - Name
+     - Set by
+   * - 0
+     - ``ALARM``
+     - any percentile alarm (the alarm also sets its ``ALARM_STATUS`` bit)
+   * - 3..1
+     - ``RING_ERROR(k)``
+     - every cycle in which ring k reports an error response
+   * - 4
+     - ``APPLY_DONE``
+     - an apply at a boundary or an accepted apply-now
+   * - 5
+     - ``PPS``
+     - a PPS edge (``TB_PPS_COUNT`` changes)
+   * - 6
+     - ``LIVE_DONE``
+     - live statistics arriving
+   * - 7
+     - ``CONV_DONE``
+     - a host conversion result arriving
+
+Time base
+---------
+
+The time base registers act at once on its inputs, without shadowing. Writing
+1 to ``TB_ARM.STEP`` or ``TB_ARM.SLEW`` gives the time base a one-cycle arm
+pulse, and it takes the step or slew with the offset, cycle count and
+scheduled time held in the registers at that cycle. The software writes those
+first. The increment is 8.32 ns, and its reset value is 2.56 ns.
+
+A read of ``TB_TIME(0)`` returns bits 31..0 of the current time and latches bits
+79..32 into ``TB_TIME(1)`` and ``TB_TIME(2)`` and the tap time into ``TB_TAP``,
+all from the same cycle. ``TB_PPS_TIME`` works the same way for the PPS capture.
+Word 2 of a time holds bits 79..64 in its bits 15..0, sign-extended for the
+step offset.
+
+Ports
+-----
+
+``PORT_CTRL.ENABLE`` and ``PORT_MAX_LEN`` take effect at the next frame start of
+the port. A write to ``PORT_CORR_PS`` is ignored while the port's ``ENABLE`` is 1,
+because a change of correction under traffic would let the port's timestamps
+decrease.
+
+Flow rules
+----------
+
+Rule r occupies seven words. The fields mirror ``klt_rule_t``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 12 60
+
+   * - Word
+     - Field
+     - Bits
+     - Meaning
+   * - 0
+     - ``VALID``
+     - 0
+     - rule takes part in matching
+   * - 0
+     - ``VLAN_EN``
+     - 1
+     - the outer VLAN ID must equal ``VLAN_ID``
+   * - 0
+     - ``SPORT_EN``, ``DPORT_EN``
+     - 2, 3
+     - the L4 source or destination port must equal ``SPORT`` or ``DPORT``
+   * - 0
+     - ``PORT_MASK``
+     - 15..8
+     - bit n admits frames of port n
+   * - 0
+     - ``PROTO``
+     - 23..16
+     - IPv4 protocol, must be equal
+   * - 1
+     - ``VLAN_ID``
+     - 11..0
+     - outer VLAN ID
+   * - 1
+     - ``SRC_PLEN``, ``DST_PLEN``
+     - 21..16, 29..24
+     - prefix lengths, 0 matches any address, 32 and above the whole address
+   * - 2, 3
+     - ``SRC_IP``, ``DST_IP``
+     - 31..0
+     - IPv4 addresses
+   * - 4
+     - ``SPORT``, ``DPORT``
+     - 15..0, 31..16
+     - L4 ports
+   * - 5
+     - ``ROLE``
+     - 1..0
+     - 0 none, 1 feed, 2 order entry
+   * - 5
+     - ``PROFILE``
+     - 6..4
+     - extractor profile
+   * - 5
+     - ``CHANNEL``
+     - 9..8
+     - feed channel
+   * - 5
+     - ``CHANNEL_FROM_FIELD``, ``LINE_B``, ``INBOUND``
+     - 12, 13, 14
+     - channel taken from the message, line B, inbound order direction
+   * - 5
+     - ``SESSION``
+     - 21..16
+     - order session
+   * - 6
+     - ``STREAM_A``, ``STREAM_B``, ``STREAM_C``
+     - 5..0, 13..8, 21..16
+     - stream numbers
+   * - 6
+     - ``STREAM_A_EN``, ``STREAM_B_EN``, ``STREAM_C_EN``
+     - 7, 15, 23
+     - stream enables
+
+Extractor profiles
+------------------
+
+Profile f occupies words 0 to 4 and 8 to 15 of a 32-word block. A field
+descriptor takes 16 bits: offset in bits 4..0, width in bytes in bits 11..8 and
+big-endian in bit 12.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 30 14 46
+
+   * - Word
+     - Field
+     - Bits
+     - Meaning
+   * - 0
+     - ``FIRST_OFFSET``
+     - 10..0
+     - payload offset of the first message
+   * - 0
+     - ``SEQ_PER_PACKET``, ``PKT_SEQ_BIG_ENDIAN``
+     - 16, 17
+     - sequence number from the packet header plus message index
+   * - 0
+     - ``PKT_SEQ_WIDTH``
+     - 23..20
+     - packet sequence width in bytes
+   * - 1
+     - ``PKT_SEQ_OFFSET``
+     - 10..0
+     - payload offset of the packet sequence number
+   * - 1
+     - ``LEN_ADJUST``
+     - 23..16
+     - signed adjustment added to the length field
+   * - 1
+     - ``MIN_LEN``
+     - 31..24
+     - minimum message length
+   * - 2
+     - length field, type field
+     - 15..0, 31..16
+     - field descriptors
+   * - 3
+     - channel field, sequence field
+     - 15..0, 31..16
+     - field descriptors
+   * - 4
+     - client order ID field
+     - 15..0
+     - field descriptor
+   * - 8 + e
+     - type map entry e: ``VALUE``, ``KIND``, ``VALID``
+     - 15..0, 18..16, 31
+     - type value, message kind (1 update, 2 order, 3 ack, 4 fill), entry valid
+
+Percentiles and thresholds
+--------------------------
+
+The reset values of ``PCT_Q`` are 0x800000 (p50), 0xFD70A4 (p99) and 0xFFBE77
+(p99.9). ``THRESH_CTRL(s, p).ENABLE`` enables the alarm of percentile p of
+stream s in the tracker. Threshold and hysteresis are bin numbers.
+
+Export
+------
+
+Ring k is 0 for records, 1 for snapshots and 2 for alarms. ``RING_BASE``,
+``RING_SIZE_LOG2`` and the ring's own settings (``EXPORT_KIND_EN`` and
+``EXPORT_OUTCOME_EN`` for ring 0, ``EXPORT_SNAP_TIMEOUT`` for ring 1) change only
+while the ring's ``ENABLE`` is 0, and a write at another time is ignored.
+``RING_CONSUMER`` and ``RING_CTRL`` can be written at any time.
+``RING_PRODUCER`` and ``RING_STATUS`` come from the export DMA.
+
+Live statistics and host conversion
+-----------------------------------
+
+A write to ``LIVE_REQ`` while ``LIVE_STATUS.BUSY`` is 0 stores the stream,
+clears ``DONE``, sets ``BUSY`` and sends one request to the histogram engine.
+When the statistics return, ``BUSY`` clears, ``DONE`` sets, the ``LIVE_DONE``
+interrupt is raised and the holding registers take the values. A write while
+``BUSY`` is 1 is ignored.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 56
+
+   * - Offset
+     - Name
+     - Value
+   * - 0x6008
+     - ``LIVE_COUNT``
+     - samples binned
+   * - 0x600C
+     - ``LIVE_NEG_COUNT``
+     - negative latencies
+   * - 0x6010, 0x6014
+     - ``LIVE_MIN(0..1)``
+     - minimum latency, 40.16 ns (bits 31..0, 55..32)
+   * - 0x6018, 0x601C
+     - ``LIVE_MAX(0..1)``
+     - maximum latency, 40.16 ns
+   * - 0x6020 to 0x6028
+     - ``LIVE_SUM(0..2)``
+     - sum of latencies, 96 bits
+   * - 0x602C, 0x6030
+     - ``LIVE_SUM_LOG2(0..1)``
+     - sum of log2, 64 bits
+
+``CONV_REQ`` works the same way for the conversion of a live tracked marker
+(stream and percentile) to nanoseconds, with ``CONV_STATUS``, the ``CONV_DONE``
+interrupt and the result in ``CONV_VALUE_LO``, ``CONV_VALUE_HI`` and
+``CONV_FLAGS``. A request with percentile 3 is ignored.
+
+Results window
+--------------
+
+The conversion results of the last finished interval are read through a
+window. A read of ``RES_DATA`` sends ``RES_ADDR`` to the conversion unit, holds
+the R response until the word returns and then increments ``RES_ADDR`` (modulo
+4,096), so consecutive reads walk the results. The word layout of the address
+belongs to the conversion unit. When no word returns within 64 cycles the read
+ends with SLVERR and zero data and ``RES_ADDR`` is not incremented.
+
+Alarm status
+------------
+
+An alarm of stream s and percentile p sets bit s mod 32 of
+``ALARM_STATUS(p, s / 32)`` and the ``ALARM`` interrupt status bit.
+
+Counters
+--------
+
+Every counter is 32 bits and saturates at 2^32 - 1. A write of value v changes
+a count c with increment i in the same cycle to clamp(c + i - v, 0, 2^32 - 1),
+so an increment is never lost. Counters reset to zero. The index i of a counter
+gives its address 0x8000 + 4 i. Unlisted indices are unmapped.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Index
+     - Counters
+   * - 16 n + j
+     - port n front end: j = 0 frames, 1 bytes, 2 CRC errors, 3 runts,
+       4 oversize, 5 error characters, 6 truncated, 7 link faults, 8 discards
+   * - 128 + 16 n + j
+     - port n parser: j = 0 non-IP, 1 IP checksum errors, 2 IP fragments,
+       3 neither UDP nor TCP, 4 no rule, 5 messages, 6 framing errors,
+       7 unmapped types, 8 FIFO drops, 9 rollbacks, 10 TCP retransmissions,
+       11 TCP gaps, 12 TCP carry drops, 13 TCP resync failures,
+       14 stale TCP write-backs
+   * - 256, 257
+     - merger: late events, skew exclusions
+   * - 272 + 16 c + j
+     - feed channel c: j = 0 stored, 1 A/B measured, 2 A wins, 3 B wins,
+       4 duplicates, 5 stale, 6 gaps, 7 missing messages, 8 late fills,
+       9 tick-to-trade measured, 10 tick-to-trade expired,
+       11 tick-to-trade missing, 12 scrubbed
+   * - 336 + j
+     - order table: j = 0 inserted, 1 duplicate orders, 2 overflow,
+       3 acks measured, 4 fills measured, 5 duplicate acks,
+       6 subsequent fills, 7 unmatched, 8 expired, 9 negative, 10 scrubbed
+   * - 352, 353
+     - histogram engine: probes, truncated snapshots
+   * - 384 + s
+     - histogram engine: updates of stream s dropped at the queue
+   * - 448 to 450
+     - tracker: marker misses, alarms, alarm records dropped
+   * - 456 + k
+     - export: entries of ring k dropped
+   * - 460 + k
+     - export: entries of ring k written
+
+The byte counter adds the frame length, and the missing-messages counter adds
+the size of the gap. Every other counter adds one per event. An increment
+reaches the counter one cycle after the unit reports it.

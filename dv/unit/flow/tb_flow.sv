@@ -1,0 +1,654 @@
+module tb_flow;
+  import klt_pkg::*;
+
+  localparam klt_cfg_t Cfg = KltCfgFull;
+  localparam int unsigned NumPorts = Cfg.NumPorts;
+  localparam int unsigned NumRules = Cfg.NumRules;
+  localparam int unsigned NumProfiles = Cfg.NumProfiles;
+  localparam int unsigned Latency = 6;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  klt_tb_out_t tb_out;
+  klt_rule_t [MaxRules-1:0] rules;
+  klt_profile_t [7:0] profiles;
+  logic apply_now;
+  klt_key_t [NumPorts-1:0] watermark;
+  logic [NumPorts-1:0] req_valid;
+  logic [NumPorts-1:0] req_ready;
+  klt_lookup_req_t [NumPorts-1:0] req;
+  logic [NumPorts-1:0] rsp_valid;
+  klt_lookup_rsp_t rsp;
+  logic [NumPorts-1:0] wb_valid;
+  logic [NumPorts-1:0] wb_ready;
+  klt_tcp_wb_t [NumPorts-1:0] wb;
+
+  always #1 clk = !clk;
+
+  klt_flow_table #(
+      .Cfg(Cfg)
+  ) dut (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .tb_i       (tb_out),
+      .rules_i    (rules),
+      .profiles_i (profiles),
+      .apply_now_i(apply_now),
+      .watermark_i(watermark),
+      .req_valid_i(req_valid),
+      .req_ready_o(req_ready),
+      .req_i      (req),
+      .rsp_valid_o(rsp_valid),
+      .rsp_o      (rsp),
+      .wb_valid_i (wb_valid),
+      .wb_ready_o (wb_ready),
+      .wb_i       (wb)
+  );
+
+  int unsigned checks = 0;
+  int unsigned errors = 0;
+  longint unsigned cycle = 0;
+
+  function automatic void check(bit condition, string message);
+    checks++;
+    if (!condition) begin
+      errors++;
+      if (errors < 20) $display("ERROR at cycle %0d: %s", cycle, message);
+    end
+  endfunction
+
+  // reference matcher
+  function automatic bit prefix_equal(logic [31:0] a, logic [31:0] b, logic [5:0] plen);
+    int unsigned bits = (plen > 32) ? 32 : plen;
+    if (bits == 0) return 1'b1;
+    return (a >> (32 - bits)) == (b >> (32 - bits));
+  endfunction
+
+  function automatic bit ref_match(klt_rule_t rule, klt_lookup_req_t request, int port);
+    if (!rule.valid || !rule.port_mask[port]) return 1'b0;
+    if (rule.vlan_en && !(request.vlan_valid && request.vlan_id == rule.vlan_id)) return 1'b0;
+    if (!prefix_equal(request.src_ip, rule.src_ip, rule.src_plen)) return 1'b0;
+    if (!prefix_equal(request.dst_ip, rule.dst_ip, rule.dst_plen)) return 1'b0;
+    if (request.proto != rule.proto) return 1'b0;
+    if (rule.sport_en && request.sport != rule.sport) return 1'b0;
+    if (rule.dport_en && request.dport != rule.dport) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic logic key_before(klt_key_t a, klt_key_t b);
+    klt_key_t diff = a - b;
+    return diff[31];
+  endfunction
+
+  // reference state
+  typedef struct packed {
+    klt_rule_t [MaxRules-1:0] rules;
+    klt_profile_t [7:0] profiles;
+  } rule_set_t;
+
+  rule_set_t cur_set;
+  rule_set_t out_set;
+  rule_set_t now_prev_set;
+  bit holding;
+  klt_key_t hold_key;
+  longint unsigned apply_cycle;
+  logic [MaxRules-1:0][GenW-1:0] gen;
+  logic [MaxRules-1:0] changed;
+  klt_tcp_state_t [MaxRules-1:0] tcp;
+  bit kill_before_now;
+  longint unsigned now_cycle;
+
+  typedef struct {
+    longint unsigned due;
+    longint unsigned accepted;
+    int port;
+    klt_lookup_req_t request;
+    klt_tcp_state_t [MaxRules-1:0] tcp;
+  } expect_t;
+
+  expect_t expect_q[$];
+  int unsigned grants[NumPorts];
+  int grant_order[$];
+  int unsigned answered = 0;
+  int unsigned hits = 0;
+  int unsigned dropped_wb = 0;
+  int unsigned outgoing_hits = 0;
+  int unsigned killed = 0;
+  int unsigned outgoing_changed = 0;
+  int unsigned applied_changed = 0;
+
+  // expected answer, formed when it is due from the state seen at acceptance
+  function automatic klt_lookup_rsp_t ref_answer(expect_t entry);
+    klt_lookup_rsp_t answer;
+    bit from_out;
+    bit stale;
+    rule_set_t set;
+    answer = '0;
+    answer.port = PortW'(entry.port);
+    if (kill_before_now && entry.accepted < now_cycle && entry.due > now_cycle) begin
+      killed++;
+      return answer;
+    end
+    from_out = holding &&
+        (entry.accepted < apply_cycle || key_before(entry.request.key, hold_key));
+    set = from_out ? out_set : cur_set;
+    // answered in the apply-now cycle itself: formed from the set and generations before it
+    stale = kill_before_now && entry.due == now_cycle;
+    if (stale) set = now_prev_set;
+    for (int rule = 0; rule < int'(NumRules); rule++) begin
+      if (ref_match(set.rules[rule], entry.request, entry.port)) begin
+        answer.hit = 1'b1;
+        answer.rule = RuleW'(rule);
+        answer.action = set.rules[rule].action;
+        if (32'(set.rules[rule].action.profile) < NumProfiles) begin
+          answer.profile = set.profiles[set.rules[rule].action.profile];
+        end
+        answer.gen = gen[rule] - GenW'(stale);
+        if (entry.request.proto == 8'd6 && entry.tcp[rule].valid) answer.tcp = entry.tcp[rule];
+        if (from_out && changed[rule]) begin
+          answer.gen = gen[rule] - 1'b1;
+          if (entry.accepted + 2 > apply_cycle) answer.tcp = '0;
+          outgoing_changed++;
+        end
+        if (from_out) outgoing_hits++;
+        if (!from_out && changed[rule]) applied_changed++;
+        break;
+      end
+    end
+    return answer;
+  endfunction
+
+  // monitors: accepted lookups, answers and write-backs, in that order each cycle
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rst_n) begin
+      for (int port = 0; port < int'(NumPorts); port++) begin
+        if (req_valid[port] && req_ready[port]) begin
+          expect_t entry;
+          entry.due = cycle + Latency;
+          entry.accepted = cycle;
+          entry.port = port;
+          entry.request = req[port];
+          entry.tcp = tcp;
+          expect_q.push_back(entry);
+          grants[port]++;
+          grant_order.push_back(port);
+        end
+      end
+      check($onehot0(req_ready), "one lookup per cycle");
+      if (rsp_valid != '0) begin
+        check($onehot(rsp_valid), "answer valid one-hot");
+        if (expect_q.size() == 0) begin
+          check(1'b0, "answer with no lookup");
+        end else begin
+          expect_t entry;
+          klt_lookup_rsp_t expected;
+          entry = expect_q.pop_front();
+          expected = ref_answer(entry);
+          check(entry.due == cycle, $sformatf("answer due at %0d", entry.due));
+          check(rsp_valid[entry.port], $sformatf("answer to port %0d", entry.port));
+          check(rsp == expected, $sformatf(
+                "port %0d answer hit %0d rule %0d gen %0d tcp %0d, expected hit %0d rule %0d gen %0d tcp %0d",
+                entry.port, rsp.hit, rsp.rule, rsp.gen, rsp.tcp.valid, expected.hit, expected.rule,
+                expected.gen, expected.tcp.valid));
+          answered++;
+          if (rsp.hit) hits++;
+        end
+      end else begin
+        check(expect_q.size() == 0 || expect_q[0].due > cycle, "answer missing");
+      end
+      for (int port = 0; port < int'(NumPorts); port++) begin
+        if (wb_valid[port] && wb_ready[port]) begin
+          if (32'(wb[port].rule) < NumRules && wb[port].gen == gen[wb[port].rule]) begin
+            tcp[wb[port].rule] <= wb[port].state;
+          end else begin
+            dropped_wb++;
+          end
+        end
+      end
+    end
+  end
+
+  // request and write-back drivers
+  int unsigned req_rate = 50;
+  int unsigned wb_rate = 20;
+  int unsigned stale_rate = 20;
+  bit drive_random = 1'b0;
+  bit key_after_only = 1'b0;
+  klt_key_t key_base;
+  klt_lookup_req_t template_q[$];
+
+  function automatic klt_lookup_req_t random_request(int port);
+    klt_lookup_req_t request;
+    request = '0;
+    request.port = PortW'(port);
+    request.key = key_base + $urandom_range(0, 300);
+    if (key_after_only) request.key = key_base + 32'd400 + $urandom_range(0, 300);
+    if (template_q.size() != 0 && $urandom_range(0, 99) < 80) begin
+      request = template_q[$urandom_range(0, template_q.size() - 1)];
+      request.port = PortW'(port);
+      request.key = key_after_only ? key_base + 32'd400 + $urandom_range(0, 300) :
+          key_base + $urandom_range(0, 300);
+      if ($urandom_range(0, 3) == 0) request.src_ip ^= 32'(1) << $urandom_range(0, 31);
+      if ($urandom_range(0, 5) == 0) request.vlan_valid = !request.vlan_valid;
+      if ($urandom_range(0, 5) == 0) request.sport = 16'($urandom);
+    end else begin
+      request.vlan_valid = 1'($urandom);
+      request.vlan_id = 12'($urandom);
+      request.src_ip = $urandom;
+      request.dst_ip = $urandom;
+      request.proto = $urandom_range(0, 1) ? 8'd6 : 8'd17;
+      request.sport = 16'($urandom);
+      request.dport = 16'($urandom);
+    end
+    return request;
+  endfunction
+
+  for (genvar port = 0; port < NumPorts; port++) begin : g_driver
+    always @(negedge clk) begin
+      if (!rst_n) begin
+        req_valid[port] <= 1'b0;
+        wb_valid[port] <= 1'b0;
+      end else if (drive_random) begin
+        if (!req_valid[port] || req_ready_seen[port]) begin
+          req_valid[port] <= ($urandom_range(0, 99) < req_rate);
+          req[port] <= random_request(port);
+        end
+        if (!wb_valid[port] || wb_ready_seen[port]) begin
+          wb_valid[port] <= ($urandom_range(0, 99) < wb_rate);
+          wb[port].rule <= RuleW'($urandom_range(0, NumRules - 1));
+          wb[port].state <= {1'($urandom), 32'($urandom), 1'($urandom), 6'($urandom), 16'($urandom),
+                             {8{32'($urandom)}}};
+        end
+      end
+    end
+
+    // the generation is taken when the write-back is shown, as a parser would
+    always @(negedge clk) begin
+      if (drive_random && wb_valid[port]) begin
+        wb[port].gen <= ($urandom_range(0, 99) < stale_rate) ? gen[wb[port].rule] - 8'd1 :
+            gen[wb[port].rule];
+      end
+    end
+  end
+
+  logic [NumPorts-1:0] req_ready_seen;
+  logic [NumPorts-1:0] wb_ready_seen;
+
+  always @(posedge clk) begin
+    req_ready_seen <= req_valid & req_ready;
+    wb_ready_seen  <= wb_valid & wb_ready;
+  end
+
+  // random rule sets built around request templates
+  function automatic klt_rule_t random_rule(int index);
+    klt_rule_t rule;
+    klt_lookup_req_t request;
+    rule = '0;
+    rule.valid = ($urandom_range(0, 9) != 0);
+    rule.port_mask = 8'($urandom) | 8'(1 << $urandom_range(0, 7));
+    rule.vlan_en = ($urandom_range(0, 3) == 0);
+    rule.vlan_id = 12'($urandom);
+    rule.src_ip = $urandom;
+    rule.src_plen = 6'($urandom_range(0, 40));
+    rule.dst_ip = $urandom;
+    rule.dst_plen = 6'($urandom_range(0, 40));
+    rule.proto = $urandom_range(0, 1) ? 8'd6 : 8'd17;
+    rule.sport_en = 1'($urandom);
+    rule.sport = 16'($urandom);
+    rule.dport_en = 1'($urandom);
+    rule.dport = 16'($urandom);
+    rule.action = klt_action_t'({$urandom, $urandom});
+    request = '0;
+    request.vlan_valid = rule.vlan_en ? 1'b1 : 1'($urandom);
+    request.vlan_id = rule.vlan_id;
+    request.src_ip = rule.src_ip;
+    request.dst_ip = rule.dst_ip;
+    request.proto = rule.proto;
+    request.sport = rule.sport;
+    request.dport = rule.dport;
+    template_q.push_back(request);
+    return rule;
+  endfunction
+
+  function automatic klt_profile_t random_profile();
+    klt_profile_t profile;
+    profile = '0;
+    for (int word = 0; word < ($bits(klt_profile_t) + 31) / 32; word++) begin
+      profile = (profile << 32) | klt_profile_t'($urandom);
+    end
+    return profile;
+  endfunction
+
+  function automatic rule_set_t random_set();
+    rule_set_t set;
+    set = '0;
+    template_q.delete();
+    for (int rule = 0; rule < int'(NumRules); rule++) set.rules[rule] = random_rule(rule);
+    for (int profile = 0; profile < int'(NumProfiles); profile++) begin
+      set.profiles[profile] = random_profile();
+    end
+    return set;
+  endfunction
+
+  // changes a few rules and one profile of a set
+  function automatic rule_set_t mutate_set(rule_set_t set);
+    int rule;
+    for (int step = 0; step < 6; step++) begin
+      rule = $urandom_range(0, NumRules - 1);
+      unique case ($urandom_range(0, 2))
+        0: set.rules[rule].action.stream_a = ~set.rules[rule].action.stream_a;
+        1: set.rules[rule].dport = set.rules[rule].dport + 1'b1;
+        default: set.rules[rule].valid = !set.rules[rule].valid;
+      endcase
+    end
+    set.profiles[$urandom_range(0, NumProfiles - 1)].min_len ^= 8'h01;
+    return set;
+  endfunction
+
+  function automatic logic [MaxRules-1:0] set_diff(rule_set_t a, rule_set_t b);
+    logic [MaxRules-1:0] diff = '0;
+    for (int rule = 0; rule < int'(NumRules); rule++) begin
+      diff[rule] = (a.rules[rule] != b.rules[rule]);
+      if (b.rules[rule].action.profile < NumProfiles) begin
+        diff[rule] |= (a.profiles[b.rules[rule].action.profile] !=
+                       b.profiles[b.rules[rule].action.profile]);
+      end
+    end
+    return diff;
+  endfunction
+
+  // reference actions of the register block: apply-now and applying boundary
+  task automatic do_apply_now(rule_set_t next);
+    @(negedge clk);
+    rules = next.rules;
+    profiles = next.profiles;
+    apply_now = 1'b1;
+    now_cycle = cycle;
+    kill_before_now = 1'b1;
+    now_prev_set = cur_set;
+    cur_set = next;
+    holding = 1'b0;
+    changed = '0;
+    for (int rule = 0; rule < int'(NumRules); rule++) begin
+      gen[rule] = gen[rule] + 1'b1;
+      tcp[rule] = '0;
+    end
+    @(negedge clk);
+    apply_now = 1'b0;
+  endtask
+
+  task automatic do_boundary(rule_set_t next, klt_key_t key);
+    @(negedge clk);
+    tb_out.boundary = 1'b1;
+    tb_out.token.apply = 1'b1;
+    tb_out.token.key = key;
+    apply_cycle = cycle;
+    out_set = cur_set;
+    holding = 1'b1;
+    hold_key = key;
+    @(negedge clk);
+    tb_out.boundary = 1'b0;
+    tb_out.token.apply = 1'b0;
+    rules = next.rules;
+    profiles = next.profiles;
+    changed = set_diff(cur_set, next);
+    cur_set = next;
+    for (int rule = 0; rule < int'(NumRules); rule++) begin
+      if (changed[rule]) begin
+        gen[rule] = gen[rule] + 1'b1;
+        tcp[rule] = '0;
+      end
+    end
+  endtask
+
+  task automatic reset_model();
+    expect_q.delete();
+    holding = 1'b0;
+    changed = '0;
+    gen = '0;
+    kill_before_now = 1'b0;
+    apply_cycle = 0;
+    tcp = '0;
+  endtask
+
+  task automatic drain();
+    drive_random = 1'b0;
+    @(negedge clk);
+    req_valid = '0;
+    wb_valid = '0;
+    repeat (Latency + 6) @(negedge clk);
+  endtask
+
+  task automatic start_block(rule_set_t set);
+    reset_model();
+    cur_set = set;
+    rules = set.rules;
+    profiles = set.profiles;
+    @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(negedge clk);
+  endtask
+
+  // tests
+  task automatic test_random();
+    rule_set_t set = random_set();
+    start_block(set);
+    for (int round = 0; round < 4; round++) begin
+      req_rate = $urandom_range(20, 100);
+      wb_rate = $urandom_range(5, 60);
+      drive_random = 1'b1;
+      repeat (3000) @(negedge clk);
+      drain();
+    end
+    check(hits > answered / 10, $sformatf("%0d hits of %0d answers", hits, answered));
+    check(dropped_wb > 0, "stale write-backs seen");
+  endtask
+
+  task automatic test_fair();
+    int window[$];
+    start_block(random_set());
+    req_rate = 100;
+    wb_rate = 100;
+    stale_rate = 0;
+    drive_random = 1'b1;
+    repeat (2) @(negedge clk);
+    grant_order.delete();
+    foreach (grants[port]) grants[port] = 0;
+    repeat (800) @(negedge clk);
+    drive_random = 1'b0;
+    for (int port = 0; port < int'(NumPorts); port++) begin
+      check(grants[port] >= 99 && grants[port] <= 101, $sformatf(
+            "port %0d served %0d times in 800 cycles", port, grants[port]));
+    end
+    for (int start = 0; start + 8 <= grant_order.size(); start++) begin
+      logic [7:0] seen = '0;
+      for (int offset = 0; offset < 8; offset++) seen[grant_order[start+offset]] = 1'b1;
+      check(seen == 8'hff, "every port once in any eight grants");
+    end
+    drain();
+  endtask
+
+  // a lookup and a write-back of one rule in one cycle, then the stale drop
+  task automatic test_wb();
+    rule_set_t set = random_set();
+    klt_lookup_req_t request;
+    set.rules[5] = '0;
+    set.rules[5].valid = 1'b1;
+    set.rules[5].port_mask = 8'hff;
+    set.rules[5].proto = 8'd6;
+    for (int rule = 0; rule < 5; rule++) set.rules[rule].valid = 1'b0;
+    start_block(set);
+    do_apply_now(set);
+    repeat (Latency + 2) @(negedge clk);
+    request = '0;
+    request.proto = 8'd6;
+    for (int offset = -2; offset <= 2; offset++) begin
+      // the lookup on port 1 lands offset cycles after the write-back on port 2
+      fork
+        begin
+          repeat (2) @(negedge clk);
+          wb_valid[2] = 1'b1;
+          wb[2].rule = 6'd5;
+          wb[2].gen = gen[5];
+          wb[2].state = '1;
+          wb[2].state.expected = 32'(offset + 100);
+          @(negedge clk);
+          wb_valid[2] = 1'b0;
+        end
+        begin
+          repeat (2 + offset) @(negedge clk);
+          req_valid[1] = 1'b1;
+          req[1] = request;
+          @(negedge clk);
+          req_valid[1] = 1'b0;
+        end
+      join
+      repeat (Latency + 2) @(negedge clk);
+    end
+
+    // a write-back with the previous generation is dropped
+    do_apply_now(set);
+    repeat (4) @(negedge clk);
+    wb_valid[3] = 1'b1;
+    wb[3].rule = 6'd5;
+    wb[3].gen = gen[5] - 1'b1;
+    wb[3].state = '1;
+    @(negedge clk);
+    wb_valid[3] = 1'b0;
+    repeat (2) @(negedge clk);
+    req_valid[4] = 1'b1;
+    req[4] = request;
+    @(negedge clk);
+    req_valid[4] = 1'b0;
+    repeat (Latency + 2) @(negedge clk);
+    check(dropped_wb == 1, "stale write-back dropped");
+    check(answered == 6, $sformatf("%0d directed answers", answered));
+  endtask
+
+  // lookups on both sides of the boundary key while the watermarks lag
+  task automatic test_boundary();
+    rule_set_t first = random_set();
+    rule_set_t second;
+    klt_key_t boundary_key;
+    start_block(first);
+    do_apply_now(first);
+    key_base = 32'h7fff_ff00;
+    boundary_key = key_base + 32'd350;
+    watermark = {NumPorts{key_base}};
+    req_rate = 60;
+    wb_rate = 30;
+    stale_rate = 10;
+    drive_random = 1'b1;
+    repeat (200) @(negedge clk);
+    second = mutate_set(first);
+    do_boundary(second, boundary_key);
+
+    // keys on both sides while every watermark lags the boundary key
+    repeat (300) @(negedge clk);
+    key_after_only = 1'b1;
+    repeat (100) @(negedge clk);
+    key_after_only = 1'b0;
+
+    // one port still lags, the others have passed
+    for (int port = 1; port < int'(NumPorts); port++) watermark[port] = boundary_key + 5;
+    repeat (200) @(negedge clk);
+    drain();
+
+    // all watermarks pass, the outgoing set is released
+    watermark = {NumPorts{boundary_key}};
+    repeat (20) @(negedge clk);
+    holding = 1'b0;
+    drive_random = 1'b1;
+    repeat (300) @(negedge clk);
+    drain();
+    check(changed != '0, "the apply changed rules");
+    check(outgoing_hits > 20 && outgoing_changed > 0 && applied_changed > 0, $sformatf(
+          "answers from the outgoing set %0d, on changed rules %0d, applied set on changed rules %0d",
+          outgoing_hits, outgoing_changed, applied_changed));
+    $display("outgoing set hits %0d, on changed rules %0d, applied set on changed rules %0d",
+             outgoing_hits, outgoing_changed, applied_changed);
+  endtask
+
+  task automatic test_apply_now();
+    rule_set_t first = random_set();
+    start_block(first);
+    do_apply_now(first);
+    req_rate = 100;
+    wb_rate = 40;
+    drive_random = 1'b1;
+    for (int round = 0; round < 12; round++) begin
+      repeat ($urandom_range(20, 100)) @(negedge clk);
+      do_apply_now(round % 2 ? first : mutate_set(first));
+    end
+    repeat (100) @(negedge clk);
+    drain();
+    check(killed > 20, $sformatf("%0d lookups answered as misses by apply-now", killed));
+  endtask
+
+  task automatic test_reset();
+    start_block(random_set());
+    req_rate = 80;
+    wb_rate = 40;
+    drive_random = 1'b1;
+    repeat (500) @(negedge clk);
+    rst_n = 1'b0;
+    drive_random = 1'b0;
+    @(negedge clk);
+    check(req_ready == '0 && wb_ready == '0, "nothing accepted in reset");
+    repeat (3) @(negedge clk);
+    check(rsp_valid == '0, "no answer in reset");
+    reset_model();
+    @(negedge clk);
+    rst_n = 1'b1;
+    drive_random = 1'b1;
+    repeat (1000) @(negedge clk);
+    drain();
+  endtask
+
+  initial begin
+    string test_name;
+    int unsigned seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    tb_out = '0;
+    apply_now = 1'b0;
+    watermark = '0;
+    req_valid = '0;
+    req = '0;
+    wb_valid = '0;
+    wb = '0;
+    key_base = $urandom;
+    rules = '0;
+    profiles = '0;
+    repeat (3) @(negedge clk);
+    case (test_name)
+      "random": test_random();
+      "fair": test_fair();
+      "wb": test_wb();
+      "boundary": test_boundary();
+      "apply_now": test_apply_now();
+      "reset": test_reset();
+      default: $fatal(1, "unknown test %s", test_name);
+    endcase
+    check(expect_q.size() == 0, "every lookup answered");
+    check(answered > 0, "answers seen");
+    $display("%0d answers, %0d hits, %0d stale write-backs, %0d checks, %0d errors", answered,
+             hits, dropped_wb, checks, errors);
+    if (errors == 0 && checks > 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED");
+      $fatal(1, "test %s failed", test_name);
+    end
+    $finish;
+  end
+
+  initial begin
+    #2000000;
+    $display("TEST FAILED");
+    $fatal(1, "time-out");
+  end
+
+endmodule

@@ -1,0 +1,1425 @@
+module tb_regs;
+  import klt_pkg::*;
+
+  import "DPI-C" function int hdr_value(
+    input string name,
+    input int a,
+    input int b
+  );
+
+  localparam klt_cfg_t Cfg = KltCfgFull;
+  localparam int unsigned NumPorts = Cfg.NumPorts;
+  localparam int unsigned NumRules = Cfg.NumRules;
+  localparam int unsigned NumProfiles = Cfg.NumProfiles;
+  localparam int unsigned NumStreams = Cfg.NumStreams;
+  localparam logic [1:0] Okay = 2'b00;
+  localparam logic [1:0] SlvErr = 2'b10;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  klt_axil_req_t axil_req;
+  klt_axil_rsp_t axil_rsp;
+  klt_tb_out_t tb_out;
+  klt_tb_status_t tb_status;
+  klt_tb_cfg_t tb_cfg;
+  logic apply_pending;
+  logic apply_now;
+  klt_port_cfg_t [NumPorts-1:0] port_cfg;
+  klt_rule_t [MaxRules-1:0] rules;
+  klt_profile_t [7:0] profiles;
+  klt_table_cfg_t table_cfg;
+  klt_pct_cfg_t pct_cfg;
+  klt_thresh_t [MaxStreams-1:0][NumPctFmt-1:0] thresh;
+  klt_export_cfg_t export_cfg;
+  logic init_done;
+  klt_fe_cnt_t [NumPorts-1:0] fe_cnt;
+  klt_parser_cnt_t [NumPorts-1:0] parser_cnt;
+  klt_merger_cnt_t merger_cnt;
+  klt_feed_cnt_t [MaxChannels-1:0] feed_cnt;
+  klt_order_cnt_t order_cnt;
+  klt_hist_cnt_t hist_cnt;
+  klt_tracker_cnt_t tracker_cnt;
+  klt_export_cnt_t export_cnt;
+  klt_ring_status_t [2:0] ring_status;
+  logic [2:0] ring_error;
+  logic dma_idle;
+  logic [MaxStreams-1:0][NumPctFmt-1:0] alarm_set;
+  logic live_req_valid;
+  logic [StreamW-1:0] live_req_stream;
+  logic live_rsp_valid;
+  klt_stats_t live_rsp;
+  logic host_marker_valid;
+  logic [StreamW-1:0] host_marker_stream;
+  logic [PctIdxW-1:0] host_marker_pct;
+  logic host_conv_valid;
+  klt_conv_val_t host_conv;
+  logic res_rd_valid;
+  logic [11:0] res_rd_addr;
+  logic res_rd_rvalid;
+  logic [31:0] res_rd_data;
+  logic irq;
+
+  always #1 clk = !clk;
+
+  klt_regs #(
+      .Cfg(Cfg)
+  ) dut (
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .axil_req_i          (axil_req),
+      .axil_rsp_o          (axil_rsp),
+      .tb_i                (tb_out),
+      .tb_status_i         (tb_status),
+      .tb_cfg_o            (tb_cfg),
+      .apply_pending_o     (apply_pending),
+      .apply_now_o         (apply_now),
+      .port_cfg_o          (port_cfg),
+      .rules_o             (rules),
+      .profiles_o          (profiles),
+      .table_cfg_o         (table_cfg),
+      .pct_cfg_o           (pct_cfg),
+      .thresh_o            (thresh),
+      .export_cfg_o        (export_cfg),
+      .init_done_i         (init_done),
+      .fe_cnt_i            (fe_cnt),
+      .parser_cnt_i        (parser_cnt),
+      .merger_cnt_i        (merger_cnt),
+      .feed_cnt_i          (feed_cnt),
+      .order_cnt_i         (order_cnt),
+      .hist_cnt_i          (hist_cnt),
+      .tracker_cnt_i       (tracker_cnt),
+      .export_cnt_i        (export_cnt),
+      .ring_status_i       (ring_status),
+      .ring_error_i        (ring_error),
+      .dma_idle_i          (dma_idle),
+      .alarm_set_i         (alarm_set),
+      .live_req_valid_o    (live_req_valid),
+      .live_req_stream_o   (live_req_stream),
+      .live_rsp_valid_i    (live_rsp_valid),
+      .live_rsp_i          (live_rsp),
+      .host_marker_valid_o (host_marker_valid),
+      .host_marker_stream_o(host_marker_stream),
+      .host_marker_pct_o   (host_marker_pct),
+      .host_conv_valid_i   (host_conv_valid),
+      .host_conv_i         (host_conv),
+      .res_rd_valid_o      (res_rd_valid),
+      .res_rd_addr_o       (res_rd_addr),
+      .res_rd_rvalid_i     (res_rd_rvalid),
+      .res_rd_data_i       (res_rd_data),
+      .irq_o               (irq)
+  );
+
+  // check bookkeeping
+  int unsigned checks = 0;
+  int unsigned errors = 0;
+  longint unsigned cycle = 0;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  function automatic void check(bit condition, string message);
+    checks++;
+    if (!condition) begin
+      errors++;
+      $display("ERROR at cycle %0d: %s", cycle, message);
+    end
+  endfunction
+
+  function automatic int unsigned hdr(string name, int a = 0, int b = 0);
+    int value;
+    value = hdr_value(name, a, b);
+    if (value == -1) $fatal(1, "header has no %s", name);
+    return int'(value);
+  endfunction
+
+  // bus master
+  int unsigned max_delay = 2;
+
+  // one process per direction drives the bus, so the channels stay independent
+  typedef struct {
+    logic [31:0] addr;
+    logic [31:0] data;
+    logic [3:0] strb;
+  } bus_op_t;
+
+  bus_op_t wr_queue[$];
+  bus_op_t rd_queue[$];
+  logic [1:0] wr_resp[int unsigned];
+  logic [1:0] rd_resp[int unsigned];
+  logic [31:0] rd_data[int unsigned];
+  int unsigned wr_issued = 0;
+  int unsigned wr_done = 0;
+  int unsigned rd_issued = 0;
+  int unsigned rd_done = 0;
+  event wr_kick;
+  event rd_kick;
+
+  initial begin : write_master
+    bus_op_t op;
+    int unsigned aw_delay;
+    int unsigned w_delay;
+    int unsigned b_delay;
+    forever begin
+      while (wr_queue.size() == 0) @(wr_kick);
+      op = wr_queue.pop_front();
+      aw_delay = $urandom_range(0, max_delay);
+      w_delay = $urandom_range(0, max_delay);
+      b_delay = $urandom_range(0, max_delay);
+      fork
+        begin
+          repeat (aw_delay) @(negedge clk);
+          axil_req.aw.addr = op.addr;
+          axil_req.aw.prot = 3'($urandom);
+          axil_req.aw_valid = 1'b1;
+          while (!axil_rsp.aw_ready) @(negedge clk);
+          @(negedge clk);
+          axil_req.aw_valid = 1'b0;
+        end
+        begin
+          repeat (w_delay) @(negedge clk);
+          axil_req.w.data = op.data;
+          axil_req.w.strb = op.strb;
+          axil_req.w_valid = 1'b1;
+          while (!axil_rsp.w_ready) @(negedge clk);
+          @(negedge clk);
+          axil_req.w_valid = 1'b0;
+        end
+      join
+      repeat (b_delay) @(negedge clk);
+      axil_req.b_ready = 1'b1;
+      while (!axil_rsp.b_valid) @(negedge clk);
+      wr_resp[wr_done+1] = axil_rsp.b_resp;
+      @(negedge clk);
+      axil_req.b_ready = 1'b0;
+      wr_done++;
+    end
+  end
+
+  initial begin : read_master
+    bus_op_t op;
+    int unsigned ar_delay;
+    int unsigned r_delay;
+    forever begin
+      while (rd_queue.size() == 0) @(rd_kick);
+      op = rd_queue.pop_front();
+      ar_delay = $urandom_range(0, max_delay);
+      r_delay = $urandom_range(0, max_delay);
+      repeat (ar_delay) @(negedge clk);
+      axil_req.ar.addr = op.addr;
+      axil_req.ar.prot = 3'($urandom);
+      axil_req.ar_valid = 1'b1;
+      while (!axil_rsp.ar_ready) @(negedge clk);
+      @(negedge clk);
+      axil_req.ar_valid = 1'b0;
+      repeat (r_delay) @(negedge clk);
+      axil_req.r_ready = 1'b1;
+      while (!axil_rsp.r_valid) @(negedge clk);
+      rd_data[rd_done+1] = axil_rsp.r_data;
+      rd_resp[rd_done+1] = axil_rsp.r_resp;
+      @(negedge clk);
+      axil_req.r_ready = 1'b0;
+      rd_done++;
+    end
+  end
+
+  task automatic axil_write(input logic [31:0] addr, input logic [31:0] data,
+                            input logic [3:0] strb, output logic [1:0] resp);
+    int unsigned ticket;
+    wr_queue.push_back('{addr, data, strb});
+    ticket = ++wr_issued;
+    ->wr_kick;
+    wait (wr_done >= ticket);
+    resp = wr_resp[ticket];
+  endtask
+
+  task automatic axil_read(input logic [31:0] addr, output logic [31:0] data,
+                           output logic [1:0] resp);
+    int unsigned ticket;
+    rd_queue.push_back('{addr, 32'd0, 4'd0});
+    ticket = ++rd_issued;
+    ->rd_kick;
+    wait (rd_done >= ticket);
+    data = rd_data[ticket];
+    resp = rd_resp[ticket];
+  endtask
+
+  task automatic write_ok(input logic [31:0] addr, input logic [31:0] data);
+    logic [1:0] resp;
+    axil_write(addr, data, 4'hf, resp);
+    check(resp == Okay, $sformatf("write 0x%04x answered %0d", addr, resp));
+  endtask
+
+  task automatic read_expect(input logic [31:0] addr, input logic [31:0] expected,
+                             input string what);
+    logic [31:0] data;
+    logic [1:0] resp;
+    axil_read(addr, data, resp);
+    check(resp == Okay && data == expected, $sformatf(
+          "%s at 0x%04x: read 0x%08x resp %0d, expected 0x%08x", what, addr, data, resp, expected));
+  endtask
+
+  // register model, written from the register description
+  typedef enum int {
+    KindRw,
+    KindRo,
+    KindW1c,
+    KindCmd,
+    KindCnt,
+    KindSpecial
+  } kind_e;
+
+  typedef struct {
+    int unsigned addr;
+    logic [31:0] reset;
+    logic [31:0] wmask;
+    kind_e kind;
+    int gate;
+    bit sign16;
+  } reg_t;
+
+  reg_t regs[$];
+  logic [31:0] model[int unsigned];
+  logic [31:0] model_reset[int unsigned];
+  int reg_index[int unsigned];
+
+  // gate: -1 none, 0..7 port n enable blocks the write, 100+k ring k enable blocks it
+  function automatic void add(int unsigned addr, logic [31:0] reset, logic [31:0] wmask,
+                              kind_e kind, int gate = -1, bit sign16 = 1'b0);
+    reg_t entry;
+    entry.addr = addr;
+    entry.reset = reset;
+    entry.wmask = wmask;
+    entry.kind = kind;
+    entry.gate = gate;
+    entry.sign16 = sign16;
+    if (reg_index.exists(addr)) $fatal(1, "address 0x%04x listed twice", addr);
+    reg_index[addr] = regs.size();
+    regs.push_back(entry);
+    model[addr] = reset;
+  endfunction
+
+  function automatic logic [31:0] rule_mask(int word);
+    case (word)
+      0: return 32'h00ff_ff0f;
+      1: return 32'h3f3f_0fff;
+      5: return 32'h003f_7373;
+      6: return 32'h00bf_bfbf;
+      default: return 32'hffff_ffff;
+    endcase
+  endfunction
+
+  function automatic logic [31:0] profile_mask(int word);
+    case (word)
+      0: return 32'h00f3_07ff;
+      1: return 32'hffff_07ff;
+      2, 3: return 32'h1f1f_1f1f;
+      4: return 32'h0000_1f1f;
+      default: return 32'h8007_ffff;
+    endcase
+  endfunction
+
+  function automatic void build_table();
+    regs.delete();
+    model.delete();
+    reg_index.delete();
+    add(hdr("ID"), hdr("ID_VALUE"), 0, KindRo);
+    add(hdr("VERSION"), hdr("VERSION_VALUE"), 0, KindRo);
+    add(hdr("CAPS"), {4'd0, 4'(NumProfiles), 8'(NumStreams), 8'(NumRules), 8'(NumPorts)}, 0,
+        KindRo);
+    add(hdr("CTRL"), 0, 0, KindCmd);
+    add(hdr("STATUS"), 0, 0, KindSpecial);
+    add(hdr("IRQ_STATUS"), 0, 0, KindSpecial);
+    add(hdr("IRQ_ENABLE"), 0, hdr("IRQ_ALL"), KindRw);
+    add(hdr("SCRATCH"), 0, '1, KindRw);
+    add(hdr("TB_INCR_LO"), hdr("TB_INCR_RESET_LO"), '1, KindRw);
+    add(hdr("TB_INCR_HI"), hdr("TB_INCR_RESET_HI"), hdr("TB_INCR_HI_MASK"), KindRw);
+    add(hdr("TB_INTERVAL_LO"), hdr("TB_INTERVAL_RESET_LO"), '1, KindRw);
+    add(hdr("TB_INTERVAL_HI"), 0, hdr("TB_INTERVAL_HI_MASK"), KindRw);
+    for (int word = 0; word < 3; word++) begin
+      add(hdr("TB_STEP_OFFSET", word), 0, word == 2 ? hdr("TB_TIME_WORD2_MASK") : '1, KindRw, -1,
+          word == 2);
+      add(hdr("TB_STEP_AT", word), 0, word == 2 ? hdr("TB_TIME_WORD2_MASK") : '1, KindRw);
+      add(hdr("TB_SLEW_AT", word), 0, word == 2 ? hdr("TB_TIME_WORD2_MASK") : '1, KindRw);
+      add(hdr("TB_TIME", word), 0, 0, KindSpecial);
+      add(hdr("TB_PPS_TIME", word), 0, 0, KindSpecial);
+    end
+    add(hdr("TB_SLEW_OFFSET"), 0, '1, KindRw);
+    add(hdr("TB_SLEW_CYCLES"), 0, '1, KindRw);
+    add(hdr("TB_ARM"), 0, 0, KindCmd);
+    add(hdr("TB_STATUS"), {29'd0, tb_status.slew_active, tb_status.slew_pending,
+                           tb_status.step_pending}, 0, KindRo);
+    add(hdr("TB_TAP"), 0, 0, KindSpecial);
+    add(hdr("TB_PPS_COUNT"), tb_status.pps_count, 0, KindRo);
+    add(hdr("TB_STEP_COUNT"), 32'(tb_out.step_cnt), 0, KindRo);
+    add(hdr("TB_INTERVAL_NUM"), tb_status.interval, 0, KindRo);
+    add(hdr("TB_BOUNDARIES_SKIPPED"), tb_status.boundaries_skipped, 0, KindRo);
+    add(hdr("FEED_AGE_LIMIT"), hdr("FEED_AGE_LIMIT_RESET"), hdr("AGE_LIMIT_MASK"), KindRw);
+    add(hdr("ORDER_AGE_LIMIT"), hdr("ORDER_AGE_LIMIT_RESET"), hdr("AGE_LIMIT_MASK"), KindRw);
+    add(hdr("ORDER_SALT"), 0, '1, KindRw);
+    add(hdr("PCT_Q", 0), hdr("PCT_Q0_RESET"), hdr("PCT_Q_MASK"), KindRw);
+    add(hdr("PCT_Q", 1), hdr("PCT_Q1_RESET"), hdr("PCT_Q_MASK"), KindRw);
+    add(hdr("PCT_Q", 2), hdr("PCT_Q2_RESET"), hdr("PCT_Q_MASK"), KindRw);
+    for (int stream = 0; stream < int'(NumStreams); stream++) begin
+      for (int pct = 0; pct < 3; pct++) begin
+        add(hdr("THRESH_CTRL", stream, pct), 0, 32'h83ff_03ff, KindRw);
+        add(hdr("THRESH_MIN_COUNT", stream, pct), 0, '1, KindRw);
+      end
+    end
+    for (int rule = 0; rule < int'(NumRules); rule++) begin
+      for (int word = 0; word < 7; word++) add(hdr("RULE", rule, word), 0, rule_mask(word), KindRw);
+    end
+    for (int profile = 0; profile < int'(NumProfiles); profile++) begin
+      for (int word = 0; word < 5; word++) begin
+        add(hdr("PROFILE", profile, word), 0, profile_mask(word), KindRw);
+      end
+      for (int entry = 0; entry < 8; entry++) begin
+        add(hdr("PROFILE", profile, hdr("PROFILE_TYPE_MAP", entry)), 0, profile_mask(8), KindRw);
+      end
+    end
+    for (int port = 0; port < int'(NumPorts); port++) begin
+      add(hdr("PORT_CTRL", port), 0, hdr("PORT_CTRL_ENABLE"), KindRw);
+      add(hdr("PORT_MAX_LEN", port), hdr("PORT_MAX_LEN_RESET"), hdr("PORT_MAX_LEN_MASK"), KindRw);
+      add(hdr("PORT_CORR_PS", port), 0, '1, KindRw, port);
+    end
+    for (int ring = 0; ring < 3; ring++) begin
+      add(hdr("RING_BASE_LO", ring), 0, '1, KindRw, 100 + ring);
+      add(hdr("RING_BASE_HI", ring), 0, '1, KindRw, 100 + ring);
+      add(hdr("RING_SIZE_LOG2", ring), 0, hdr("RING_SIZE_LOG2_MASK"), KindRw, 100 + ring);
+      add(hdr("RING_CTRL", ring), 0, hdr("RING_CTRL_ENABLE"), KindRw);
+      add(hdr("RING_CONSUMER", ring), 0, '1, KindRw);
+      add(hdr("RING_PRODUCER", ring), ring_status[ring].producer, 0, KindRo);
+      add(hdr("RING_STATUS", ring), {26'd0, ring_status[ring].error_resp, 3'd0,
+                                     ring_status[ring].stopped}, 0, KindRo);
+    end
+    add(hdr("EXPORT_KIND_EN"), hdr("EXPORT_KIND_EN_RESET"), 32'hff, KindRw, 100);
+    add(hdr("EXPORT_OUTCOME_EN"), hdr("EXPORT_OUTCOME_EN_RESET"), 32'hffff, KindRw, 100);
+    add(hdr("EXPORT_SNAP_TIMEOUT"), hdr("EXPORT_SNAP_TIMEOUT_RESET"), '1, KindRw, 101);
+    add(hdr("LIVE_REQ"), 0, 0, KindSpecial);
+    add(hdr("LIVE_STATUS"), 0, 0, KindRo);
+    add(hdr("LIVE_COUNT"), 0, 0, KindRo);
+    add(hdr("LIVE_NEG_COUNT"), 0, 0, KindRo);
+    for (int word = 0; word < 2; word++) begin
+      add(hdr("LIVE_MIN", word), 0, 0, KindRo);
+      add(hdr("LIVE_MAX", word), 0, 0, KindRo);
+      add(hdr("LIVE_SUM_LOG2", word), 0, 0, KindRo);
+    end
+    for (int word = 0; word < 3; word++) add(hdr("LIVE_SUM", word), 0, 0, KindRo);
+    add(hdr("CONV_REQ"), 0, 0, KindSpecial);
+    add(hdr("CONV_STATUS"), 0, 0, KindRo);
+    add(hdr("CONV_VALUE_LO"), 0, 0, KindRo);
+    add(hdr("CONV_VALUE_HI"), 0, 0, KindRo);
+    add(hdr("CONV_FLAGS"), 0, 0, KindRo);
+    add(hdr("RES_ADDR"), 0, 0, KindSpecial);
+    add(hdr("RES_DATA"), 0, 0, KindSpecial);
+    for (int pct = 0; pct < 3; pct++) begin
+      for (int half = 0; half < 2; half++) add(hdr("ALARM_STATUS", pct, half), 0, 0, KindW1c);
+    end
+    for (int port = 0; port < int'(NumPorts); port++) begin
+      for (int item = 0; item < 9; item++) add(hdr("CNT", hdr("CNT_FE", port, item)), 0, 0, KindCnt);
+      for (int item = 0; item < 15; item++) begin
+        add(hdr("CNT", hdr("CNT_PARSER", port, item)), 0, 0, KindCnt);
+      end
+    end
+    add(hdr("CNT", hdr("CNT_MERGER_LATE")), 0, 0, KindCnt);
+    add(hdr("CNT", hdr("CNT_MERGER_SKEW_EXCLUDED")), 0, 0, KindCnt);
+    for (int channel = 0; channel < int'(Cfg.NumChannels); channel++) begin
+      for (int item = 0; item < 13; item++) begin
+        add(hdr("CNT", hdr("CNT_FEED", channel, item)), 0, 0, KindCnt);
+      end
+    end
+    for (int item = 0; item < 11; item++) add(hdr("CNT", hdr("CNT_ORDER", item)), 0, 0, KindCnt);
+    add(hdr("CNT", hdr("CNT_HIST_PROBES")), 0, 0, KindCnt);
+    add(hdr("CNT", hdr("CNT_HIST_SNAP_TRUNCATED")), 0, 0, KindCnt);
+    for (int stream = 0; stream < int'(NumStreams); stream++) begin
+      add(hdr("CNT", hdr("CNT_HIST_DROP", stream)), 0, 0, KindCnt);
+    end
+    add(hdr("CNT", hdr("CNT_TRACKER_MISS")), 0, 0, KindCnt);
+    add(hdr("CNT", hdr("CNT_TRACKER_ALARM")), 0, 0, KindCnt);
+    add(hdr("CNT", hdr("CNT_TRACKER_ALARM_DROP")), 0, 0, KindCnt);
+    for (int ring = 0; ring < 3; ring++) begin
+      add(hdr("CNT", hdr("CNT_EXPORT_DROP", ring)), 0, 0, KindCnt);
+      add(hdr("CNT", hdr("CNT_EXPORT_WRITE", ring)), 0, 0, KindCnt);
+    end
+  endfunction
+
+  function automatic logic [31:0] expected_read(int unsigned addr);
+    reg_t entry;
+    logic [31:0] value;
+    entry = regs[reg_index[addr]];
+    value = model[addr];
+    if (entry.sign16) value = {{16{value[15]}}, value[15:0]};
+    return value;
+  endfunction
+
+  function automatic bit write_blocked(reg_t entry);
+    if (entry.gate >= 100) return model[hdr("RING_CTRL", entry.gate - 100)][0];
+    if (entry.gate >= 0) return model[hdr("PORT_CTRL", entry.gate)][0];
+    return 1'b0;
+  endfunction
+
+  function automatic logic [31:0] strobe_bits(logic [3:0] strb);
+    return {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
+  endfunction
+
+  function automatic void model_write(int unsigned addr, logic [31:0] data, logic [3:0] strb);
+    reg_t entry;
+    logic [31:0] mask;
+    if (!reg_index.exists(addr)) return;
+    entry = regs[reg_index[addr]];
+    if (entry.kind != KindRw || write_blocked(entry)) return;
+    mask = entry.wmask & strobe_bits(strb);
+    model[addr] = (model[addr] & ~mask) | (data & mask);
+  endfunction
+
+  // reads every register of the given kinds against the model
+  task automatic check_all(input bit include_cnt);
+    foreach (regs[index]) begin
+      if (regs[index].kind == KindRw || regs[index].kind == KindRo ||
+          regs[index].kind == KindCmd || regs[index].kind == KindW1c ||
+          (include_cnt && regs[index].kind == KindCnt)) begin
+        read_expect(regs[index].addr, expected_read(regs[index].addr), "register");
+      end
+    end
+  endtask
+
+  // an address near the mapped ones that no register occupies
+  function automatic int unsigned unmapped_addr();
+    int unsigned addr;
+    do begin
+      unique case ($urandom_range(0, 9))
+        0: addr = $urandom;
+        1: addr = $urandom_range(0, 16'hffff) & ~32'h3;
+        2: addr = hdr("RULE", $urandom_range(0, NumRules - 1), 7);
+        3: addr = hdr("PROFILE", $urandom_range(0, NumProfiles - 1), $urandom_range(5, 7));
+        4: addr = hdr("THRESH_CTRL", $urandom_range(0, NumStreams - 1), 3);
+        5: addr = hdr("PORT_CTRL", $urandom_range(0, NumPorts - 1)) + 12;
+        6: addr = hdr("RING_BASE_LO", $urandom_range(0, 2)) + 4 * $urandom_range(7, 15);
+        7: addr = hdr("CNT", $urandom_range(0, 511));
+        8: addr = 32'h0001_0000 + 4 * $urandom_range(0, 16'h3fff);
+        default: addr = hdr("ALARM_STATUS", 3, $urandom_range(0, 1));
+      endcase
+    end while (reg_index.exists(addr));
+    return addr;
+  endfunction
+
+  // input drivers
+  task automatic idle_inputs();
+    axil_req = '0;
+    tb_out = '0;
+    tb_status = '0;
+    tb_status.pps_count = $urandom;
+    tb_status.interval = $urandom;
+    tb_status.boundaries_skipped = $urandom;
+    tb_status.step_pending = 1'($urandom);
+    tb_status.slew_active = 1'($urandom);
+    tb_out.step_cnt = 8'($urandom);
+    init_done = 1'b0;
+    dma_idle = 1'b1;
+    fe_cnt = '0;
+    parser_cnt = '0;
+    merger_cnt = '0;
+    feed_cnt = '0;
+    order_cnt = '0;
+    hist_cnt = '0;
+    tracker_cnt = '0;
+    export_cnt = '0;
+    for (int ring = 0; ring < 3; ring++) begin
+      ring_status[ring].producer = $urandom;
+      ring_status[ring].stopped = 1'($urandom);
+      ring_status[ring].error_resp = 2'($urandom);
+    end
+    ring_error = '0;
+    alarm_set = '0;
+    live_rsp_valid = 1'b0;
+    live_rsp = '0;
+    host_conv_valid = 1'b0;
+    host_conv = '0;
+    res_rd_rvalid = 1'b0;
+    res_rd_data = '0;
+  endtask
+
+  task automatic do_reset();
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    check(!axil_rsp.aw_ready && !axil_rsp.w_ready && !axil_rsp.ar_ready &&
+              !axil_rsp.b_valid && !axil_rsp.r_valid, "bus outputs low in reset");
+    rst_n = 1'b1;
+  endtask
+
+  // tests
+  task automatic test_basic();
+    logic [31:0] data;
+    logic [1:0] resp;
+    int unsigned addr;
+    logic [3:0] strb;
+    reg_t entry;
+
+    model = model_reset;
+    check_all(1'b1);
+    read_expect(hdr("STATUS"), hdr("STATUS_DMA_IDLE") | hdr("STATUS_PORTS_DISABLED"), "status");
+
+    // random traffic over read/write, read-only and unmapped addresses
+    for (int op = 0; op < 3000; op++) begin
+      if ($urandom_range(0, 5) == 0) begin
+        addr = unmapped_addr();
+        if ($urandom_range(0, 1) == 0) begin
+          axil_write(addr, $urandom, 4'($urandom), resp);
+          check(resp == SlvErr, $sformatf("unmapped write 0x%08x answered %0d", addr, resp));
+        end else begin
+          axil_read(addr, data, resp);
+          check(resp == SlvErr && data == 0, $sformatf(
+                "unmapped read 0x%08x gave 0x%08x resp %0d", addr, data, resp));
+        end
+      end else begin
+        do entry = regs[$urandom_range(0, regs.size() - 1)];
+        while (entry.kind != KindRw && entry.kind != KindRo);
+        if ($urandom_range(0, 1) == 0) begin
+          data = $urandom;
+          strb = 4'($urandom);
+          axil_write(entry.addr, data, strb, resp);
+          check(resp == Okay, $sformatf("write 0x%04x answered %0d", entry.addr, resp));
+          model_write(entry.addr, data, strb);
+        end else begin
+          read_expect(entry.addr, expected_read(entry.addr), "random read");
+        end
+      end
+    end
+    check_all(1'b1);
+
+    // write and read meeting in one cycle
+    max_delay = 0;
+    fork
+      write_ok(hdr("SCRATCH"), 32'h1234_5678);
+      read_expect(hdr("SCRATCH"), model[hdr("SCRATCH")], "read beside a write");
+    join
+    model[hdr("SCRATCH")] = 32'h1234_5678;
+    fork
+      write_ok(hdr("SCRATCH"), 32'h9abc_def0);
+      begin
+        @(negedge clk);
+        read_expect(hdr("SCRATCH"), 32'h9abc_def0, "read a cycle after a write");
+      end
+    join
+    model[hdr("SCRATCH")] = 32'h9abc_def0;
+    max_delay = 2;
+    check_all(1'b0);
+  endtask
+
+  // the increment map from unit structs to header counter indices
+  typedef struct {
+    string group;
+    int a;
+    int b;
+  } field_t;
+
+  task automatic drive_field(field_t field, int unsigned value);
+    case (field.group)
+      "fe": begin
+        case (field.b)
+          0: fe_cnt[field.a].frame = 1'(value);
+          1: fe_cnt[field.a].bytes = 14'(value);
+          2: fe_cnt[field.a].crc_err = 1'(value);
+          3: fe_cnt[field.a].runt = 1'(value);
+          4: fe_cnt[field.a].oversize = 1'(value);
+          5: fe_cnt[field.a].err_char = 1'(value);
+          6: fe_cnt[field.a].truncated = 1'(value);
+          7: fe_cnt[field.a].link_fault = 1'(value);
+          default: fe_cnt[field.a].discard = 1'(value);
+        endcase
+      end
+      "parser": begin
+        case (field.b)
+          0: parser_cnt[field.a].non_ip = 1'(value);
+          1: parser_cnt[field.a].ip_bad_cksum = 1'(value);
+          2: parser_cnt[field.a].ip_fragment = 1'(value);
+          3: parser_cnt[field.a].non_udp_tcp = 1'(value);
+          4: parser_cnt[field.a].no_rule = 1'(value);
+          5: parser_cnt[field.a].messages = 1'(value);
+          6: parser_cnt[field.a].framing_err = 1'(value);
+          7: parser_cnt[field.a].unmapped = 1'(value);
+          8: parser_cnt[field.a].fifo_drop = 1'(value);
+          9: parser_cnt[field.a].rollback = 1'(value);
+          10: parser_cnt[field.a].tcp_retrans = 1'(value);
+          11: parser_cnt[field.a].tcp_gap = 1'(value);
+          12: parser_cnt[field.a].tcp_carry_drop = 1'(value);
+          13: parser_cnt[field.a].tcp_resync_fail = 1'(value);
+          default: parser_cnt[field.a].tcp_stale_wb = 1'(value);
+        endcase
+      end
+      "merger": begin
+        if (field.b == 0) merger_cnt.late = 1'(value);
+        else merger_cnt.skew_excluded = 1'(value);
+      end
+      "feed": begin
+        case (field.b)
+          0: feed_cnt[field.a].stored = 1'(value);
+          1: feed_cnt[field.a].ab_measured = 1'(value);
+          2: feed_cnt[field.a].a_wins = 1'(value);
+          3: feed_cnt[field.a].b_wins = 1'(value);
+          4: feed_cnt[field.a].duplicate = 1'(value);
+          5: feed_cnt[field.a].stale = 1'(value);
+          6: feed_cnt[field.a].gap = 1'(value);
+          7: feed_cnt[field.a].missing = 16'(value);
+          8: feed_cnt[field.a].late_fill = 1'(value);
+          9: feed_cnt[field.a].t2t_measured = 1'(value);
+          10: feed_cnt[field.a].t2t_expired = 1'(value);
+          11: feed_cnt[field.a].t2t_missing = 1'(value);
+          default: feed_cnt[field.a].scrubbed = 1'(value);
+        endcase
+      end
+      "order": begin
+        case (field.b)
+          0: order_cnt.inserted = 1'(value);
+          1: order_cnt.dup_order = 1'(value);
+          2: order_cnt.overflow = 1'(value);
+          3: order_cnt.ack_measured = 1'(value);
+          4: order_cnt.fill_measured = 1'(value);
+          5: order_cnt.dup_ack = 1'(value);
+          6: order_cnt.subsequent_fill = 1'(value);
+          7: order_cnt.unmatched = 1'(value);
+          8: order_cnt.expired = 1'(value);
+          9: order_cnt.negative = 1'(value);
+          default: order_cnt.scrubbed = 1'(value);
+        endcase
+      end
+      "hist": begin
+        if (field.b == 0) hist_cnt.probes = 1'(value);
+        else hist_cnt.snap_truncated = 1'(value);
+      end
+      "drop": begin
+        hist_cnt.drop = 1'(value);
+        hist_cnt.drop_stream = StreamW'(field.a);
+      end
+      "tracker": begin
+        case (field.b)
+          0: tracker_cnt.miss = 1'(value);
+          1: tracker_cnt.alarm = 1'(value);
+          default: tracker_cnt.alarm_drop = 1'(value);
+        endcase
+      end
+      "export_drop": export_cnt.ring_drop[field.a] = 1'(value);
+      default: export_cnt.ring_write[field.a] = 1'(value);
+    endcase
+  endtask
+
+  function automatic int unsigned field_index(field_t field);
+    case (field.group)
+      "fe": return hdr("CNT_FE", field.a, field.b);
+      "parser": return hdr("CNT_PARSER", field.a, field.b);
+      "merger": return field.b == 0 ? hdr("CNT_MERGER_LATE") : hdr("CNT_MERGER_SKEW_EXCLUDED");
+      "feed": return hdr("CNT_FEED", field.a, field.b);
+      "order": return hdr("CNT_ORDER", field.b);
+      "hist": return field.b == 0 ? hdr("CNT_HIST_PROBES") : hdr("CNT_HIST_SNAP_TRUNCATED");
+      "drop": return hdr("CNT_HIST_DROP", field.a);
+      "tracker": begin
+        case (field.b)
+          0: return hdr("CNT_TRACKER_MISS");
+          1: return hdr("CNT_TRACKER_ALARM");
+          default: return hdr("CNT_TRACKER_ALARM_DROP");
+        endcase
+      end
+      "export_drop": return hdr("CNT_EXPORT_DROP", field.a);
+      default: return hdr("CNT_EXPORT_WRITE", field.a);
+    endcase
+  endfunction
+
+  function automatic bit field_wide(field_t field);
+    return (field.group == "fe" && field.b == 1) || (field.group == "feed" && field.b == 7);
+  endfunction
+
+  task automatic test_counters();
+    field_t fields[$];
+    field_t field;
+    int unsigned index;
+    int unsigned prior;
+    int unsigned increment;
+    int unsigned value;
+    longint expected;
+    logic [1:0] resp;
+    logic [31:0] data;
+
+    model = model_reset;
+    for (int port = 0; port < int'(NumPorts); port++) begin
+      for (int item = 0; item < 9; item++) fields.push_back('{"fe", port, item});
+      for (int item = 0; item < 15; item++) fields.push_back('{"parser", port, item});
+    end
+    for (int item = 0; item < 2; item++) fields.push_back('{"merger", 0, item});
+    for (int channel = 0; channel < int'(Cfg.NumChannels); channel++) begin
+      for (int item = 0; item < 13; item++) fields.push_back('{"feed", channel, item});
+    end
+    for (int item = 0; item < 11; item++) fields.push_back('{"order", 0, item});
+    for (int item = 0; item < 2; item++) fields.push_back('{"hist", 0, item});
+    for (int stream = 0; stream < int'(NumStreams); stream++) fields.push_back('{"drop", stream, 0});
+    for (int item = 0; item < 3; item++) fields.push_back('{"tracker", 0, item});
+    for (int ring = 0; ring < 3; ring++) begin
+      fields.push_back('{"export_drop", ring, 0});
+      fields.push_back('{"export_write", ring, 0});
+    end
+
+    // each field is pulsed a number of times given by its position, so a swap shows
+    foreach (fields[position]) begin
+      field = fields[position];
+      index = field_index(field);
+      if (field_wide(field)) begin
+        @(negedge clk);
+        drive_field(field, position + 1);
+        @(negedge clk);
+        drive_field(field, 0);
+      end else begin
+        repeat (position + 1) begin
+          @(negedge clk);
+          drive_field(field, 1);
+        end
+        @(negedge clk);
+        drive_field(field, 0);
+      end
+      model[hdr("CNT", index)] = position + 1;
+    end
+    repeat (2) @(negedge clk);
+    check_all(1'b1);
+
+    // a write subtracts, an increment in any cycle around it is kept (clamped at zero)
+    max_delay = 0;
+    field = '{"fe", 0, 1};
+    index = hdr("CNT", hdr("CNT_FE", 0, 1));
+    for (int delay = 0; delay <= 6; delay++) begin
+      for (int clamp_case = 0; clamp_case < 2; clamp_case++) begin
+        longint signed_prior;
+        axil_read(index, data, resp);
+        prior = data;
+        increment = $urandom_range(1, 1000);
+        value = clamp_case ? prior + increment + $urandom_range(1, 1000) : $urandom_range(0, prior);
+        fork
+          begin
+            // handshake at the third posedge, subtract at the fourth
+            repeat (2) @(negedge clk);
+            write_ok(index, value);
+          end
+          begin
+            // an increment shown before the third posedge is counted at the fourth
+            repeat (delay) @(negedge clk);
+            drive_field(field, increment);
+            @(negedge clk);
+            drive_field(field, 0);
+          end
+        join
+        repeat (6) @(negedge clk);
+        signed_prior = longint'(prior);
+        if (delay <= 2) begin
+          expected = signed_prior + longint'(increment) - longint'(value);
+          if (expected < 0) expected = 0;
+        end else begin
+          expected = signed_prior - longint'(value);
+          if (expected < 0) expected = 0;
+          expected = expected + longint'(increment);
+        end
+        read_expect(index, 32'(expected), $sformatf(
+                    "subtract with an increment %0d cycles from the write", delay - 2));
+      end
+    end
+
+    // byte strobes on a subtract
+    write_ok(index, 0);
+    axil_read(index, data, resp);
+    prior = data;
+    axil_write(index, 32'hffff_ff01, 4'b0001, resp);
+    read_expect(index, prior >= 1 ? prior - 1 : 0, "strobed subtract");
+    max_delay = 2;
+
+    // saturation with the 16-bit missing-message increment
+    field = '{"feed", 1, 7};
+    index = hdr("CNT", hdr("CNT_FEED", 1, 7));
+    axil_read(index, data, resp);
+    write_ok(index, data);
+    read_expect(index, 0, "cleared by subtracting its value");
+    @(negedge clk);
+    drive_field(field, 16'hffff);
+    repeat (65540) @(negedge clk);
+    drive_field(field, 0);
+    repeat (2) @(negedge clk);
+    read_expect(index, 32'hffff_ffff, "saturated");
+    write_ok(index, 5);
+    read_expect(index, 32'hffff_fffa, "subtract from saturated");
+    write_ok(index, 32'hffff_ffff);
+    read_expect(index, 0, "subtract past zero");
+  endtask
+
+  // applied outputs, decoded from the register words by the description
+  logic [NumRules-1:0][6:0][31:0] rule_words;
+  logic [NumProfiles-1:0][15:0][31:0] profile_words;
+
+  function automatic bit rule_equal(klt_rule_t rule, logic [6:0][31:0] words);
+    return rule.valid == words[0][0] && rule.vlan_en == words[0][1] &&
+        rule.sport_en == words[0][2] && rule.dport_en == words[0][3] &&
+        rule.port_mask == words[0][15:8] && rule.proto == words[0][23:16] &&
+        rule.vlan_id == words[1][11:0] && rule.src_plen == words[1][21:16] &&
+        rule.dst_plen == words[1][29:24] && rule.src_ip == words[2] && rule.dst_ip == words[3] &&
+        rule.sport == words[4][15:0] && rule.dport == words[4][31:16] &&
+        rule.action.role == klt_role_e'(words[5][1:0]) && rule.action.profile == words[5][6:4] &&
+        rule.action.channel == words[5][9:8] && rule.action.channel_from_field == words[5][12] &&
+        rule.action.line_b == words[5][13] && rule.action.inbound == words[5][14] &&
+        rule.action.session == words[5][21:16] && rule.action.stream_a == words[6][5:0] &&
+        rule.action.stream_a_en == words[6][7] && rule.action.stream_b == words[6][13:8] &&
+        rule.action.stream_b_en == words[6][15] && rule.action.stream_c == words[6][21:16] &&
+        rule.action.stream_c_en == words[6][23];
+  endfunction
+
+  function automatic bit field_equal(klt_field_t field, logic [15:0] bits);
+    return field.offset == bits[4:0] && field.width == bits[11:8] && field.big_endian == bits[12];
+  endfunction
+
+  function automatic bit profile_equal(klt_profile_t profile, logic [15:0][31:0] words);
+    bit equal;
+    equal = profile.first_offset == words[0][10:0] && profile.seq_per_packet == words[0][16] &&
+        profile.pkt_seq_big_endian == words[0][17] && profile.pkt_seq_width == words[0][23:20] &&
+        profile.pkt_seq_offset == words[1][10:0] && profile.len_adjust == words[1][23:16] &&
+        profile.min_len == words[1][31:24] && field_equal(profile.len_field, words[2][15:0]) &&
+        field_equal(profile.type_field, words[2][31:16]) &&
+        field_equal(profile.chan_field, words[3][15:0]) &&
+        field_equal(profile.seq_field, words[3][31:16]) &&
+        field_equal(profile.oid_field, words[4][15:0]);
+    for (int entry = 0; entry < 8; entry++) begin
+      equal &= profile.type_map[entry].value == words[8+entry][15:0] &&
+          profile.type_map[entry].kind == klt_kind_e'(words[8+entry][18:16]) &&
+          profile.type_map[entry].valid == words[8+entry][31];
+    end
+    return equal;
+  endfunction
+
+  task automatic write_shadow_set(input int touched);
+    for (int step = 0; step < touched; step++) begin
+      int rule = $urandom_range(0, NumRules - 1);
+      int profile = $urandom_range(0, NumProfiles - 1);
+      int stream = $urandom_range(0, NumStreams - 1);
+      int pct = $urandom_range(0, 2);
+      for (int word = 0; word < 7; word++) begin
+        rule_words[rule][word] = $urandom & rule_mask(word);
+        write_ok(hdr("RULE", rule, word), rule_words[rule][word]);
+      end
+      for (int word = 0; word < 16; word++) begin
+        if (word < 5 || word >= 8) begin
+          profile_words[profile][word] = $urandom & profile_mask(word);
+          write_ok(hdr("PROFILE", profile, word), profile_words[profile][word]);
+        end
+      end
+      model[hdr("THRESH_CTRL", stream, pct)] = $urandom & 32'h83ff_03ff;
+      model[hdr("THRESH_MIN_COUNT", stream, pct)] = $urandom;
+      write_ok(hdr("THRESH_CTRL", stream, pct), model[hdr("THRESH_CTRL", stream, pct)]);
+      write_ok(hdr("THRESH_MIN_COUNT", stream, pct), model[hdr("THRESH_MIN_COUNT", stream, pct)]);
+    end
+    for (int pct = 0; pct < 3; pct++) begin
+      model[hdr("PCT_Q", pct)] = $urandom & 32'hff_ffff;
+      write_ok(hdr("PCT_Q", pct), model[hdr("PCT_Q", pct)]);
+    end
+    model[hdr("FEED_AGE_LIMIT")] = $urandom & 32'h3f_ffff;
+    model[hdr("ORDER_AGE_LIMIT")] = $urandom & 32'h3f_ffff;
+    model[hdr("ORDER_SALT")] = $urandom;
+    write_ok(hdr("FEED_AGE_LIMIT"), model[hdr("FEED_AGE_LIMIT")]);
+    write_ok(hdr("ORDER_AGE_LIMIT"), model[hdr("ORDER_AGE_LIMIT")]);
+    write_ok(hdr("ORDER_SALT"), model[hdr("ORDER_SALT")]);
+  endtask
+
+  function automatic bit applied_match();
+    bit equal = 1'b1;
+    for (int rule = 0; rule < int'(NumRules); rule++) equal &= rule_equal(rules[rule], rule_words[rule]);
+    for (int profile = 0; profile < int'(NumProfiles); profile++) begin
+      equal &= profile_equal(profiles[profile], profile_words[profile]);
+    end
+    for (int stream = 0; stream < int'(NumStreams); stream++) begin
+      for (int pct = 0; pct < 3; pct++) begin
+        logic [31:0] ctrl = model[hdr("THRESH_CTRL", stream, pct)];
+        equal &= thresh[stream][pct].threshold == ctrl[9:0] &&
+            thresh[stream][pct].hysteresis == ctrl[25:16] && thresh[stream][pct].enable == ctrl[31] &&
+            pct_cfg.alarm_en[stream][pct] == ctrl[31] &&
+            thresh[stream][pct].min_count == model[hdr("THRESH_MIN_COUNT", stream, pct)];
+      end
+    end
+    for (int pct = 0; pct < 3; pct++) equal &= pct_cfg.q[pct] == model[hdr("PCT_Q", pct)][23:0];
+    equal &= table_cfg.feed_age_limit == model[hdr("FEED_AGE_LIMIT")][21:0];
+    equal &= table_cfg.order_age_limit == model[hdr("ORDER_AGE_LIMIT")][21:0];
+    equal &= table_cfg.order_salt == model[hdr("ORDER_SALT")];
+    return equal;
+  endfunction
+
+  logic [NumRules-1:0][6:0][31:0] applied_rule_words;
+  logic [NumProfiles-1:0][15:0][31:0] applied_profile_words;
+  logic [31:0] applied_model[int unsigned];
+
+  task automatic snapshot_applied();
+    applied_rule_words = rule_words;
+    applied_profile_words = profile_words;
+    applied_model = model;
+  endtask
+
+  function automatic bit outputs_are_applied();
+    logic [NumRules-1:0][6:0][31:0] shadow_rules = rule_words;
+    logic [NumProfiles-1:0][15:0][31:0] shadow_profiles = profile_words;
+    logic [31:0] shadow_model[int unsigned] = model;
+    bit equal;
+    rule_words = applied_rule_words;
+    profile_words = applied_profile_words;
+    model = applied_model;
+    equal = applied_match();
+    rule_words = shadow_rules;
+    profile_words = shadow_profiles;
+    model = shadow_model;
+    return equal;
+  endfunction
+
+  task automatic pulse_boundary(input bit apply);
+    @(negedge clk);
+    tb_out.boundary = 1'b1;
+    tb_out.token.apply = apply;
+    tb_out.token.key = $urandom;
+    @(negedge clk);
+    tb_out.boundary = 1'b0;
+    tb_out.token.apply = 1'b0;
+  endtask
+
+  task automatic test_apply();
+    bit pulse_seen;
+    int pulses;
+
+    model = model_reset;
+    for (int rule = 0; rule < int'(NumRules); rule++) rule_words[rule] = '0;
+    for (int profile = 0; profile < int'(NumProfiles); profile++) profile_words[profile] = '0;
+    snapshot_applied();
+    check(outputs_are_applied(), "applied outputs at reset");
+
+    // shadow writes alone change nothing
+    write_shadow_set(6);
+    check(outputs_are_applied(), "applied outputs before the apply");
+    pulse_boundary(1'b0);
+    repeat (2) @(negedge clk);
+    check(outputs_are_applied(), "boundary without a request applies nothing");
+
+    // request, then a boundary whose token carries apply
+    write_ok(hdr("CTRL"), hdr("CTRL_APPLY"));
+    check(apply_pending, "apply pending output");
+    read_expect(hdr("STATUS"), hdr("STATUS_DMA_IDLE") | hdr("STATUS_PORTS_DISABLED") |
+                hdr("STATUS_APPLY_PENDING"), "status with apply pending");
+    pulse_boundary(1'b0);
+    check(outputs_are_applied() && apply_pending, "boundary without token apply");
+    @(negedge clk);
+    tb_out.boundary = 1'b1;
+    tb_out.token.apply = 1'b1;
+    check(outputs_are_applied(), "outputs unchanged in the boundary cycle");
+    @(negedge clk);
+    tb_out.boundary = 1'b0;
+    tb_out.token.apply = 1'b0;
+    snapshot_applied();
+    check(outputs_are_applied(), "outputs applied the cycle after the boundary");
+    check(!apply_pending, "pending cleared by the boundary");
+    read_expect(hdr("IRQ_STATUS"), hdr("IRQ_APPLY_DONE"), "apply done status");
+    write_ok(hdr("IRQ_STATUS"), hdr("IRQ_ALL"));
+
+    // a request in the same cycle as an applying boundary stays pending
+    write_shadow_set(2);
+    max_delay = 0;
+    fork
+      write_ok(hdr("CTRL"), hdr("CTRL_APPLY"));
+      begin
+        // the write takes effect in the second cycle, the boundary pulses in the same one
+        @(negedge clk);
+        tb_out.boundary = 1'b1;
+        tb_out.token.apply = 1'b1;
+        @(negedge clk);
+        tb_out.boundary = 1'b0;
+        tb_out.token.apply = 1'b0;
+      end
+    join
+    max_delay = 2;
+    snapshot_applied();
+    check(outputs_are_applied(), "apply with a same-cycle request");
+    check(apply_pending, "same-cycle request left pending");
+    pulse_boundary(1'b1);
+    check(!apply_pending, "pending cleared by the following boundary");
+
+    // apply-now is refused while a port is enabled
+    write_shadow_set(3);
+    write_ok(hdr("PORT_CTRL", 3), 1);
+    pulses = 0;
+    fork
+      write_ok(hdr("CTRL"), hdr("CTRL_APPLY_NOW"));
+      repeat (12) begin
+        @(negedge clk);
+        if (apply_now) pulses++;
+      end
+    join
+    check(pulses == 0 && outputs_are_applied(), "apply-now refused with a port enabled");
+    write_ok(hdr("PORT_CTRL", 3), 0);
+    pulses = 0;
+    pulse_seen = 1'b0;
+    fork
+      write_ok(hdr("CTRL"), hdr("CTRL_APPLY_NOW") | hdr("CTRL_APPLY"));
+      repeat (12) begin
+        @(negedge clk);
+        if (apply_now) begin
+          pulses++;
+          if (!pulse_seen) begin
+            snapshot_applied();
+            check(outputs_are_applied(), "outputs applied with the apply-now pulse");
+            pulse_seen = 1'b1;
+          end
+        end
+      end
+    join
+    check(pulses == 1, $sformatf("apply-now pulse count %0d", pulses));
+    check(!apply_pending, "apply-now leaves nothing pending");
+  endtask
+
+  task automatic test_corr();
+    model = model_reset;
+    write_ok(hdr("PORT_CORR_PS", 2), 32'hffff_fc18);
+    read_expect(hdr("PORT_CORR_PS", 2), 32'hffff_fc18, "correction written while disabled");
+    check(port_cfg[2].corr_ps == -1000, "correction output");
+    write_ok(hdr("PORT_CTRL", 2), 1);
+    write_ok(hdr("PORT_CORR_PS", 2), 32'd500);
+    read_expect(hdr("PORT_CORR_PS", 2), 32'hffff_fc18, "correction write ignored while enabled");
+    check(port_cfg[2].corr_ps == -1000 && port_cfg[2].enable, "correction output kept");
+    write_ok(hdr("PORT_MAX_LEN", 2), 9000);
+    check(port_cfg[2].max_len == 9000, "max length writable while enabled");
+    write_ok(hdr("PORT_CTRL", 2), 0);
+    write_ok(hdr("PORT_CORR_PS", 2), 32'd500);
+    check(port_cfg[2].corr_ps == 500, "correction written after disable");
+
+    // ring settings follow the same rule
+    write_ok(hdr("RING_CTRL", 1), 1);
+    write_ok(hdr("RING_BASE_LO", 1), 32'h1000);
+    write_ok(hdr("RING_CONSUMER", 1), 32'd7);
+    check(export_cfg.ring[1].base == 0 && export_cfg.ring[1].consumer == 7 &&
+              export_cfg.ring[1].enable, "ring base held while enabled");
+    write_ok(hdr("EXPORT_SNAP_TIMEOUT"), 32'd10);
+    check(export_cfg.snap_timeout == hdr("EXPORT_SNAP_TIMEOUT_RESET"), "timeout held while enabled");
+    write_ok(hdr("RING_CTRL", 1), 0);
+    write_ok(hdr("RING_BASE_LO", 1), 32'h1000);
+    write_ok(hdr("EXPORT_SNAP_TIMEOUT"), 32'd10);
+    check(export_cfg.ring[1].base == 64'h1000 && export_cfg.snap_timeout == 10,
+          "ring settings after disable");
+  endtask
+
+  task automatic test_irq();
+    int stream;
+    int pct;
+    logic [31:0] data;
+    logic [1:0] resp;
+    int pulses;
+
+    model = model_reset;
+    check(!irq, "no interrupt at reset");
+
+    // alarms
+    stream = $urandom_range(0, NumStreams - 1);
+    pct = $urandom_range(0, 2);
+    @(negedge clk);
+    alarm_set[stream][pct] = 1'b1;
+    @(negedge clk);
+    alarm_set = '0;
+    read_expect(hdr("ALARM_STATUS", pct, stream / 32), 32'(1) << (stream % 32), "alarm status");
+    read_expect(hdr("IRQ_STATUS"), hdr("IRQ_ALARM"), "alarm interrupt status");
+    check(!irq, "alarm interrupt masked");
+    write_ok(hdr("IRQ_ENABLE"), hdr("IRQ_ALARM"));
+    repeat (2) @(negedge clk);
+    check(irq, "alarm interrupt raised");
+
+    // a set in the same cycle as the clear wins
+    max_delay = 0;
+    fork
+      write_ok(hdr("ALARM_STATUS", pct, stream / 32), 32'hffff_ffff);
+      begin
+        @(negedge clk);
+        alarm_set[stream][pct] = 1'b1;
+        @(negedge clk);
+        alarm_set = '0;
+      end
+    join
+    max_delay = 2;
+    read_expect(hdr("ALARM_STATUS", pct, stream / 32), 32'(1) << (stream % 32),
+                "alarm set beside its clear");
+    write_ok(hdr("ALARM_STATUS", pct, stream / 32), 32'hffff_ffff);
+    read_expect(hdr("ALARM_STATUS", pct, stream / 32), 0, "alarm cleared");
+    write_ok(hdr("IRQ_STATUS"), hdr("IRQ_ALARM"));
+    repeat (2) @(negedge clk);
+    check(!irq, "interrupt cleared");
+
+    // ring errors and pps
+    @(negedge clk);
+    ring_error = 3'b100;
+    @(negedge clk);
+    ring_error = '0;
+    tb_status.pps_count = tb_status.pps_count + 1;
+    repeat (2) @(negedge clk);
+    read_expect(hdr("IRQ_STATUS"), (32'h2 << 2) | hdr("IRQ_PPS"), "ring error and pps status");
+    write_ok(hdr("IRQ_ENABLE"), hdr("IRQ_PPS"));
+    repeat (2) @(negedge clk);
+    check(irq, "pps interrupt");
+    axil_write(hdr("IRQ_STATUS"), hdr("IRQ_ALL"), 4'b0000, resp);
+    read_expect(hdr("IRQ_STATUS"), (32'h2 << 2) | hdr("IRQ_PPS"), "clear with no strobes");
+    write_ok(hdr("IRQ_STATUS"), hdr("IRQ_ALL"));
+    read_expect(hdr("IRQ_STATUS"), 0, "all cleared");
+
+    // arm pulses
+    pulses = 0;
+    fork
+      write_ok(hdr("TB_ARM"), hdr("TB_ARM_STEP"));
+      repeat (10) begin
+        @(negedge clk);
+        if (tb_cfg.step_arm) pulses++;
+        check(!tb_cfg.slew_arm, "no slew arm");
+      end
+    join
+    check(pulses == 1, $sformatf("step arm pulses %0d", pulses));
+    read_expect(hdr("TB_ARM"), 0, "arm reads zero");
+  endtask
+
+  logic [79:0] now_at[longint unsigned];
+
+  task automatic test_host();
+    logic [31:0] data;
+    logic [1:0] resp;
+    int requests;
+    int unsigned value[3];
+    int unsigned cycles;
+    logic [79:0] seen;
+    bit found;
+
+    model = model_reset;
+
+    // live statistics
+    requests = 0;
+    fork
+      write_ok(hdr("LIVE_REQ"), 32'd37);
+      repeat (8) begin
+        @(negedge clk);
+        if (live_req_valid) begin
+          requests++;
+          check(live_req_stream == 37, "live request stream");
+        end
+      end
+    join
+    read_expect(hdr("LIVE_STATUS"), hdr("LIVE_STATUS_BUSY"), "live busy");
+    fork
+      write_ok(hdr("LIVE_REQ"), 32'd5);
+      repeat (8) begin
+        @(negedge clk);
+        if (live_req_valid) requests++;
+      end
+    join
+    check(requests == 1, "live request ignored while busy");
+    @(negedge clk);
+    live_rsp.count = 32'd1234;
+    live_rsp.neg_count = 32'd9;
+    live_rsp.min_lat = 56'h12_3456_789a_bcde;
+    live_rsp.max_lat = 56'hfe_dcba_9876_5432;
+    live_rsp.sum_lat = {32'h1111_2222, 32'h3333_4444, 32'h5555_6666};
+    live_rsp.sum_log2 = {32'h7777_8888, 32'h9999_aaaa};
+    live_rsp_valid = 1'b1;
+    @(negedge clk);
+    live_rsp_valid = 1'b0;
+    read_expect(hdr("LIVE_STATUS"), hdr("LIVE_STATUS_DONE"), "live done");
+    read_expect(hdr("LIVE_REQ"), 37, "live stream kept");
+    read_expect(hdr("LIVE_COUNT"), 1234, "live count");
+    read_expect(hdr("LIVE_NEG_COUNT"), 9, "live negative count");
+    read_expect(hdr("LIVE_MIN", 0), 32'h789a_bcde, "live min low");
+    read_expect(hdr("LIVE_MIN", 1), 32'h0012_3456, "live min high");
+    read_expect(hdr("LIVE_MAX", 1), 32'h00fe_dcba, "live max high");
+    read_expect(hdr("LIVE_SUM", 0), 32'h5555_6666, "live sum word 0");
+    read_expect(hdr("LIVE_SUM", 2), 32'h1111_2222, "live sum word 2");
+    read_expect(hdr("LIVE_SUM_LOG2", 1), 32'h7777_8888, "live log2 sum high");
+    read_expect(hdr("IRQ_STATUS"), hdr("IRQ_LIVE_DONE"), "live done interrupt");
+
+    // host conversion, percentile 3 is refused
+    requests = 0;
+    fork
+      write_ok(hdr("CONV_REQ"), 32'h0000_0300 | 32'd12);
+      repeat (8) begin
+        @(negedge clk);
+        if (host_marker_valid) requests++;
+      end
+    join
+    check(requests == 0, "conversion of percentile 3 refused");
+    fork
+      write_ok(hdr("CONV_REQ"), 32'h0000_0200 | 32'd12);
+      repeat (8) begin
+        @(negedge clk);
+        if (host_marker_valid) begin
+          requests++;
+          check(host_marker_stream == 12 && host_marker_pct == 2, "conversion request fields");
+        end
+      end
+    join
+    check(requests == 1, "one conversion request");
+    @(negedge clk);
+    host_conv.value = 46'h2345_6789_abcd;
+    host_conv.overflow = 1'b1;
+    host_conv_valid = 1'b1;
+    @(negedge clk);
+    host_conv_valid = 1'b0;
+    read_expect(hdr("CONV_STATUS"), hdr("LIVE_STATUS_DONE"), "conversion done");
+    read_expect(hdr("CONV_VALUE_LO"), 32'h6789_abcd, "conversion value low");
+    read_expect(hdr("CONV_VALUE_HI"), 32'h2345, "conversion value high");
+    read_expect(hdr("CONV_FLAGS"), 32'h2, "conversion flags");
+
+    // results window with a slow reply, then a missing one
+    write_ok(hdr("RES_ADDR"), 32'd4094);
+    for (int word = 0; word < 3; word++) begin
+      value[word] = $urandom;
+      fork
+        begin
+          axil_read(hdr("RES_DATA"), data, resp);
+          check(resp == Okay && data == value[word], $sformatf("results word %0d", word));
+        end
+        begin
+          @(negedge clk);
+          while (!res_rd_valid) @(negedge clk);
+          check(res_rd_addr == 12'((4094 + word) % 4096), "results address");
+          repeat ($urandom_range(0, 6)) @(negedge clk);
+          @(negedge clk);
+          res_rd_rvalid = 1'b1;
+          res_rd_data = value[word];
+          @(negedge clk);
+          res_rd_rvalid = 1'b0;
+        end
+      join
+    end
+    read_expect(hdr("RES_ADDR"), 1, "results address walked and wrapped");
+    cycles = 0;
+    fork
+      axil_read(hdr("RES_DATA"), data, resp);
+      while (!axil_rsp.r_valid) begin
+        @(negedge clk);
+        cycles++;
+      end
+    join
+    check(resp == SlvErr && data == 0, "results read times out with an error");
+    check(cycles >= 64 && cycles < 80, $sformatf("time-out after %0d cycles", cycles));
+    read_expect(hdr("RES_ADDR"), 1, "results address kept on a time-out");
+
+    // time read coherence while the time runs fast
+    fork
+      begin
+        for (int read = 0; read < 20; read++) begin
+          axil_read(hdr("TB_TIME", 0), data, resp);
+          value[0] = data;
+          axil_read(hdr("TB_TIME", 1), data, resp);
+          value[1] = data;
+          axil_read(hdr("TB_TIME", 2), data, resp);
+          value[2] = data;
+          seen = {value[2][15:0], value[1], value[0]};
+          found = 1'b0;
+          foreach (now_at[at]) if (now_at[at] == seen) found = 1'b1;
+          check(found, $sformatf("time 0x%020x read coherently", seen));
+        end
+      end
+      repeat (2000) begin
+        @(negedge clk);
+        tb_out.now = tb_out.now + 80'h1_8000_0001;
+        now_at[cycle] = tb_out.now;
+      end
+    join_any
+    disable fork;
+  endtask
+
+  task automatic test_reset();
+    logic [31:0] data;
+    logic [1:0] resp;
+
+    model = model_reset;
+    write_ok(hdr("SCRATCH"), 32'h5a5a_0001);
+
+    // write interrupted after its address was taken
+    @(negedge clk);
+    axil_req.aw.addr = hdr("SCRATCH");
+    axil_req.aw_valid = 1'b1;
+    @(negedge clk);
+    axil_req.aw_valid = 1'b0;
+    @(negedge clk);
+    rst_n = 1'b0;
+    @(negedge clk);
+    check(!axil_rsp.aw_ready && !axil_rsp.w_ready && !axil_rsp.b_valid, "write side quiet in reset");
+    axil_req.w.data = 32'hdead_beef;
+    axil_req.w.strb = 4'hf;
+    axil_req.w_valid = 1'b1;
+    repeat (2) @(negedge clk);
+    check(!axil_rsp.w_ready, "w not taken in reset");
+    axil_req.w_valid = 1'b0;
+
+    // first cycle after the release: a write and a read start together
+    rst_n = 1'b1;
+    axil_req.aw.addr = hdr("TB_SLEW_CYCLES");
+    axil_req.aw_valid = 1'b1;
+    axil_req.w.data = 32'h0bad_cafe;
+    axil_req.w_valid = 1'b1;
+    axil_req.ar.addr = hdr("SCRATCH");
+    axil_req.ar_valid = 1'b1;
+    @(negedge clk);
+    check(dut.aw_held_q && dut.w_held_q && dut.rd_state_q != 0,
+          "write and read accepted in the first cycle after reset");
+    axil_req.aw_valid = 1'b0;
+    axil_req.w_valid = 1'b0;
+    axil_req.ar_valid = 1'b0;
+    axil_req.b_ready = 1'b1;
+    axil_req.r_ready = 1'b1;
+    while (!axil_rsp.r_valid) @(negedge clk);
+    check(axil_rsp.r_data == 0 && axil_rsp.r_resp == Okay, "scratch back at reset value");
+    @(negedge clk);
+    axil_req.b_ready = 1'b0;
+    axil_req.r_ready = 1'b0;
+    model[hdr("TB_SLEW_CYCLES")] = 32'h0bad_cafe;
+    check_all(1'b0);
+
+    // read interrupted while its response waits
+    write_ok(hdr("SCRATCH"), 32'h1);
+    @(negedge clk);
+    axil_req.ar.addr = hdr("SCRATCH");
+    axil_req.ar_valid = 1'b1;
+    @(negedge clk);
+    axil_req.ar_valid = 1'b0;
+    repeat (4) @(negedge clk);
+    check(axil_rsp.r_valid, "read response waiting");
+    do_reset();
+    check(!axil_rsp.r_valid, "read response dropped by the reset");
+    model[hdr("TB_SLEW_CYCLES")] = 0;
+    check_all(1'b0);
+  endtask
+
+  // run
+  string test_name;
+
+  initial begin
+    int unsigned seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    if (!$value$plusargs("test=%s", test_name)) test_name = "basic";
+    idle_inputs();
+    build_table();
+    model_reset = model;
+    do_reset();
+    case (test_name)
+      "basic": test_basic();
+      "counters": test_counters();
+      "apply": test_apply();
+      "corr": test_corr();
+      "irq": test_irq();
+      "host": test_host();
+      "reset": test_reset();
+      default: $fatal(1, "unknown test %s", test_name);
+    endcase
+    repeat (4) @(negedge clk);
+    $display("%0d checks, %0d errors", checks, errors);
+    if (errors == 0 && checks > 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED");
+      $fatal(1, "test %s failed", test_name);
+    end
+    $finish;
+  end
+
+  initial begin
+    #20000000;
+    $display("TEST FAILED");
+    $fatal(1, "time-out");
+  end
+
+endmodule

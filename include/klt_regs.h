@@ -1,0 +1,331 @@
+#ifndef KLT_REGS_H
+#define KLT_REGS_H
+
+/* byte offsets on the AXI4-Lite port, 32-bit registers */
+
+/* global */
+#define KLT_ID 0x0000u
+#define KLT_ID_VALUE 0x4b4c5441u
+#define KLT_VERSION 0x0004u
+#define KLT_VERSION_VALUE 0x00010000u
+#define KLT_CAPS 0x0008u
+#define KLT_CAPS_PORTS_SHIFT 0
+#define KLT_CAPS_PORTS_MASK 0x000000ffu
+#define KLT_CAPS_RULES_SHIFT 8
+#define KLT_CAPS_RULES_MASK 0x0000ff00u
+#define KLT_CAPS_STREAMS_SHIFT 16
+#define KLT_CAPS_STREAMS_MASK 0x00ff0000u
+#define KLT_CAPS_PROFILES_SHIFT 24
+#define KLT_CAPS_PROFILES_MASK 0x0f000000u
+
+#define KLT_CTRL 0x0010u
+#define KLT_CTRL_APPLY 0x00000001u
+#define KLT_CTRL_APPLY_NOW 0x00000002u
+
+#define KLT_STATUS 0x0014u
+#define KLT_STATUS_INIT_DONE 0x00000001u
+#define KLT_STATUS_APPLY_PENDING 0x00000002u
+#define KLT_STATUS_DMA_IDLE 0x00000004u
+#define KLT_STATUS_PORTS_DISABLED 0x00000008u
+
+#define KLT_IRQ_STATUS 0x0018u
+#define KLT_IRQ_ENABLE 0x001cu
+#define KLT_IRQ_ALARM 0x00000001u
+#define KLT_IRQ_RING_ERROR(ring) (0x00000002u << (ring))
+#define KLT_IRQ_APPLY_DONE 0x00000010u
+#define KLT_IRQ_PPS 0x00000020u
+#define KLT_IRQ_LIVE_DONE 0x00000040u
+#define KLT_IRQ_CONV_DONE 0x00000080u
+#define KLT_IRQ_ALL 0x000000ffu
+
+#define KLT_SCRATCH 0x0020u
+
+/* time base */
+#define KLT_TB_INCR_LO 0x0100u
+#define KLT_TB_INCR_HI 0x0104u
+#define KLT_TB_INCR_HI_MASK 0x000000ffu
+#define KLT_TB_INCR_RESET_LO 0x8f5c28f6u
+#define KLT_TB_INCR_RESET_HI 0x00000002u
+#define KLT_TB_INTERVAL_LO 0x0108u
+#define KLT_TB_INTERVAL_HI 0x010cu
+#define KLT_TB_INTERVAL_HI_MASK 0x00000003u
+#define KLT_TB_INTERVAL_RESET_LO 1000000u
+#define KLT_TB_STEP_OFFSET(word) (0x0110u + 4u * (word))
+#define KLT_TB_STEP_AT(word) (0x0120u + 4u * (word))
+#define KLT_TB_SLEW_OFFSET 0x0130u
+#define KLT_TB_SLEW_CYCLES 0x0134u
+#define KLT_TB_SLEW_AT(word) (0x0138u + 4u * (word))
+#define KLT_TB_TIME_WORD2_MASK 0x0000ffffu
+#define KLT_TB_ARM 0x0144u
+#define KLT_TB_ARM_STEP 0x00000001u
+#define KLT_TB_ARM_SLEW 0x00000002u
+#define KLT_TB_STATUS 0x0148u
+#define KLT_TB_STATUS_STEP_PENDING 0x00000001u
+#define KLT_TB_STATUS_SLEW_PENDING 0x00000002u
+#define KLT_TB_STATUS_SLEW_ACTIVE 0x00000004u
+#define KLT_TB_TIME(word) (0x0150u + 4u * (word))
+#define KLT_TB_TAP 0x015cu
+#define KLT_TB_PPS_TIME(word) (0x0160u + 4u * (word))
+#define KLT_TB_PPS_COUNT 0x016cu
+#define KLT_TB_STEP_COUNT 0x0170u
+#define KLT_TB_INTERVAL_NUM 0x0174u
+#define KLT_TB_BOUNDARIES_SKIPPED 0x0178u
+
+/* table settings, shadowed */
+#define KLT_FEED_AGE_LIMIT 0x0200u
+#define KLT_ORDER_AGE_LIMIT 0x0204u
+#define KLT_AGE_LIMIT_MASK 0x003fffffu
+#define KLT_FEED_AGE_LIMIT_RESET 1000u
+#define KLT_ORDER_AGE_LIMIT_RESET 100000u
+#define KLT_AGE_LIMIT_MAX 819200u
+#define KLT_ORDER_SALT 0x0208u
+
+/* percentiles, shadowed, q as a 0.24 fraction */
+#define KLT_PCT_Q(pct) (0x0300u + 4u * (pct))
+#define KLT_PCT_Q_MASK 0x00ffffffu
+#define KLT_PCT_Q0_RESET 0x00800000u
+#define KLT_PCT_Q1_RESET 0x00fd70a4u
+#define KLT_PCT_Q2_RESET 0x00ffbe77u
+
+/* thresholds, shadowed, per stream and percentile */
+#define KLT_THRESH_CTRL(stream, pct) (0x1000u + 0x20u * (stream) + 0x8u * (pct))
+#define KLT_THRESH_MIN_COUNT(stream, pct) (0x1004u + 0x20u * (stream) + 0x8u * (pct))
+#define KLT_THRESH_BIN_SHIFT 0
+#define KLT_THRESH_BIN_MASK 0x000003ffu
+#define KLT_THRESH_HYST_SHIFT 16
+#define KLT_THRESH_HYST_MASK 0x03ff0000u
+#define KLT_THRESH_ENABLE 0x80000000u
+
+/* flow rules, shadowed, seven words per rule */
+#define KLT_RULE(rule, word) (0x2000u + 0x20u * (rule) + 4u * (word))
+#define KLT_RULE_CTRL 0
+#define KLT_RULE_VALID 0x00000001u
+#define KLT_RULE_VLAN_EN 0x00000002u
+#define KLT_RULE_SPORT_EN 0x00000004u
+#define KLT_RULE_DPORT_EN 0x00000008u
+#define KLT_RULE_PORT_MASK_SHIFT 8
+#define KLT_RULE_PORT_MASK_MASK 0x0000ff00u
+#define KLT_RULE_PROTO_SHIFT 16
+#define KLT_RULE_PROTO_MASK 0x00ff0000u
+#define KLT_RULE_MATCH 1
+#define KLT_RULE_VLAN_ID_SHIFT 0
+#define KLT_RULE_VLAN_ID_MASK 0x00000fffu
+#define KLT_RULE_SRC_PLEN_SHIFT 16
+#define KLT_RULE_SRC_PLEN_MASK 0x003f0000u
+#define KLT_RULE_DST_PLEN_SHIFT 24
+#define KLT_RULE_DST_PLEN_MASK 0x3f000000u
+#define KLT_RULE_SRC_IP 2
+#define KLT_RULE_DST_IP 3
+#define KLT_RULE_PORTS 4
+#define KLT_RULE_SPORT_SHIFT 0
+#define KLT_RULE_SPORT_MASK 0x0000ffffu
+#define KLT_RULE_DPORT_SHIFT 16
+#define KLT_RULE_DPORT_MASK 0xffff0000u
+#define KLT_RULE_ACTION 5
+#define KLT_RULE_ROLE_SHIFT 0
+#define KLT_RULE_ROLE_MASK 0x00000003u
+#define KLT_RULE_ROLE_NONE 0u
+#define KLT_RULE_ROLE_FEED 1u
+#define KLT_RULE_ROLE_ORDER 2u
+#define KLT_RULE_PROFILE_SHIFT 4
+#define KLT_RULE_PROFILE_MASK 0x00000070u
+#define KLT_RULE_CHANNEL_SHIFT 8
+#define KLT_RULE_CHANNEL_MASK 0x00000300u
+#define KLT_RULE_CHANNEL_FROM_FIELD 0x00001000u
+#define KLT_RULE_LINE_B 0x00002000u
+#define KLT_RULE_INBOUND 0x00004000u
+#define KLT_RULE_SESSION_SHIFT 16
+#define KLT_RULE_SESSION_MASK 0x003f0000u
+#define KLT_RULE_STREAMS 6
+#define KLT_RULE_STREAM_A_SHIFT 0
+#define KLT_RULE_STREAM_A_MASK 0x0000003fu
+#define KLT_RULE_STREAM_A_EN 0x00000080u
+#define KLT_RULE_STREAM_B_SHIFT 8
+#define KLT_RULE_STREAM_B_MASK 0x00003f00u
+#define KLT_RULE_STREAM_B_EN 0x00008000u
+#define KLT_RULE_STREAM_C_SHIFT 16
+#define KLT_RULE_STREAM_C_MASK 0x003f0000u
+#define KLT_RULE_STREAM_C_EN 0x00800000u
+
+/* extractor profiles, shadowed */
+#define KLT_PROFILE(profile, word) (0x3000u + 0x80u * (profile) + 4u * (word))
+#define KLT_PROFILE_FRAMING 0
+#define KLT_PROFILE_FIRST_OFFSET_SHIFT 0
+#define KLT_PROFILE_FIRST_OFFSET_MASK 0x000007ffu
+#define KLT_PROFILE_SEQ_PER_PACKET 0x00010000u
+#define KLT_PROFILE_PKT_SEQ_BIG_ENDIAN 0x00020000u
+#define KLT_PROFILE_PKT_SEQ_WIDTH_SHIFT 20
+#define KLT_PROFILE_PKT_SEQ_WIDTH_MASK 0x00f00000u
+#define KLT_PROFILE_LENGTH 1
+#define KLT_PROFILE_PKT_SEQ_OFFSET_SHIFT 0
+#define KLT_PROFILE_PKT_SEQ_OFFSET_MASK 0x000007ffu
+#define KLT_PROFILE_LEN_ADJUST_SHIFT 16
+#define KLT_PROFILE_LEN_ADJUST_MASK 0x00ff0000u
+#define KLT_PROFILE_MIN_LEN_SHIFT 24
+#define KLT_PROFILE_MIN_LEN_MASK 0xff000000u
+#define KLT_PROFILE_FIELDS_LEN_TYPE 2
+#define KLT_PROFILE_FIELDS_CHAN_SEQ 3
+#define KLT_PROFILE_FIELDS_OID 4
+#define KLT_PROFILE_LOW_FIELD_SHIFT 0
+#define KLT_PROFILE_HIGH_FIELD_SHIFT 16
+#define KLT_FIELD_OFFSET_SHIFT 0
+#define KLT_FIELD_OFFSET_MASK 0x001fu
+#define KLT_FIELD_WIDTH_SHIFT 8
+#define KLT_FIELD_WIDTH_MASK 0x0f00u
+#define KLT_FIELD_BIG_ENDIAN 0x1000u
+#define KLT_PROFILE_TYPE_MAP(entry) (8 + (entry))
+#define KLT_TYPE_MAP_VALUE_SHIFT 0
+#define KLT_TYPE_MAP_VALUE_MASK 0x0000ffffu
+#define KLT_TYPE_MAP_KIND_SHIFT 16
+#define KLT_TYPE_MAP_KIND_MASK 0x00070000u
+#define KLT_TYPE_MAP_VALID 0x80000000u
+#define KLT_KIND_UPDATE 1u
+#define KLT_KIND_ORDER 2u
+#define KLT_KIND_ACK 3u
+#define KLT_KIND_FILL 4u
+
+/* ports */
+#define KLT_PORT_CTRL(port) (0x4000u + 0x10u * (port))
+#define KLT_PORT_CTRL_ENABLE 0x00000001u
+#define KLT_PORT_MAX_LEN(port) (0x4004u + 0x10u * (port))
+#define KLT_PORT_MAX_LEN_MASK 0x00003fffu
+#define KLT_PORT_MAX_LEN_RESET 1522u
+#define KLT_PORT_CORR_PS(port) (0x4008u + 0x10u * (port))
+
+/* export rings: 0 records, 1 snapshots, 2 alarms */
+#define KLT_RING_RECORDS 0
+#define KLT_RING_SNAPSHOTS 1
+#define KLT_RING_ALARMS 2
+#define KLT_RING_BASE_LO(ring) (0x5000u + 0x40u * (ring))
+#define KLT_RING_BASE_HI(ring) (0x5004u + 0x40u * (ring))
+#define KLT_RING_SIZE_LOG2(ring) (0x5008u + 0x40u * (ring))
+#define KLT_RING_SIZE_LOG2_MASK 0x0000001fu
+#define KLT_RING_CTRL(ring) (0x500cu + 0x40u * (ring))
+#define KLT_RING_CTRL_ENABLE 0x00000001u
+#define KLT_RING_CONSUMER(ring) (0x5010u + 0x40u * (ring))
+#define KLT_RING_PRODUCER(ring) (0x5014u + 0x40u * (ring))
+#define KLT_RING_STATUS(ring) (0x5018u + 0x40u * (ring))
+#define KLT_RING_STATUS_STOPPED 0x00000001u
+#define KLT_RING_STATUS_RESP_SHIFT 4
+#define KLT_RING_STATUS_RESP_MASK 0x00000030u
+#define KLT_RING_ENTRY_BYTES 32u
+#define KLT_EXPORT_KIND_EN 0x50c0u
+#define KLT_EXPORT_KIND_EN_RESET 0x000000ffu
+#define KLT_EXPORT_OUTCOME_EN 0x50c4u
+#define KLT_EXPORT_OUTCOME_EN_RESET 0x0000ffffu
+#define KLT_EXPORT_SNAP_TIMEOUT 0x50c8u
+#define KLT_EXPORT_SNAP_TIMEOUT_RESET 4096u
+
+/* live statistics of one stream */
+#define KLT_LIVE_REQ 0x6000u
+#define KLT_LIVE_REQ_STREAM_MASK 0x0000003fu
+#define KLT_LIVE_STATUS 0x6004u
+#define KLT_LIVE_STATUS_DONE 0x00000001u
+#define KLT_LIVE_STATUS_BUSY 0x00000002u
+#define KLT_LIVE_COUNT 0x6008u
+#define KLT_LIVE_NEG_COUNT 0x600cu
+#define KLT_LIVE_MIN(word) (0x6010u + 4u * (word))
+#define KLT_LIVE_MAX(word) (0x6018u + 4u * (word))
+#define KLT_LIVE_SUM(word) (0x6020u + 4u * (word))
+#define KLT_LIVE_SUM_LOG2(word) (0x602cu + 4u * (word))
+
+/* host conversion of a live marker */
+#define KLT_CONV_REQ 0x6040u
+#define KLT_CONV_REQ_STREAM_SHIFT 0
+#define KLT_CONV_REQ_STREAM_MASK 0x0000003fu
+#define KLT_CONV_REQ_PCT_SHIFT 8
+#define KLT_CONV_REQ_PCT_MASK 0x00000300u
+#define KLT_CONV_STATUS 0x6044u
+#define KLT_CONV_STATUS_DONE 0x00000001u
+#define KLT_CONV_STATUS_BUSY 0x00000002u
+#define KLT_CONV_VALUE_LO 0x6048u
+#define KLT_CONV_VALUE_HI 0x604cu
+#define KLT_CONV_VALUE_HI_MASK 0x00003fffu
+#define KLT_CONV_FLAGS 0x6050u
+#define KLT_CONV_FLAGS_UNDERFLOW 0x00000001u
+#define KLT_CONV_FLAGS_OVERFLOW 0x00000002u
+#define KLT_CONV_FLAGS_EMPTY 0x00000004u
+
+/* conversion results window */
+#define KLT_RES_ADDR 0x6080u
+#define KLT_RES_ADDR_MASK 0x00000fffu
+#define KLT_RES_DATA 0x6084u
+
+/* alarm status, one bit per stream, per percentile */
+#define KLT_ALARM_STATUS(pct, half) (0x7000u + 0x8u * (pct) + 4u * (half))
+
+/* counters, 32-bit saturating; a write subtracts the written value */
+#define KLT_CNT(index) (0x8000u + 4u * (index))
+#define KLT_CNT_NUM 512u
+
+#define KLT_CNT_FE(port, item) (16u * (port) + (item))
+#define KLT_CNT_FE_FRAME 0
+#define KLT_CNT_FE_BYTES 1
+#define KLT_CNT_FE_CRC_ERR 2
+#define KLT_CNT_FE_RUNT 3
+#define KLT_CNT_FE_OVERSIZE 4
+#define KLT_CNT_FE_ERR_CHAR 5
+#define KLT_CNT_FE_TRUNCATED 6
+#define KLT_CNT_FE_LINK_FAULT 7
+#define KLT_CNT_FE_DISCARD 8
+
+#define KLT_CNT_PARSER(port, item) (128u + 16u * (port) + (item))
+#define KLT_CNT_PARSER_NON_IP 0
+#define KLT_CNT_PARSER_IP_BAD_CKSUM 1
+#define KLT_CNT_PARSER_IP_FRAGMENT 2
+#define KLT_CNT_PARSER_NON_UDP_TCP 3
+#define KLT_CNT_PARSER_NO_RULE 4
+#define KLT_CNT_PARSER_MESSAGES 5
+#define KLT_CNT_PARSER_FRAMING_ERR 6
+#define KLT_CNT_PARSER_UNMAPPED 7
+#define KLT_CNT_PARSER_FIFO_DROP 8
+#define KLT_CNT_PARSER_ROLLBACK 9
+#define KLT_CNT_PARSER_TCP_RETRANS 10
+#define KLT_CNT_PARSER_TCP_GAP 11
+#define KLT_CNT_PARSER_TCP_CARRY_DROP 12
+#define KLT_CNT_PARSER_TCP_RESYNC_FAIL 13
+#define KLT_CNT_PARSER_TCP_STALE_WB 14
+
+#define KLT_CNT_MERGER_LATE 256u
+#define KLT_CNT_MERGER_SKEW_EXCLUDED 257u
+
+#define KLT_CNT_FEED(channel, item) (272u + 16u * (channel) + (item))
+#define KLT_CNT_FEED_STORED 0
+#define KLT_CNT_FEED_AB_MEASURED 1
+#define KLT_CNT_FEED_A_WINS 2
+#define KLT_CNT_FEED_B_WINS 3
+#define KLT_CNT_FEED_DUPLICATE 4
+#define KLT_CNT_FEED_STALE 5
+#define KLT_CNT_FEED_GAP 6
+#define KLT_CNT_FEED_MISSING 7
+#define KLT_CNT_FEED_LATE_FILL 8
+#define KLT_CNT_FEED_T2T_MEASURED 9
+#define KLT_CNT_FEED_T2T_EXPIRED 10
+#define KLT_CNT_FEED_T2T_MISSING 11
+#define KLT_CNT_FEED_SCRUBBED 12
+
+#define KLT_CNT_ORDER(item) (336u + (item))
+#define KLT_CNT_ORDER_INSERTED 0
+#define KLT_CNT_ORDER_DUP_ORDER 1
+#define KLT_CNT_ORDER_OVERFLOW 2
+#define KLT_CNT_ORDER_ACK_MEASURED 3
+#define KLT_CNT_ORDER_FILL_MEASURED 4
+#define KLT_CNT_ORDER_DUP_ACK 5
+#define KLT_CNT_ORDER_SUBSEQUENT_FILL 6
+#define KLT_CNT_ORDER_UNMATCHED 7
+#define KLT_CNT_ORDER_EXPIRED 8
+#define KLT_CNT_ORDER_NEGATIVE 9
+#define KLT_CNT_ORDER_SCRUBBED 10
+
+#define KLT_CNT_HIST_PROBES 352u
+#define KLT_CNT_HIST_SNAP_TRUNCATED 353u
+#define KLT_CNT_HIST_DROP(stream) (384u + (stream))
+
+#define KLT_CNT_TRACKER_MISS 448u
+#define KLT_CNT_TRACKER_ALARM 449u
+#define KLT_CNT_TRACKER_ALARM_DROP 450u
+
+#define KLT_CNT_EXPORT_DROP(ring) (456u + (ring))
+#define KLT_CNT_EXPORT_WRITE(ring) (460u + (ring))
+
+#endif

@@ -1,0 +1,462 @@
+module klt_flow_table
+  import klt_pkg::*;
+  import klt_flow_pkg::*;
+#(
+    parameter klt_cfg_t Cfg = KltCfgFull
+) (
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
+    input  klt_tb_out_t                        tb_i,
+    input  klt_rule_t       [    MaxRules-1:0] rules_i,
+    input  klt_profile_t    [             7:0] profiles_i,
+    input  logic                               apply_now_i,
+    input  klt_key_t        [Cfg.NumPorts-1:0] watermark_i,
+    input  logic            [Cfg.NumPorts-1:0] req_valid_i,
+    output logic            [Cfg.NumPorts-1:0] req_ready_o,
+    input  klt_lookup_req_t [Cfg.NumPorts-1:0] req_i,
+    output logic            [Cfg.NumPorts-1:0] rsp_valid_o,
+    output klt_lookup_rsp_t                    rsp_o,
+    input  logic            [Cfg.NumPorts-1:0] wb_valid_i,
+    output logic            [Cfg.NumPorts-1:0] wb_ready_o,
+    input  klt_tcp_wb_t     [Cfg.NumPorts-1:0] wb_i
+);
+
+  localparam int unsigned NumPorts = Cfg.NumPorts;
+  localparam int unsigned NumRules = Cfg.NumRules;
+  localparam int unsigned NumProfiles = Cfg.NumProfiles;
+  localparam int unsigned PortIdxW = (NumPorts > 1) ? $clog2(NumPorts) : 1;
+  localparam int unsigned RuleIdxW = $clog2(NumRules);
+  localparam int unsigned ProfileIdxW = (NumProfiles > 1) ? $clog2(NumProfiles) : 1;
+  localparam int unsigned RamLatency = klt_ram_latency(NumRules, TcpDataW);
+  localparam int unsigned WbDelay = 4;
+  localparam int unsigned HoldSettle = 3;
+
+  typedef logic [TcpDataW-1:0] tcp_data_t;
+
+  // rule sets: the applied set comes straight from the inputs, the outgoing one is held here
+  klt_rule_t [NumRules-1:0] held_rules_q;
+  klt_profile_t [NumProfiles-1:0] held_profiles_q;
+  logic holding_q;
+  klt_key_t hold_key_q;
+  logic [1:0] hold_settle_q;
+  logic bump_pending_q;
+  logic [NumRules-1:0][GenW-1:0] gen_q;
+  logic [NumRules-1:0] changed_q;
+  logic [NumRules-1:0] tcp_valid_q;
+  klt_key_t [NumPorts-1:0] watermark_q;
+  logic [NumPorts-1:0] passed_q;
+
+  logic boundary_apply;
+  logic [NumRules-1:0] rule_diff;
+  logic [NumProfiles-1:0] profile_diff;
+  logic hold_drop;
+  logic held_in_flight;
+
+  // lookup pipeline
+  logic [NumPorts-1:0] lk_grant;
+  logic [PortIdxW-1:0] lk_grant_idx;
+  logic s1_valid_q;
+  logic s1_kill_q;
+  klt_lookup_req_t s1_req_q;
+  logic s1_before;
+  logic s2_valid_q;
+  logic s2_kill_q;
+  logic s2_held_q;
+  klt_lookup_req_t s2_req_q;
+  logic [NumRules-1:0] s2_match;
+  logic s3_valid_q;
+  logic s3_kill_q;
+  logic s3_held_q;
+  logic s3_tcp_q;
+  logic [PortW-1:0] s3_port_q;
+  logic [NumRules-1:0] s3_match_q;
+  logic [NumRules-1:0] s3_first;
+  logic s3_hit;
+  logic [RuleW-1:0] s3_rule;
+  logic [RuleIdxW-1:0] s3_index;
+  klt_action_t s3_action;
+  logic s3_fwd;
+  logic s4_valid_q;
+  logic s4_kill_q;
+  logic s4_held_q;
+  logic [PortW-1:0] s4_port_q;
+  logic s4_hit_q;
+  logic [RuleW-1:0] s4_rule_q;
+  logic [GenW-1:0] s4_gen_q;
+  klt_action_t s4_action_q;
+  logic s4_tcp_en_q;
+  logic s4_tcp_valid_q;
+  logic s4_fwd_q;
+  tcp_data_t s4_fwd_data_q;
+  klt_profile_t s4_profile;
+  logic s5_valid_q;
+  logic s5_kill_q;
+  logic [PortW-1:0] s5_port_q;
+  logic s5_hit_q;
+  logic [RuleW-1:0] s5_rule_q;
+  logic [GenW-1:0] s5_gen_q;
+  klt_action_t s5_action_q;
+  klt_profile_t s5_profile_q;
+  logic s5_tcp_en_q;
+  logic s5_tcp_valid_q;
+  logic s5_fwd_q;
+  tcp_data_t s5_fwd_data_q;
+  tcp_data_t s5_ram_data;
+  tcp_data_t ram_rdata;
+  klt_tcp_state_t s5_tcp;
+
+  // write-back path
+  logic [NumPorts-1:0] wb_grant;
+  logic [PortIdxW-1:0] wb_grant_idx;
+  logic [WbDelay-1:0] wb_valid_q;
+  klt_tcp_wb_t [WbDelay-1:0] wb_q;
+  klt_tcp_wb_t wb_apply;
+  logic wb_write;
+
+  assign boundary_apply = tb_i.boundary && tb_i.token.apply;
+
+  // arbitration
+  klt_flow_arbiter #(
+      .NumReq(NumPorts)
+  ) u_lookup_arbiter (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (req_valid_i & {NumPorts{rst_ni}}),
+      .grant_o    (lk_grant),
+      .grant_idx_o(lk_grant_idx)
+  );
+
+  klt_flow_arbiter #(
+      .NumReq(NumPorts)
+  ) u_wb_arbiter (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (wb_valid_i & {NumPorts{rst_ni}}),
+      .grant_o    (wb_grant),
+      .grant_idx_o(wb_grant_idx)
+  );
+
+  assign req_ready_o = lk_grant;
+  assign wb_ready_o  = wb_grant;
+
+  // stage 1: accepted request
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+      s1_kill_q  <= 1'b0;
+      s1_req_q   <= '0;
+    end else begin
+      s1_valid_q <= |lk_grant;
+      s1_kill_q  <= 1'b0;
+      if (|lk_grant) begin
+        s1_req_q <= req_i[lk_grant_idx];
+        s1_req_q.port <= PortW'(lk_grant_idx);
+      end
+    end
+  end
+
+  // stage 2: rule set by key, then parallel match
+  assign s1_before = holding_q && key_before(s1_req_q.key, hold_key_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_valid_q <= 1'b0;
+      s2_kill_q  <= 1'b0;
+      s2_held_q  <= 1'b0;
+      s2_req_q   <= '0;
+    end else begin
+      s2_valid_q <= s1_valid_q;
+      s2_kill_q  <= s1_kill_q || apply_now_i;
+      s2_held_q  <= s1_before || boundary_apply;
+      s2_req_q   <= s1_req_q;
+    end
+  end
+
+  for (genvar rule = 0; rule < NumRules; rule++) begin : g_match
+    assign s2_match[rule] = rule_match(s2_held_q ? held_rules_q[rule] : rules_i[rule], s2_req_q);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s3_valid_q <= 1'b0;
+      s3_kill_q  <= 1'b0;
+      s3_held_q  <= 1'b0;
+      s3_tcp_q   <= 1'b0;
+      s3_port_q  <= '0;
+      s3_match_q <= '0;
+    end else begin
+      s3_valid_q <= s2_valid_q;
+      s3_kill_q  <= s2_kill_q || apply_now_i;
+      s3_held_q  <= s2_held_q || boundary_apply;
+      s3_tcp_q   <= (s2_req_q.proto == ProtoTcp);
+      s3_port_q  <= s2_req_q.port;
+      s3_match_q <= s2_match;
+    end
+  end
+
+  // stage 3: lowest matching rule, its action, generation and state
+  always_comb begin
+    s3_first = '0;
+    s3_rule = '0;
+    s3_action = '0;
+    s3_hit = 1'b0;
+    for (int unsigned rule = 0; rule < NumRules; rule++) begin
+      if (s3_match_q[rule] && !s3_hit) begin
+        s3_hit = 1'b1;
+        s3_first[rule] = 1'b1;
+        s3_rule = RuleW'(rule);
+      end
+    end
+    for (int rule = 0; rule < int'(NumRules); rule++) begin
+      if (s3_first[rule]) begin
+        s3_action = s3_held_q ? held_rules_q[rule].action : rules_i[rule].action;
+      end
+    end
+  end
+
+  assign s3_index = s3_rule[RuleIdxW-1:0];
+  assign s3_fwd   = wb_write && (wb_apply.rule == s3_rule);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s4_valid_q <= 1'b0;
+      s4_kill_q <= 1'b0;
+      s4_held_q <= 1'b0;
+      s4_port_q <= '0;
+      s4_hit_q <= 1'b0;
+      s4_rule_q <= '0;
+      s4_gen_q <= '0;
+      s4_action_q <= '0;
+      s4_tcp_en_q <= 1'b0;
+      s4_tcp_valid_q <= 1'b0;
+      s4_fwd_q <= 1'b0;
+      s4_fwd_data_q <= '0;
+    end else begin
+      s4_valid_q <= s3_valid_q;
+      s4_kill_q <= s3_kill_q || apply_now_i;
+      s4_held_q <= s3_held_q || boundary_apply;
+      s4_port_q <= s3_port_q;
+      s4_hit_q <= s3_hit;
+      s4_rule_q <= s3_rule;
+      s4_action_q <= s3_action;
+      s4_gen_q <= gen_q[s3_index] - GenW'(s3_held_q && changed_q[s3_index]);
+      s4_tcp_en_q <= s3_hit && s3_tcp_q && !(s3_held_q && changed_q[s3_index]);
+      s4_tcp_valid_q <= s3_fwd ? wb_apply.state.valid : tcp_valid_q[s3_index];
+      s4_fwd_q <= s3_fwd;
+      s4_fwd_data_q <= wb_apply.state[TcpDataW-1:0];
+    end
+  end
+
+  // stage 4: profile of the rule
+  always_comb begin
+    s4_profile = '0;
+    for (int unsigned profile = 0; profile < NumProfiles; profile++) begin
+      if (s4_action_q.profile == ProfileW'(profile)) begin
+        s4_profile = s4_held_q ? held_profiles_q[profile] : profiles_i[profile];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s5_valid_q <= 1'b0;
+      s5_kill_q <= 1'b0;
+      s5_port_q <= '0;
+      s5_hit_q <= 1'b0;
+      s5_rule_q <= '0;
+      s5_gen_q <= '0;
+      s5_action_q <= '0;
+      s5_profile_q <= '0;
+      s5_tcp_en_q <= 1'b0;
+      s5_tcp_valid_q <= 1'b0;
+      s5_fwd_q <= 1'b0;
+      s5_fwd_data_q <= '0;
+    end else begin
+      s5_valid_q <= s4_valid_q;
+      s5_kill_q <= s4_kill_q || apply_now_i;
+      s5_port_q <= s4_port_q;
+      s5_hit_q <= s4_hit_q;
+      s5_rule_q <= s4_rule_q;
+      s5_gen_q <= s4_gen_q;
+      s5_action_q <= s4_action_q;
+      s5_profile_q <= s4_profile;
+      s5_tcp_en_q <= s4_tcp_en_q;
+      s5_tcp_valid_q <= s4_tcp_valid_q;
+      s5_fwd_q <= s4_fwd_q;
+      s5_fwd_data_q <= s4_fwd_data_q;
+    end
+  end
+
+  // stage 5: answer
+  always_comb begin
+    s5_tcp = '0;
+    if (s5_tcp_en_q && s5_tcp_valid_q) begin
+      s5_tcp = {1'b1, s5_fwd_q ? s5_fwd_data_q : s5_ram_data};
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_valid_o <= '0;
+      rsp_o <= '0;
+    end else begin
+      rsp_valid_o <= '0;
+      rsp_o <= '0;
+      if (s5_valid_q) begin
+        rsp_valid_o[s5_port_q] <= 1'b1;
+        rsp_o.port <= s5_port_q;
+        if (s5_hit_q && !s5_kill_q && !apply_now_i) begin
+          rsp_o.hit <= 1'b1;
+          rsp_o.rule <= s5_rule_q;
+          rsp_o.gen <= s5_gen_q;
+          rsp_o.action <= s5_action_q;
+          rsp_o.profile <= s5_profile_q;
+          rsp_o.tcp <= s5_tcp;
+        end
+      end
+    end
+  end
+
+  // tcp state storage, valid bits in flops
+  klt_ram_1r1w #(
+      .Depth(NumRules),
+      .Width(TcpDataW)
+  ) u_tcp_ram (
+      .clk_i  (clk_i),
+      .we_i   (wb_write),
+      .waddr_i(wb_apply.rule[RuleIdxW-1:0]),
+      .wdata_i(wb_apply.state[TcpDataW-1:0]),
+      .re_i   (s3_valid_q && s3_hit),
+      .raddr_i(s3_rule[RuleIdxW-1:0]),
+      .rdata_o(ram_rdata)
+  );
+
+  if (RamLatency == 1) begin : g_ram_align
+    tcp_data_t ram_rdata_q;
+    always_ff @(posedge clk_i) ram_rdata_q <= ram_rdata;
+    assign s5_ram_data = ram_rdata_q;
+  end else begin : g_ram_direct
+    assign s5_ram_data = ram_rdata;
+  end
+
+  // write-backs are delayed so that a lookup sees exactly those accepted before it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wb_valid_q <= '0;
+      wb_q <= '0;
+    end else begin
+      wb_valid_q <= {wb_valid_q[WbDelay-2:0], |wb_grant};
+      wb_q <= {wb_q[WbDelay-2:0], wb_i[wb_grant_idx]};
+    end
+  end
+
+  assign wb_apply = wb_q[WbDelay-1];
+  assign wb_write = wb_valid_q[WbDelay-1] && (32'(wb_apply.rule) < NumRules) &&
+      (wb_apply.gen == gen_q[wb_apply.rule[RuleIdxW-1:0]]);
+
+  // change detection against the outgoing set
+  for (genvar profile = 0; profile < NumProfiles; profile++) begin : g_profile_diff
+    assign profile_diff[profile] = (profiles_i[profile] != held_profiles_q[profile]);
+  end
+
+  for (genvar rule = 0; rule < NumRules; rule++) begin : g_rule_diff
+    assign rule_diff[rule] = (rules_i[rule] != held_rules_q[rule]) ||
+        ((32'(rules_i[rule].action.profile) < NumProfiles) &&
+         profile_diff[rules_i[rule].action.profile[ProfileIdxW-1:0]]);
+  end
+
+  // outgoing set and its release
+  assign held_in_flight = (s1_valid_q && s1_before) || (s2_valid_q && s2_held_q) ||
+      (s3_valid_q && s3_held_q) || (s4_valid_q && s4_held_q);
+  assign hold_drop = holding_q && (hold_settle_q == '0) && (&passed_q) && !held_in_flight;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      watermark_q <= '0;
+      passed_q <= '0;
+    end else begin
+      watermark_q <= watermark_i;
+      for (int port = 0; port < int'(NumPorts); port++) begin
+        passed_q[port] <= !key_before(watermark_q[port], hold_key_q);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      holding_q <= 1'b0;
+      hold_key_q <= '0;
+      hold_settle_q <= '0;
+      bump_pending_q <= 1'b0;
+    end else begin
+      bump_pending_q <= boundary_apply && !apply_now_i;
+      if (hold_settle_q != '0) hold_settle_q <= hold_settle_q - 1'b1;
+      if (apply_now_i) begin
+        holding_q <= 1'b0;
+      end else if (boundary_apply) begin
+        holding_q <= 1'b1;
+        hold_key_q <= tb_i.token.key;
+        hold_settle_q <= 2'(HoldSettle);
+      end else if (hold_drop) begin
+        holding_q <= 1'b0;
+      end
+    end
+  end
+
+  // the outgoing set follows the applied one until a boundary freezes it
+  always_ff @(posedge clk_i) begin
+    if (!holding_q || boundary_apply) begin
+      held_rules_q <= rules_i[NumRules-1:0];
+      held_profiles_q <= profiles_i[NumProfiles-1:0];
+    end
+  end
+
+  // generations and state valid bits
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gen_q <= '0;
+      changed_q <= '0;
+      tcp_valid_q <= '0;
+    end else begin
+      if (wb_write) begin
+        tcp_valid_q[wb_apply.rule[RuleIdxW-1:0]] <= wb_apply.state.valid;
+      end
+      if (apply_now_i) begin
+        for (int rule = 0; rule < int'(NumRules); rule++) gen_q[rule] <= gen_q[rule] + 1'b1;
+        changed_q   <= '0;
+        tcp_valid_q <= '0;
+      end else if (bump_pending_q) begin
+        for (int rule = 0; rule < int'(NumRules); rule++) begin
+          if (rule_diff[rule]) begin
+            gen_q[rule] <= gen_q[rule] + 1'b1;
+            tcp_valid_q[rule] <= 1'b0;
+          end
+        end
+        changed_q <= rule_diff;
+      end else if (boundary_apply || hold_drop) begin
+        changed_q <= '0;
+      end
+    end
+  end
+
+  logic unused_inputs;
+  assign unused_inputs = ^{rules_i, profiles_i, tb_i, req_i, wb_i};
+
+`ifndef SYNTHESIS
+  a_one_lookup :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(req_ready_o));
+  a_one_wb :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(wb_ready_o));
+  a_ready_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (req_ready_o & ~req_valid_i) == '0);
+  a_rsp_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(rsp_valid_o));
+  a_fixed_latency :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (|req_ready_o) |-> ##6 (|rsp_valid_o));
+  a_hit_rule_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_o.hit |-> 32'(rsp_o.rule) < NumRules);
+  a_hold_settled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hold_drop |-> !boundary_apply);
+`endif
+
+endmodule

@@ -1,0 +1,817 @@
+module klt_regs
+  import klt_pkg::*;
+  import klt_regs_pkg::*;
+#(
+    parameter klt_cfg_t Cfg = KltCfgFull,
+    parameter type axil_req_t = klt_axil_req_t,
+    parameter type axil_rsp_t = klt_axil_rsp_t
+) (
+    input  logic                                               clk_i,
+    input  logic                                               rst_ni,
+    input  axil_req_t                                          axil_req_i,
+    output axil_rsp_t                                          axil_rsp_o,
+    input  klt_tb_out_t                                        tb_i,
+    input  klt_tb_status_t                                     tb_status_i,
+    output klt_tb_cfg_t                                        tb_cfg_o,
+    output logic                                               apply_pending_o,
+    output logic                                               apply_now_o,
+    output klt_port_cfg_t    [Cfg.NumPorts-1:0]                port_cfg_o,
+    output klt_rule_t        [    MaxRules-1:0]                rules_o,
+    output klt_profile_t     [             7:0]                profiles_o,
+    output klt_table_cfg_t                                     table_cfg_o,
+    output klt_pct_cfg_t                                       pct_cfg_o,
+    output klt_thresh_t      [  MaxStreams-1:0][NumPctFmt-1:0] thresh_o,
+    output klt_export_cfg_t                                    export_cfg_o,
+    input  logic                                               init_done_i,
+    input  klt_fe_cnt_t      [Cfg.NumPorts-1:0]                fe_cnt_i,
+    input  klt_parser_cnt_t  [Cfg.NumPorts-1:0]                parser_cnt_i,
+    input  klt_merger_cnt_t                                    merger_cnt_i,
+    input  klt_feed_cnt_t    [ MaxChannels-1:0]                feed_cnt_i,
+    input  klt_order_cnt_t                                     order_cnt_i,
+    input  klt_hist_cnt_t                                      hist_cnt_i,
+    input  klt_tracker_cnt_t                                   tracker_cnt_i,
+    input  klt_export_cnt_t                                    export_cnt_i,
+    input  klt_ring_status_t [             2:0]                ring_status_i,
+    input  logic             [             2:0]                ring_error_i,
+    input  logic                                               dma_idle_i,
+    input  logic             [  MaxStreams-1:0][NumPctFmt-1:0] alarm_set_i,
+    output logic                                               live_req_valid_o,
+    output logic             [     StreamW-1:0]                live_req_stream_o,
+    input  logic                                               live_rsp_valid_i,
+    input  klt_stats_t                                         live_rsp_i,
+    output logic                                               host_marker_valid_o,
+    output logic             [     StreamW-1:0]                host_marker_stream_o,
+    output logic             [     PctIdxW-1:0]                host_marker_pct_o,
+    input  logic                                               host_conv_valid_i,
+    input  klt_conv_val_t                                      host_conv_i,
+    output logic                                               res_rd_valid_o,
+    output logic             [            11:0]                res_rd_addr_o,
+    input  logic                                               res_rd_rvalid_i,
+    input  logic             [            31:0]                res_rd_data_i,
+    output logic                                               irq_o
+);
+
+  localparam int unsigned NumPorts = Cfg.NumPorts;
+  localparam int unsigned NumStreams = Cfg.NumStreams;
+  localparam int unsigned NumRings = 3;
+  localparam int unsigned ResTimeout = 64;
+  localparam logic [1:0] RespOkay = 2'b00;
+  localparam logic [1:0] RespSlvErr = 2'b10;
+
+  typedef enum logic [2:0] {
+    RdIdle,
+    RdSample,
+    RdMux,
+    RdResWait,
+    RdResp
+  } rd_state_e;
+
+  // bus state
+  logic aw_held_q;
+  logic w_held_q;
+  logic [31:0] aw_addr_q;
+  logic [31:0] w_data_q;
+  logic [3:0] w_strb_q;
+  logic b_valid_q;
+  logic [1:0] b_resp_q;
+  rd_state_e rd_state_q;
+  logic [31:0] rd_addr_q;
+  logic r_valid_q;
+  logic [31:0] r_data_q;
+  logic [1:0] r_resp_q;
+  logic [6:0] res_wait_q;
+
+  // registers held here
+  logic [IrqW-1:0] irq_status_q;
+  logic [IrqW-1:0] irq_enable_q;
+  logic [31:0] scratch_q;
+  logic apply_pending_q;
+  logic apply_now_q;
+  klt_tb_cfg_t tb_cfg_q;
+  logic [47:0] time_high_q;
+  klt_key_t tap_q;
+  logic [47:0] pps_high_q;
+  logic [31:0] pps_count_q;
+  logic pps_primed_q;
+  klt_port_cfg_t [NumPorts-1:0] port_cfg_q;
+  klt_ring_cfg_t [NumRings-1:0] ring_cfg_q;
+  logic [7:0] kind_en_q;
+  logic [15:0] outcome_en_q;
+  logic [31:0] snap_timeout_q;
+  logic [StreamW-1:0] live_stream_q;
+  logic live_busy_q;
+  logic live_done_q;
+  logic live_req_q;
+  klt_stats_t live_stats_q;
+  logic [StreamW-1:0] conv_stream_q;
+  logic [PctIdxW-1:0] conv_pct_q;
+  logic conv_busy_q;
+  logic conv_done_q;
+  logic conv_req_q;
+  klt_conv_val_t conv_value_q;
+  logic [11:0] res_addr_q;
+  logic res_issue_q;
+  logic [NumPctFmt-1:0][MaxStreams-1:0] alarm_q;
+  logic irq_q;
+
+  // write decode
+  logic wr_valid;
+  logic [WordAddrW-1:0] wr_addr;
+  logic wr_in_range;
+  logic [31:0] wr_mask;
+  logic [31:0] wr_bits;
+  logic local_wr_hit;
+  logic shadow_wr_hit;
+  logic cnt_wr_region;
+  logic cnt_wr_hit;
+  logic wr_hit;
+  logic [2:0] wr_port;
+  logic [1:0] wr_ring;
+  logic [3:0] wr_ring_item;
+  logic [1:0] wr_alarm_pct;
+  logic wr_alarm_half;
+
+  // read decode
+  logic [WordAddrW-1:0] rd_addr;
+  logic rd_sample;
+  logic rd_in_range_q;
+  logic local_rd_hit;
+  logic [31:0] local_rd_data;
+  logic local_rd_hit_q;
+  logic [31:0] local_rd_data_q;
+  logic shadow_rd_hit;
+  logic [31:0] shadow_rd_data;
+  logic cnt_rd_region_q;
+  logic cnt_rd_hit;
+  logic [31:0] cnt_rd_data;
+  logic rd_hit;
+  logic [31:0] rd_data;
+
+  // events
+  logic apply_boundary;
+  logic apply_now_accept;
+  logic apply_request;
+  logic ports_disabled;
+  logic [IrqW-1:0] irq_set;
+  logic [9:0] conv_word;
+  logic [NumPctFmt-1:0][MaxStreams-1:0] alarm_set;
+
+  // write channel
+  assign wr_valid = aw_held_q && w_held_q;
+  assign wr_addr = aw_addr_q[WordAddrW+1:2];
+  assign wr_in_range = (aw_addr_q[31:WordAddrW+2] == '0);
+  assign wr_mask = strobe_mask(w_strb_q);
+  assign wr_bits = w_data_q & wr_mask;
+  assign wr_port = wr_addr[4:2];
+  assign wr_ring = wr_addr[5:4];
+  assign wr_ring_item = wr_addr[3:0];
+  assign wr_alarm_pct = wr_addr[2:1];
+  assign wr_alarm_half = wr_addr[0];
+  assign cnt_wr_region = (wr_addr[13:9] == CounterBase[13:9]);
+  assign wr_hit = wr_in_range && (local_wr_hit || shadow_wr_hit || (cnt_wr_region && cnt_wr_hit));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_held_q <= 1'b0;
+      w_held_q  <= 1'b0;
+      aw_addr_q <= '0;
+      w_data_q  <= '0;
+      w_strb_q  <= '0;
+      b_valid_q <= 1'b0;
+      b_resp_q  <= RespOkay;
+    end else begin
+      if (axil_rsp_o.aw_ready && axil_req_i.aw_valid) begin
+        aw_held_q <= 1'b1;
+        aw_addr_q <= axil_req_i.aw.addr;
+      end
+      if (axil_rsp_o.w_ready && axil_req_i.w_valid) begin
+        w_held_q <= 1'b1;
+        w_data_q <= axil_req_i.w.data;
+        w_strb_q <= axil_req_i.w.strb;
+      end
+      if (wr_valid) begin
+        aw_held_q <= 1'b0;
+        w_held_q  <= 1'b0;
+        b_valid_q <= 1'b1;
+        b_resp_q  <= wr_hit ? RespOkay : RespSlvErr;
+      end else if (b_valid_q && axil_req_i.b_ready) begin
+        b_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  // read channel
+  assign rd_addr = rd_addr_q[WordAddrW+1:2];
+  assign rd_sample = (rd_state_q == RdSample);
+  assign rd_hit    = rd_in_range_q && (local_rd_hit_q || shadow_rd_hit || (cnt_rd_region_q && cnt_rd_hit));
+  assign rd_data   = (local_rd_hit_q ? local_rd_data_q : '0) | (shadow_rd_hit ? shadow_rd_data : '0) |
+      ((cnt_rd_region_q && cnt_rd_hit) ? cnt_rd_data : '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_state_q <= RdIdle;
+      rd_addr_q <= '0;
+      rd_in_range_q <= 1'b0;
+      cnt_rd_region_q <= 1'b0;
+      r_valid_q <= 1'b0;
+      r_data_q <= '0;
+      r_resp_q <= RespOkay;
+      res_wait_q <= '0;
+      res_issue_q <= 1'b0;
+    end else begin
+      res_issue_q <= 1'b0;
+      unique case (rd_state_q)
+        RdIdle: begin
+          if (axil_req_i.ar_valid) begin
+            rd_addr_q  <= axil_req_i.ar.addr;
+            rd_state_q <= RdSample;
+          end
+        end
+        RdSample: begin
+          rd_in_range_q   <= (rd_addr_q[31:WordAddrW+2] == '0);
+          cnt_rd_region_q <= (rd_addr[13:9] == CounterBase[13:9]);
+          if (rd_addr_q[31:WordAddrW+2] == '0 && rd_addr == AddrResData) begin
+            res_issue_q <= 1'b1;
+            res_wait_q  <= '0;
+            rd_state_q  <= RdResWait;
+          end else begin
+            rd_state_q <= RdMux;
+          end
+        end
+        RdMux: begin
+          r_valid_q  <= 1'b1;
+          r_data_q   <= rd_hit ? rd_data : '0;
+          r_resp_q   <= rd_hit ? RespOkay : RespSlvErr;
+          rd_state_q <= RdResp;
+        end
+        RdResWait: begin
+          res_wait_q <= res_wait_q + 1'b1;
+          if (res_rd_rvalid_i) begin
+            r_valid_q  <= 1'b1;
+            r_data_q   <= res_rd_data_i;
+            r_resp_q   <= RespOkay;
+            rd_state_q <= RdResp;
+          end else if (res_wait_q == 7'(ResTimeout - 1)) begin
+            r_valid_q  <= 1'b1;
+            r_data_q   <= '0;
+            r_resp_q   <= RespSlvErr;
+            rd_state_q <= RdResp;
+          end
+        end
+        RdResp: begin
+          if (axil_req_i.r_ready) begin
+            r_valid_q  <= 1'b0;
+            rd_state_q <= RdIdle;
+          end
+        end
+        default: rd_state_q <= RdIdle;
+      endcase
+    end
+  end
+
+  // response struct
+  always_comb begin
+    axil_rsp_o = '0;
+    axil_rsp_o.aw_ready = rst_ni && !aw_held_q && !b_valid_q;
+    axil_rsp_o.w_ready = rst_ni && !w_held_q && !b_valid_q;
+    axil_rsp_o.b_valid = b_valid_q;
+    axil_rsp_o.b_resp = b_resp_q;
+    axil_rsp_o.ar_ready = rst_ni && (rd_state_q == RdIdle);
+    axil_rsp_o.r_valid = r_valid_q;
+    axil_rsp_o.r_data = r_data_q;
+    axil_rsp_o.r_resp = r_resp_q;
+  end
+
+  // local register decode
+  function automatic logic local_mapped(logic [WordAddrW-1:0] addr);
+    logic hit;
+    hit = 1'b0;
+    unique case (addr)
+      AddrId, AddrVersion, AddrCaps, AddrCtrl, AddrStatus, AddrIrqStatus, AddrIrqEnable,
+      AddrScratch, AddrTbIncrLo, AddrTbIncrHi, AddrTbIntervalLo, AddrTbIntervalHi,
+      AddrTbSlewOffset, AddrTbSlewCycles, AddrTbArm, AddrTbStatus, AddrTbTap, AddrTbPpsCount,
+      AddrTbStepCount, AddrTbIntervalNum, AddrTbSkipped, AddrExportKindEn, AddrExportOutcomeEn,
+      AddrExportSnapTimeout, AddrLiveReq, AddrLiveStatus, AddrLiveCount, AddrLiveNegCount,
+      AddrConvReq, AddrConvStatus, AddrConvValueLo, AddrConvValueHi, AddrConvFlags, AddrResAddr,
+      AddrResData:
+      hit = 1'b1;
+      default: hit = 1'b0;
+    endcase
+    if (addr >= AddrTbStepOffset && addr < AddrTbStepOffset + 3) hit = 1'b1;
+    if (addr >= AddrTbStepAt && addr < AddrTbStepAt + 3) hit = 1'b1;
+    if (addr >= AddrTbSlewAt && addr < AddrTbSlewAt + 3) hit = 1'b1;
+    if (addr >= AddrTbTime && addr < AddrTbTime + 3) hit = 1'b1;
+    if (addr >= AddrTbPpsTime && addr < AddrTbPpsTime + 3) hit = 1'b1;
+    if (addr >= AddrLiveMin && addr < AddrLiveSumLog2 + 2) hit = 1'b1;
+    if (addr[13:5] == PortBase[13:5] && 32'(addr[4:2]) < NumPorts && addr[1:0] != 2'd3) hit = 1'b1;
+    if (addr[13:6] == RingBase[13:6] && addr[5:4] != 2'd3 && addr[3:0] < 4'd7) hit = 1'b1;
+    if (addr[13:3] == AlarmBase[13:3] && addr[2:1] != 2'd3 && 32'(addr[0]) * 32 < NumStreams) begin
+      hit = 1'b1;
+    end
+    return hit;
+  endfunction
+
+  assign local_wr_hit = local_mapped(wr_addr);
+  assign local_rd_hit = local_mapped(rd_addr);
+
+  // time words: word 2 carries bits 79..64
+  function automatic logic [31:0] time_word(logic [TimeW-1:0] value, logic [1:0] word,
+                                            logic sign_extend);
+    unique case (word)
+      2'd0: return value[31:0];
+      2'd1: return value[63:32];
+      default: return {{16{sign_extend & value[TimeW-1]}}, value[79:64]};
+    endcase
+  endfunction
+
+  function automatic logic [TimeW-1:0] time_write(logic [TimeW-1:0] value, logic [1:0] word,
+                                                  logic [31:0] data, logic [31:0] mask);
+    logic [TimeW-1:0] next;
+    next = value;
+    unique case (word)
+      2'd0: next[31:0] = merge_word(value[31:0], data, mask);
+      2'd1: next[63:32] = merge_word(value[63:32], data, mask);
+      default: next[79:64] = 16'(merge_word({16'h0000, value[79:64]}, data, mask));
+    endcase
+    return next;
+  endfunction
+
+  logic unused_inputs;
+  assign unused_inputs = ^{tb_i.token, tb_i.half_incr, aw_addr_q[1:0], rd_addr_q[1:0], conv_word[7:6]};
+
+  assign conv_word = 10'(merge_word({22'd0, conv_pct_q, 2'd0, conv_stream_q}, w_data_q, wr_mask));
+
+  // commands and events
+  always_comb begin
+    ports_disabled = 1'b1;
+    for (int port = 0; port < int'(NumPorts); port++) begin
+      if (port_cfg_q[port].enable) ports_disabled = 1'b0;
+    end
+  end
+
+  assign apply_boundary = tb_i.boundary && tb_i.token.apply;
+  assign apply_now_accept = wr_valid && wr_in_range && wr_addr == AddrCtrl && wr_bits[1] &&
+      ports_disabled;
+  assign apply_request = wr_valid && wr_in_range && wr_addr == AddrCtrl && wr_bits[0] &&
+      !apply_now_accept;
+
+  always_comb begin
+    for (int pct = 0; pct < int'(NumPctFmt); pct++) begin
+      for (int stream = 0; stream < int'(MaxStreams); stream++) begin
+        alarm_set[pct][stream] = alarm_set_i[stream][pct] && (stream < int'(NumStreams));
+      end
+    end
+  end
+
+  always_comb begin
+    irq_set = '0;
+    irq_set[IrqAlarm] = |alarm_set;
+    irq_set[IrqRingError+:NumRings] = ring_error_i;
+    irq_set[IrqApplyDone] = apply_boundary || apply_now_accept;
+    irq_set[IrqPps] = pps_primed_q && (tb_status_i.pps_count != pps_count_q);
+    irq_set[IrqLiveDone] = live_rsp_valid_i;
+    irq_set[IrqConvDone] = host_conv_valid_i;
+  end
+
+  // register writes and status
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      irq_status_q <= '0;
+      irq_enable_q <= '0;
+      scratch_q <= '0;
+      apply_pending_q <= 1'b0;
+      apply_now_q <= 1'b0;
+      tb_cfg_q <= '0;
+      tb_cfg_q.incr <= IncrReset;
+      tb_cfg_q.interval_len <= IntervalReset;
+      time_high_q <= '0;
+      tap_q <= '0;
+      pps_high_q <= '0;
+      pps_count_q <= '0;
+      pps_primed_q <= 1'b0;
+      for (int port = 0; port < int'(NumPorts); port++) begin
+        port_cfg_q[port].enable  <= 1'b0;
+        port_cfg_q[port].max_len <= MaxLenReset;
+        port_cfg_q[port].corr_ps <= '0;
+      end
+      ring_cfg_q <= '0;
+      kind_en_q <= '1;
+      outcome_en_q <= '1;
+      snap_timeout_q <= SnapTimeoutReset;
+      live_stream_q <= '0;
+      live_busy_q <= 1'b0;
+      live_done_q <= 1'b0;
+      live_req_q <= 1'b0;
+      live_stats_q <= '0;
+      conv_stream_q <= '0;
+      conv_pct_q <= '0;
+      conv_busy_q <= 1'b0;
+      conv_done_q <= 1'b0;
+      conv_req_q <= 1'b0;
+      conv_value_q <= '0;
+      res_addr_q <= '0;
+      alarm_q <= '0;
+      irq_q <= 1'b0;
+    end else begin
+      apply_now_q <= apply_now_accept;
+      tb_cfg_q.step_arm <= 1'b0;
+      tb_cfg_q.slew_arm <= 1'b0;
+      live_req_q <= 1'b0;
+      conv_req_q <= 1'b0;
+      // the first count after reset is a reference, not an edge
+      pps_count_q <= tb_status_i.pps_count;
+      pps_primed_q <= 1'b1;
+      irq_q <= |(irq_status_q & irq_enable_q);
+
+      if (apply_boundary || apply_now_accept) apply_pending_q <= 1'b0;
+      if (apply_request) apply_pending_q <= 1'b1;
+
+      // read side effects
+      if (rd_sample && rd_addr_q[31:WordAddrW+2] == '0) begin
+        if (rd_addr == AddrTbTime) begin
+          time_high_q <= tb_i.now[79:32];
+          tap_q <= tb_i.tap;
+        end
+        if (rd_addr == AddrTbPpsTime) pps_high_q <= tb_status_i.pps_time[79:32];
+      end
+      if (rd_state_q == RdResWait && res_rd_rvalid_i) res_addr_q <= res_addr_q + 1'b1;
+
+      // unit responses
+      if (live_rsp_valid_i) begin
+        live_stats_q <= live_rsp_i;
+        live_busy_q  <= 1'b0;
+        live_done_q  <= 1'b1;
+      end
+      if (host_conv_valid_i) begin
+        conv_value_q <= host_conv_i;
+        conv_busy_q  <= 1'b0;
+        conv_done_q  <= 1'b1;
+      end
+
+      // sticky status, set wins over clear
+      if (wr_valid && wr_in_range && wr_addr == AddrIrqStatus) begin
+        irq_status_q <= (irq_status_q & ~wr_bits[IrqW-1:0]) | irq_set;
+      end else begin
+        irq_status_q <= irq_status_q | irq_set;
+      end
+      for (int pct = 0; pct < int'(NumPctFmt); pct++) begin
+        for (int half = 0; half < 2; half++) begin
+          if (wr_valid && wr_in_range && wr_addr[13:3] == AlarmBase[13:3] &&
+              wr_alarm_pct == 2'(pct) && wr_alarm_half == 1'(half)) begin
+            alarm_q[pct][32*half+:32] <= (alarm_q[pct][32*half+:32] & ~wr_bits) |
+                alarm_set[pct][32*half+:32];
+          end else begin
+            alarm_q[pct][32*half+:32] <= alarm_q[pct][32*half+:32] | alarm_set[pct][32*half+:32];
+          end
+        end
+      end
+
+      // host writes
+      if (wr_valid && wr_in_range) begin
+        unique case (wr_addr)
+          AddrIrqEnable: irq_enable_q <= IrqW'(merge_word(32'(irq_enable_q), w_data_q, wr_mask));
+          AddrScratch: scratch_q <= merge_word(scratch_q, w_data_q, wr_mask);
+          AddrTbIncrLo: tb_cfg_q.incr[31:0] <= merge_word(tb_cfg_q.incr[31:0], w_data_q, wr_mask);
+          AddrTbIncrHi: begin
+            tb_cfg_q.incr[IncrW-1:32] <=
+                8'(merge_word(32'(tb_cfg_q.incr[IncrW-1:32]), w_data_q, wr_mask));
+          end
+          AddrTbIntervalLo: begin
+            tb_cfg_q.interval_len[31:0] <=
+                merge_word(tb_cfg_q.interval_len[31:0], w_data_q, wr_mask);
+          end
+          AddrTbIntervalHi: begin
+            tb_cfg_q.interval_len[33:32] <=
+                2'(merge_word(32'(tb_cfg_q.interval_len[33:32]), w_data_q, wr_mask));
+          end
+          AddrTbSlewOffset: begin
+            tb_cfg_q.slew_offset <= merge_word(tb_cfg_q.slew_offset, w_data_q, wr_mask);
+          end
+          AddrTbSlewCycles: begin
+            tb_cfg_q.slew_cycles <= merge_word(tb_cfg_q.slew_cycles, w_data_q, wr_mask);
+          end
+          AddrTbArm: begin
+            tb_cfg_q.step_arm <= wr_bits[0];
+            tb_cfg_q.slew_arm <= wr_bits[1];
+          end
+          AddrExportKindEn: begin
+            if (!ring_cfg_q[0].enable)
+              kind_en_q <= 8'(merge_word(32'(kind_en_q), w_data_q, wr_mask));
+          end
+          AddrExportOutcomeEn: begin
+            if (!ring_cfg_q[0].enable) begin
+              outcome_en_q <= 16'(merge_word(32'(outcome_en_q), w_data_q, wr_mask));
+            end
+          end
+          AddrExportSnapTimeout: begin
+            if (!ring_cfg_q[1].enable)
+              snap_timeout_q <= merge_word(snap_timeout_q, w_data_q, wr_mask);
+          end
+          AddrLiveReq: begin
+            if (!live_busy_q) begin
+              live_stream_q <= StreamW'(merge_word(32'(live_stream_q), w_data_q, wr_mask));
+              live_busy_q <= 1'b1;
+              live_done_q <= 1'b0;
+              live_req_q <= 1'b1;
+            end
+          end
+          AddrConvReq: begin
+            if (!conv_busy_q && conv_word[9:8] != 2'd3) begin
+              conv_stream_q <= conv_word[StreamW-1:0];
+              conv_pct_q <= conv_word[9:8];
+              conv_busy_q <= 1'b1;
+              conv_done_q <= 1'b0;
+              conv_req_q <= 1'b1;
+            end
+          end
+          AddrResAddr: res_addr_q <= 12'(merge_word(32'(res_addr_q), w_data_q, wr_mask));
+          default: ;
+        endcase
+
+        if (wr_addr >= AddrTbStepOffset && wr_addr < AddrTbStepOffset + 3) begin
+          tb_cfg_q.step_offset <= time_write(tb_cfg_q.step_offset, wr_addr[1:0], w_data_q, wr_mask);
+        end
+        if (wr_addr >= AddrTbStepAt && wr_addr < AddrTbStepAt + 3) begin
+          tb_cfg_q.step_at <= time_write(tb_cfg_q.step_at, wr_addr[1:0], w_data_q, wr_mask);
+        end
+        if (wr_addr >= AddrTbSlewAt && wr_addr < AddrTbSlewAt + 3) begin
+          tb_cfg_q.slew_at <=
+              time_write(tb_cfg_q.slew_at, 2'(wr_addr - AddrTbSlewAt), w_data_q, wr_mask);
+        end
+
+        // ports
+        if (wr_addr[13:5] == PortBase[13:5] && 32'(wr_port) < NumPorts) begin
+          unique case (wr_addr[1:0])
+            2'd0: begin
+              port_cfg_q[wr_port].enable <=
+                  merge_word({31'd0, port_cfg_q[wr_port].enable}, w_data_q, wr_mask) [0];
+            end
+            2'd1: begin
+              port_cfg_q[wr_port].max_len <=
+                  14'(merge_word(32'(port_cfg_q[wr_port].max_len), w_data_q, wr_mask));
+            end
+            2'd2: begin
+              if (!port_cfg_q[wr_port].enable) begin
+                port_cfg_q[wr_port].corr_ps <=
+                    merge_word(port_cfg_q[wr_port].corr_ps, w_data_q, wr_mask);
+              end
+            end
+            default: ;
+          endcase
+        end
+
+        // rings
+        if (wr_addr[13:6] == RingBase[13:6] && wr_ring != 2'd3) begin
+          unique case (wr_ring_item)
+            4'd0: begin
+              if (!ring_cfg_q[wr_ring].enable) begin
+                ring_cfg_q[wr_ring].base[31:0] <=
+                    merge_word(ring_cfg_q[wr_ring].base[31:0], w_data_q, wr_mask);
+              end
+            end
+            4'd1: begin
+              if (!ring_cfg_q[wr_ring].enable) begin
+                ring_cfg_q[wr_ring].base[63:32] <=
+                    merge_word(ring_cfg_q[wr_ring].base[63:32], w_data_q, wr_mask);
+              end
+            end
+            4'd2: begin
+              if (!ring_cfg_q[wr_ring].enable) begin
+                ring_cfg_q[wr_ring].size_log2 <=
+                    5'(merge_word(32'(ring_cfg_q[wr_ring].size_log2), w_data_q, wr_mask));
+              end
+            end
+            4'd3: begin
+              ring_cfg_q[wr_ring].enable <=
+                  merge_word({31'd0, ring_cfg_q[wr_ring].enable}, w_data_q, wr_mask) [0];
+            end
+            4'd4: begin
+              ring_cfg_q[wr_ring].consumer <=
+                  merge_word(ring_cfg_q[wr_ring].consumer, w_data_q, wr_mask);
+            end
+            default: ;
+          endcase
+        end
+      end
+    end
+  end
+
+  // local read mux
+  always_comb begin
+    local_rd_data = '0;
+    unique case (rd_addr)
+      AddrId: local_rd_data = IdValue;
+      AddrVersion: local_rd_data = VersionValue;
+      AddrCaps: begin
+        local_rd_data = {
+          4'd0, 4'(Cfg.NumProfiles), 8'(Cfg.NumStreams), 8'(Cfg.NumRules), 8'(Cfg.NumPorts)
+        };
+      end
+      AddrStatus: begin
+        local_rd_data = {28'd0, ports_disabled, dma_idle_i, apply_pending_q, init_done_i};
+      end
+      AddrIrqStatus: local_rd_data = 32'(irq_status_q);
+      AddrIrqEnable: local_rd_data = 32'(irq_enable_q);
+      AddrScratch: local_rd_data = scratch_q;
+      AddrTbIncrLo: local_rd_data = tb_cfg_q.incr[31:0];
+      AddrTbIncrHi: local_rd_data = 32'(tb_cfg_q.incr[IncrW-1:32]);
+      AddrTbIntervalLo: local_rd_data = tb_cfg_q.interval_len[31:0];
+      AddrTbIntervalHi: local_rd_data = 32'(tb_cfg_q.interval_len[33:32]);
+      AddrTbSlewOffset: local_rd_data = tb_cfg_q.slew_offset;
+      AddrTbSlewCycles: local_rd_data = tb_cfg_q.slew_cycles;
+      AddrTbStatus: begin
+        local_rd_data = {
+          29'd0, tb_status_i.slew_active, tb_status_i.slew_pending, tb_status_i.step_pending
+        };
+      end
+      AddrTbTap: local_rd_data = tap_q;
+      AddrTbPpsCount: local_rd_data = tb_status_i.pps_count;
+      AddrTbStepCount: local_rd_data = 32'(tb_i.step_cnt);
+      AddrTbIntervalNum: local_rd_data = tb_status_i.interval;
+      AddrTbSkipped: local_rd_data = tb_status_i.boundaries_skipped;
+      AddrExportKindEn: local_rd_data = 32'(kind_en_q);
+      AddrExportOutcomeEn: local_rd_data = 32'(outcome_en_q);
+      AddrExportSnapTimeout: local_rd_data = snap_timeout_q;
+      AddrLiveReq: local_rd_data = 32'(live_stream_q);
+      AddrLiveStatus: local_rd_data = {30'd0, live_busy_q, live_done_q};
+      AddrLiveCount: local_rd_data = live_stats_q.count;
+      AddrLiveNegCount: local_rd_data = live_stats_q.neg_count;
+      AddrConvReq: local_rd_data = {22'd0, conv_pct_q, 2'd0, conv_stream_q};
+      AddrConvStatus: local_rd_data = {30'd0, conv_busy_q, conv_done_q};
+      AddrConvValueLo: local_rd_data = conv_value_q.value[31:0];
+      AddrConvValueHi: local_rd_data = 32'(conv_value_q.value[ValueW-1:32]);
+      AddrConvFlags: begin
+        local_rd_data = {29'd0, conv_value_q.empty, conv_value_q.overflow, conv_value_q.underflow};
+      end
+      AddrResAddr: local_rd_data = 32'(res_addr_q);
+      default: local_rd_data = '0;
+    endcase
+
+    if (rd_addr >= AddrTbStepOffset && rd_addr < AddrTbStepOffset + 3) begin
+      local_rd_data = time_word(tb_cfg_q.step_offset, rd_addr[1:0], 1'b1);
+    end
+    if (rd_addr >= AddrTbStepAt && rd_addr < AddrTbStepAt + 3) begin
+      local_rd_data = time_word(tb_cfg_q.step_at, rd_addr[1:0], 1'b0);
+    end
+    if (rd_addr >= AddrTbSlewAt && rd_addr < AddrTbSlewAt + 3) begin
+      local_rd_data = time_word(tb_cfg_q.slew_at, 2'(rd_addr - AddrTbSlewAt), 1'b0);
+    end
+    if (rd_addr == AddrTbTime) local_rd_data = tb_i.now[31:0];
+    if (rd_addr == AddrTbTime + 1) local_rd_data = time_high_q[31:0];
+    if (rd_addr == AddrTbTime + 2) local_rd_data = 32'(time_high_q[47:32]);
+    if (rd_addr == AddrTbPpsTime) local_rd_data = tb_status_i.pps_time[31:0];
+    if (rd_addr == AddrTbPpsTime + 1) local_rd_data = pps_high_q[31:0];
+    if (rd_addr == AddrTbPpsTime + 2) local_rd_data = 32'(pps_high_q[47:32]);
+    if (rd_addr >= AddrLiveMin && rd_addr < AddrLiveSumLog2 + 2) begin
+      unique case (rd_addr - AddrLiveMin)
+        14'd0:   local_rd_data = live_stats_q.min_lat[31:0];
+        14'd1:   local_rd_data = 32'(live_stats_q.min_lat[StoredTimeW-1:32]);
+        14'd2:   local_rd_data = live_stats_q.max_lat[31:0];
+        14'd3:   local_rd_data = 32'(live_stats_q.max_lat[StoredTimeW-1:32]);
+        14'd4:   local_rd_data = live_stats_q.sum_lat[31:0];
+        14'd5:   local_rd_data = live_stats_q.sum_lat[63:32];
+        14'd6:   local_rd_data = live_stats_q.sum_lat[95:64];
+        14'd7:   local_rd_data = live_stats_q.sum_log2[31:0];
+        default: local_rd_data = live_stats_q.sum_log2[63:32];
+      endcase
+    end
+
+    // ports, rings and alarms
+    if (rd_addr[13:5] == PortBase[13:5] && 32'(rd_addr[4:2]) < NumPorts) begin
+      unique case (rd_addr[1:0])
+        2'd0: local_rd_data = 32'(port_cfg_q[rd_addr[4:2]].enable);
+        2'd1: local_rd_data = 32'(port_cfg_q[rd_addr[4:2]].max_len);
+        2'd2: local_rd_data = port_cfg_q[rd_addr[4:2]].corr_ps;
+        default: local_rd_data = '0;
+      endcase
+    end
+    if (rd_addr[13:6] == RingBase[13:6] && rd_addr[5:4] != 2'd3) begin
+      unique case (rd_addr[3:0])
+        4'd0: local_rd_data = ring_cfg_q[rd_addr[5:4]].base[31:0];
+        4'd1: local_rd_data = ring_cfg_q[rd_addr[5:4]].base[63:32];
+        4'd2: local_rd_data = 32'(ring_cfg_q[rd_addr[5:4]].size_log2);
+        4'd3: local_rd_data = 32'(ring_cfg_q[rd_addr[5:4]].enable);
+        4'd4: local_rd_data = ring_cfg_q[rd_addr[5:4]].consumer;
+        4'd5: local_rd_data = ring_status_i[rd_addr[5:4]].producer;
+        4'd6: begin
+          local_rd_data = {
+            26'd0, ring_status_i[rd_addr[5:4]].error_resp, 3'd0, ring_status_i[rd_addr[5:4]].stopped
+          };
+        end
+        default: local_rd_data = '0;
+      endcase
+    end
+    if (rd_addr[13:3] == AlarmBase[13:3] && rd_addr[2:1] != 2'd3) begin
+      local_rd_data = alarm_q[rd_addr[2:1]][32*rd_addr[0]+:32];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      local_rd_hit_q  <= 1'b0;
+      local_rd_data_q <= '0;
+    end else begin
+      local_rd_hit_q  <= local_rd_hit;
+      local_rd_data_q <= local_rd_data;
+    end
+  end
+
+  klt_regs_shadow #(
+      .Cfg(Cfg)
+  ) u_shadow (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .wr_valid_i (wr_valid && wr_in_range),
+      .wr_addr_i  (wr_addr),
+      .wr_data_i  (w_data_q),
+      .wr_mask_i  (wr_mask),
+      .wr_hit_o   (shadow_wr_hit),
+      .rd_addr_i  (rd_addr),
+      .rd_hit_o   (shadow_rd_hit),
+      .rd_data_o  (shadow_rd_data),
+      .apply_i    (apply_boundary || apply_now_accept),
+      .rules_o    (rules_o),
+      .profiles_o (profiles_o),
+      .table_cfg_o(table_cfg_o),
+      .pct_cfg_o  (pct_cfg_o),
+      .thresh_o   (thresh_o)
+  );
+
+  klt_regs_counters #(
+      .Cfg(Cfg)
+  ) u_counters (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .fe_cnt_i     (fe_cnt_i),
+      .parser_cnt_i (parser_cnt_i),
+      .merger_cnt_i (merger_cnt_i),
+      .feed_cnt_i   (feed_cnt_i),
+      .order_cnt_i  (order_cnt_i),
+      .hist_cnt_i   (hist_cnt_i),
+      .tracker_cnt_i(tracker_cnt_i),
+      .export_cnt_i (export_cnt_i),
+      .wr_valid_i   (wr_valid && wr_in_range && cnt_wr_region),
+      .wr_index_i   (wr_addr[CntIdxW-1:0]),
+      .wr_value_i   (wr_bits),
+      .wr_hit_o     (cnt_wr_hit),
+      .rd_index_i   (rd_addr[CntIdxW-1:0]),
+      .rd_hit_o     (cnt_rd_hit),
+      .rd_data_o    (cnt_rd_data)
+  );
+
+  // outputs
+  assign tb_cfg_o = tb_cfg_q;
+  assign apply_pending_o = apply_pending_q;
+  assign apply_now_o = apply_now_q;
+  assign port_cfg_o = port_cfg_q;
+  assign live_req_valid_o = live_req_q;
+  assign live_req_stream_o = live_stream_q;
+  assign host_marker_valid_o = conv_req_q;
+  assign host_marker_stream_o = conv_stream_q;
+  assign host_marker_pct_o = conv_pct_q;
+  assign res_rd_valid_o = res_issue_q;
+  assign res_rd_addr_o = res_addr_q;
+  assign irq_o = irq_q;
+
+  always_comb begin
+    export_cfg_o = '0;
+    export_cfg_o.ring = ring_cfg_q;
+    export_cfg_o.kind_en = kind_en_q;
+    export_cfg_o.outcome_en = outcome_en_q;
+    export_cfg_o.snap_timeout = snap_timeout_q;
+  end
+
+`ifndef SYNTHESIS
+  // bus handshakes
+  a_b_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      axil_rsp_o.b_valid && !axil_req_i.b_ready |=> axil_rsp_o.b_valid && $stable(
+      axil_rsp_o.b_resp
+  ));
+  a_r_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      axil_rsp_o.r_valid && !axil_req_i.r_ready |=> axil_rsp_o.r_valid && $stable(
+      axil_rsp_o.r_data
+  ) && $stable(
+      axil_rsp_o.r_resp
+  ));
+  a_one_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      axil_rsp_o.b_valid |-> !axil_rsp_o.aw_ready && !axil_rsp_o.w_ready);
+  a_one_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) axil_rsp_o.r_valid |-> !axil_rsp_o.ar_ready);
+  a_res_wait_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rd_state_q == RdResWait |-> res_wait_q < 7'(ResTimeout));
+
+  // single-cycle pulses
+  a_live_pulse :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) live_req_valid_o |=> !live_req_valid_o);
+  a_conv_pulse :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      host_marker_valid_o |=> !host_marker_valid_o);
+  a_apply_now_ports :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) apply_now_o |-> $past(ports_disabled));
+`endif
+
+endmodule
