@@ -6,16 +6,33 @@ rtl/common/klt_sync.sv
 rtl/common/klt_rst_sync.sv
 rtl/common/klt_sat_counter.sv
 rtl/timebase/klt_timebase.sv
+rtl/fe/klt_fe_corr.sv
 rtl/fe/klt_port_fe.sv
+rtl/parser/klt_parser_pkg.sv
+rtl/parser/klt_parser_hdr.sv
+rtl/parser/klt_parser_extract.sv
+rtl/parser/klt_parser_evq.sv
+rtl/parser/klt_parser_fwd.sv
 rtl/parser/klt_parser.sv
+rtl/flow/klt_flow_pkg.sv
+rtl/flow/klt_flow_arbiter.sv
 rtl/flow/klt_flow_table.sv
 rtl/merger/klt_merger.sv
 rtl/tables/klt_feed_store.sv
 rtl/tables/klt_order_table.sv
+rtl/binner/klt_binner_pkg.sv
 rtl/binner/klt_binner.sv
+rtl/hist/klt_hist_pkg.sv
+rtl/hist/klt_hist_stats.sv
+rtl/hist/klt_hist_scan.sv
 rtl/hist/klt_hist_engine.sv
+rtl/tracker/klt_pct_window.sv
 rtl/tracker/klt_pct_tracker.sv
 rtl/convert/klt_convert.sv
+rtl/export/klt_export_queue.sv
 rtl/export/klt_export.sv
+rtl/regs/klt_regs_pkg.sv
+rtl/regs/klt_regs_counters.sv
+rtl/regs/klt_regs_shadow.sv
 rtl/regs/klt_regs.sv
 rtl/top/klt_top.sv

@@ -1,0 +1,587 @@
+module tb_timebase;
+  import klt_pkg::*;
+
+  localparam klt_cfg_t Cfg = KltCfgFull;
+  localparam int unsigned MinCycles = Cfg.MinBoundaryCycles;
+  localparam logic [IncrW-1:0] IncrReset = 40'd10995116278;
+  localparam longint unsigned NsPerMs = 64'd1_000_000;
+  localparam longint unsigned NsPerS = 64'd1_000_000_000;
+
+  // reference pipeline depths of the time base as specified
+  localparam int unsigned ChangeLag = 3;
+  localparam int unsigned StepCntLag = 4;
+  localparam int unsigned ScheduleCycles = 132;
+  localparam int unsigned NextCycles = 4;
+  localparam int unsigned PpsLag = 3;
+  localparam int unsigned HistDepth = 16;
+
+  typedef logic [95:0] acc_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic pps = 1'b0;
+  logic apply_pending = 1'b0;
+  klt_tb_cfg_t cfg;
+  klt_tb_out_t tb_out;
+  klt_tb_status_t status;
+
+  always #5 clk = !clk;
+
+  klt_timebase #(
+      .Cfg(Cfg)
+  ) dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .pps_i          (pps),
+      .cfg_i          (cfg),
+      .apply_pending_i(apply_pending),
+      .tb_o           (tb_out),
+      .status_o       (status)
+  );
+
+  int unsigned checks;
+  int unsigned errors;
+  int unsigned boundaries_seen;
+  int unsigned skips_seen;
+  int unsigned steps_seen;
+  int unsigned pps_seen;
+  string test_name;
+  int unsigned seed;
+
+  task automatic check(input logic ok, input string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      if (errors < 20) $display("ERROR cycle %0d: %s", cycle, what);
+    end
+  endtask
+
+  // reference model, advanced once per cycle at the falling edge
+  longint cycle;
+  acc_t model_acc;
+  acc_t incr_hist[HistDepth];
+  acc_t step_hist[HistDepth];
+  logic go_hist[HistDepth];
+  logic [IncrW-1:0] prev_incr;
+  logic prev_step_arm;
+  logic prev_slew_arm;
+  klt_tb_cfg_t prev_cfg;
+  logic [33:0] prev_len;
+  logic prev_pps;
+
+  logic step_pending;
+  logic signed [TimeW-1:0] step_offset;
+  klt_time_t step_at;
+  logic slew_pending;
+  logic signed [31:0] slew_armed_offset;
+  logic [31:0] slew_armed_cycles;
+  klt_time_t slew_at;
+  logic signed [31:0] slew_offset;
+  longint slew_end;
+  logic [StepCntW-1:0] step_count;
+
+  logic sched_on;
+  longint unsigned next_boundary;
+  logic [33:0] sched_len;
+  longint valid_from;
+  longint last_pulse;
+  logic expect_boundary;
+  logic [IntervalW-1:0] interval;
+  logic [31:0] skipped;
+  longint unsigned next_multiple_prev;
+
+  longint pps_capture_at;
+  klt_time_t pps_expect;
+  klt_time_t now_hist[HistDepth];
+  logic [31:0] pps_count;
+
+  function automatic acc_t sext_time(logic signed [TimeW-1:0] value);
+    return {value, 16'h0};
+  endfunction
+
+  function automatic longint unsigned next_multiple(longint unsigned t, logic [33:0] len);
+    return (t / 64'(len) + 1) * 64'(len);
+  endfunction
+
+  task automatic model_reset();
+    cycle = 0;
+    model_acc = '0;
+    for (int i = 0; i < HistDepth; i++) begin
+      incr_hist[i] = '0;
+      step_hist[i] = '0;
+      go_hist[i] = 1'b0;
+      now_hist[i] = '0;
+    end
+    prev_incr = IncrReset;
+    prev_step_arm = 1'b0;
+    prev_slew_arm = 1'b0;
+    prev_len = '0;
+    prev_pps = 1'b0;
+    step_pending = 1'b0;
+    slew_pending = 1'b0;
+    slew_offset = '0;
+    slew_end = -1;
+    step_count = '0;
+    sched_on = 1'b0;
+    next_boundary = 0;
+    sched_len = '0;
+    valid_from = 0;
+    last_pulse = -1;
+    expect_boundary = 1'b0;
+    interval = '0;
+    skipped = '0;
+    pps_capture_at = -1;
+    pps_expect = '0;
+    pps_count = '0;
+  endtask
+
+  function automatic int unsigned slot(longint n);
+    return int'(n % HistDepth);
+  endfunction
+
+  // compare the outputs of this cycle, then advance the model by one cycle
+  task automatic model_cycle();
+    klt_time_t now;
+    acc_t inc;
+    acc_t delta;
+    logic step_go;
+    logic slew_go;
+    logic restart;
+    logic reached;
+    logic accept;
+    longint unsigned now_ns;
+    longint unsigned next_ns;
+    acc_t next_acc;
+
+    now = model_acc[95:16];
+    now_hist[slot(cycle)] = now;
+
+    // published values
+    if (cycle >= StepCntLag && go_hist[slot(cycle-StepCntLag)]) step_count++;
+    check(tb_out.now == now, $sformatf("now %h expected %h", tb_out.now, now));
+    check(tb_out.tap == klt_key_t'(2 * cycle), $sformatf("tap %h", tb_out.tap));
+    check(tb_out.half_incr == (cycle >= ChangeLag ? incr_hist[slot(cycle-ChangeLag)][48:17] : 32'h0),
+          $sformatf("half_incr %h", tb_out.half_incr));
+    check(tb_out.step_cnt == step_count, $sformatf("step_cnt %0d expected %0d", tb_out.step_cnt,
+                                                   step_count));
+    check(tb_out.boundary == expect_boundary, $sformatf("boundary %0b expected %0b",
+                                                        tb_out.boundary, expect_boundary));
+    if (expect_boundary) begin
+      boundaries_seen++;
+      $display("cycle %0d: boundary %0d at %0d ns", cycle, interval, now[79:16]);
+      check(tb_out.token.key == klt_key_t'(2 * cycle), "token key");
+      check(tb_out.token.time_at == now, "token time");
+      check(tb_out.token.interval == interval, $sformatf("token interval %0d expected %0d",
+                                                         tb_out.token.interval, interval));
+      check(tb_out.token.apply == apply_pending, "token apply");
+      check(tb_out.now[79:16] >= next_multiple_prev, "boundary before its multiple");
+    end
+    check(status.interval == interval, "status interval");
+    check(status.boundaries_skipped == skipped, $sformatf("skipped %0d expected %0d",
+                                                          status.boundaries_skipped, skipped));
+    if (cycle == pps_capture_at) begin
+      pps_count++;
+      pps_seen++;
+    end
+    if (pps_capture_at >= 0 && cycle >= pps_capture_at) begin
+      check(status.pps_time == pps_expect, $sformatf("pps time %h expected %h", status.pps_time,
+                                                     pps_expect));
+    end
+    check(status.pps_count == pps_count, "pps count");
+
+    // step and slew decisions of this cycle
+    step_go = step_pending && !prev_step_arm && (now >= step_at);
+    if (step_go) steps_seen++;
+    if (prev_step_arm) begin
+      step_pending = 1'b1;
+      step_offset = prev_cfg.step_offset;
+      step_at = prev_cfg.step_at;
+    end else if (step_go) begin
+      step_pending = 1'b0;
+    end
+    slew_go = slew_pending && !prev_slew_arm && (now >= slew_at);
+    if (slew_go) begin
+      slew_offset = slew_armed_offset;
+      slew_end = cycle + longint'(slew_armed_cycles) - 1;
+    end
+    if (prev_slew_arm) begin
+      slew_pending = 1'b1;
+      slew_armed_offset = prev_cfg.slew_offset;
+      slew_armed_cycles = prev_cfg.slew_cycles;
+      slew_at = prev_cfg.slew_at;
+    end else if (slew_go) begin
+      slew_pending = 1'b0;
+    end
+
+    check(status.step_pending == step_pending, "step pending");
+    check(status.slew_pending == slew_pending, "slew pending");
+    check(status.slew_active == (cycle <= slew_end), "slew active");
+
+    // increment used in this cycle
+    inc = {56'h0, prev_incr};
+    if (cycle <= slew_end) inc = inc + {{64{slew_offset[31]}}, slew_offset};
+    incr_hist[slot(cycle)] = inc;
+    step_hist[slot(cycle)] = step_go ? sext_time(step_offset) : '0;
+    go_hist[slot(cycle)] = step_go;
+
+    delta = '0;
+    if (cycle >= ChangeLag) delta = incr_hist[slot(cycle-ChangeLag)] + step_hist[slot(cycle-ChangeLag)];
+    next_acc = model_acc + delta;
+
+    // boundary schedule
+    now_ns = now[79:16];
+    next_ns = next_acc[95:32];
+    restart = (cycle >= StepCntLag && go_hist[slot(cycle-StepCntLag)]) || (cfg.interval_len != prev_len);
+    reached = sched_on && (cycle >= valid_from) && (next_ns >= next_boundary);
+    accept = reached && (last_pulse < 0 || (cycle + 1 - last_pulse) >= MinCycles);
+    expect_boundary = accept;
+    next_multiple_prev = next_boundary;
+    if (accept) begin
+      last_pulse = cycle + 1;
+      interval++;
+    end
+    if (reached && !accept) begin
+      $display("cycle %0d: boundary at %0d ns skipped", cycle + 1, next_ns);
+      skipped++;
+      skips_seen++;
+    end
+    if (restart) begin
+      sched_len = cfg.interval_len;
+      sched_on = (cfg.interval_len != 0);
+      if (sched_on) begin
+        next_boundary = next_multiple(now_ns, sched_len);
+        valid_from = cycle + ScheduleCycles;
+      end
+    end else if (reached) begin
+      next_boundary = next_boundary + 64'(sched_len);
+      valid_from = cycle + NextCycles;
+    end
+
+    // pps: first sample high at the end of this cycle
+    if (pps && !prev_pps) begin
+      pps_capture_at = cycle + PpsLag;
+      pps_expect = now;
+    end
+
+    prev_pps = pps;
+    prev_incr = cfg.incr;
+    prev_step_arm = cfg.step_arm;
+    prev_slew_arm = cfg.slew_arm;
+    prev_len = cfg.interval_len;
+    prev_cfg = cfg;
+    model_acc = next_acc;
+    cycle++;
+  endtask
+
+  always @(negedge clk) begin
+    if (!rst_n) model_reset();
+    else model_cycle();
+  end
+
+  // stimulus helpers, all changes just after the rising edge
+  task automatic wait_cycles(input longint n);
+    repeat (n) @(posedge clk);
+    #1;
+  endtask
+
+  task automatic arm_step(input logic signed [TimeW-1:0] offset, input klt_time_t at);
+    cfg.step_offset = offset;
+    cfg.step_at = at;
+    cfg.step_arm = 1'b1;
+    wait_cycles(1);
+    cfg.step_arm = 1'b0;
+  endtask
+
+  task automatic arm_slew(input logic signed [31:0] offset, input logic [31:0] cycles,
+                          input klt_time_t at);
+    cfg.slew_offset = offset;
+    cfg.slew_cycles = cycles;
+    cfg.slew_at = at;
+    cfg.slew_arm = 1'b1;
+    wait_cycles(1);
+    cfg.slew_arm = 1'b0;
+  endtask
+
+  task automatic pps_pulse(input int unsigned width);
+    pps = 1'b1;
+    wait_cycles(width);
+    pps = 1'b0;
+  endtask
+
+  function automatic klt_time_t ns(input longint unsigned value);
+    return {value, 16'h0};
+  endfunction
+
+  // step so that the time lands shortly before a given value
+  task automatic step_to(input longint unsigned target_ns, input longint unsigned before_ns);
+    klt_time_t now;
+    now = tb_out.now;
+    arm_step(signed'(ns(target_ns - before_ns) - now - ns(64'd10)), '0);
+    wait_cycles(8);
+  endtask
+
+  task automatic apply_reset(input int unsigned cycles);
+    rst_n = 1'b0;
+    wait_cycles(cycles);
+    rst_n = 1'b1;
+  endtask
+
+  // tests
+  task automatic test_basic();
+    wait_cycles(20000);
+    cfg.incr = 40'd13743895347;  // 3.2 ns
+    wait_cycles(5000);
+    cfg.incr = IncrReset + 40'd4295;  // about +1 ppm
+    pps_pulse(3);
+    wait_cycles(7777);
+    pps_pulse(1);
+    wait_cycles(1000);
+    cfg.incr = 40'hff_ffff_ffff;
+    wait_cycles(3);
+    cfg.incr = 40'd1;
+    wait_cycles(3);
+    cfg.incr = IncrReset;
+    wait_cycles(20000);
+    pps_pulse(100);
+    wait_cycles(500);
+  endtask
+
+  task automatic test_long();
+    real ideal;
+    real seen;
+    wait_cycles(2_000_000);
+    seen = real'(tb_out.now) / 65536.0;
+    ideal = real'(cycle - ChangeLag) * 2.56;
+    $display("after %0d cycles: time %.6f ns, ideal %.6f ns, error %.3e ns", cycle, seen, ideal,
+             seen - ideal);
+    check(seen - ideal < 1.0e-3 && seen - ideal > -1.0e-3, "drift against 2.56 ns per cycle");
+  endtask
+
+  task automatic test_step();
+    wait_cycles(100);
+    arm_step(signed'(ns(NsPerS)), ns(64'd1000));
+    wait_cycles(600);
+    check(tb_out.now > ns(NsPerS), "forward step applied");
+    arm_step(-signed'(ns(NsPerMs / 2)), tb_out.now + ns(64'd500));
+    wait_cycles(600);
+    // at a time already reached
+    arm_step(signed'(ns(64'd77)) + 80'sd12345, ns(64'd5));
+    wait_cycles(50);
+    // a second arm replaces the first
+    arm_step(signed'(ns(64'd1000)), tb_out.now + ns(64'd200));
+    wait_cycles(10);
+    arm_step(-signed'(ns(64'd3)), tb_out.now + ns(64'd100));
+    wait_cycles(200);
+    // arm in the cycle the pending step would fire
+    arm_step(signed'(ns(64'd1)), tb_out.now + ns(64'd20));
+    wait_cycles(6);
+    arm_step(signed'(ns(64'd2)), tb_out.now + ns(64'd40));
+    wait_cycles(200);
+    arm_step(-signed'(ns(64'd10)), '0);
+    wait_cycles(100);
+    check(steps_seen == 6, $sformatf("steps applied %0d", steps_seen));
+  endtask
+
+  task automatic test_slew();
+    wait_cycles(50);
+    arm_slew(32'sd4295, 32'd1000, ns(64'd500));
+    wait_cycles(2000);
+    arm_slew(-32'sd100000, 32'd1, tb_out.now + ns(64'd100));
+    wait_cycles(300);
+    arm_slew(32'sd7, 32'd0, tb_out.now);
+    wait_cycles(100);
+    arm_slew(32'sd1000, 32'd500, tb_out.now + ns(64'd10));
+    wait_cycles(100);
+    arm_slew(-32'sd2000, 32'd300, tb_out.now + ns(64'd10));
+    wait_cycles(100);
+    cfg.incr = IncrReset + 40'd999;
+    wait_cycles(1000);
+    arm_slew(32'sd5, 32'd10, tb_out.now + ns(64'd30));
+    arm_step(signed'(ns(64'd1000)), tb_out.now + ns(64'd20));
+    wait_cycles(200);
+    cfg.incr = IncrReset;
+    wait_cycles(100);
+  endtask
+
+  task automatic test_pps();
+    for (int i = 0; i < 12; i++) begin
+      wait_cycles(100 + 37 * i);
+      pps_pulse(1 + (i % 4));
+    end
+    arm_step(signed'(ns(NsPerS)), '0);
+    pps_pulse(2);
+    wait_cycles(40);
+    check(pps_seen == 13, $sformatf("pps captures %0d", pps_seen));
+  endtask
+
+  task automatic wait_spacing();
+    wait_cycles(MinCycles + 10);
+  endtask
+
+  task automatic test_boundary();
+    // 1 ms from time zero, three boundaries
+    cfg.interval_len = 34'(NsPerMs);
+    wait_cycles(1_200_000);
+    check(boundaries_seen == 3, $sformatf("1 ms boundaries %0d", boundaries_seen));
+    // 10 s, reached by stepping close to the multiples
+    cfg.interval_len = 34'(10 * NsPerS);
+    wait_spacing();
+    step_to(10 * NsPerS, 20000);
+    wait_cycles(9000);
+    wait_spacing();
+    step_to(20 * NsPerS, 30000);
+    apply_pending = 1'b1;
+    wait_cycles(13000);
+    apply_pending = 1'b0;
+    check(boundaries_seen == 5, $sformatf("10 s boundaries %0d", boundaries_seen));
+    wait_spacing();
+    // 7.3 s and 1.234567 ms
+    cfg.interval_len = 34'(64'd7_300_000_000);
+    wait_cycles(100);
+    step_to(64'd21_900_000_000, 1000);
+    wait_cycles(1000);
+    check(boundaries_seen == 6, $sformatf("7.3 s boundaries %0d", boundaries_seen));
+    wait_spacing();
+    cfg.interval_len = 34'(64'd1_234_567);
+    wait_cycles(1_000_000);
+    check(boundaries_seen >= 8, $sformatf("1.234567 ms boundaries %0d", boundaries_seen));
+    // disabled
+    cfg.interval_len = '0;
+    wait_cycles(10);
+    boundaries_seen = 0;
+    wait_cycles(500_000);
+    check(boundaries_seen == 0, $sformatf("boundaries while disabled %0d", boundaries_seen));
+  endtask
+
+  task automatic test_step_boundary();
+    cfg.interval_len = 34'(NsPerMs);
+    step_to(5 * NsPerMs, 2000);
+    wait_cycles(2000);
+    check(boundaries_seen == 1, "boundary at 5 ms");
+    // backward step right after an accepted boundary: the same multiple comes
+    // again within the minimum spacing, is skipped, and the interval runs on
+    arm_step(-signed'(ns(64'd100_000)), '0);
+    wait_cycles(60000);
+    check(skips_seen == 1, $sformatf("skipped %0d", skips_seen));
+    wait_cycles(420000);
+    check(boundaries_seen == 2, $sformatf("boundary at 6 ms, seen %0d", boundaries_seen));
+    wait_spacing();
+    // forward step across two multiples: one boundary at the step
+    arm_step(signed'(ns(64'd1_500_000)), '0);
+    wait_cycles(1000);
+    check(boundaries_seen == 3, "boundary at a forward crossing");
+    wait_cycles(400000);
+    check(boundaries_seen == 4, $sformatf("boundary after a forward step, seen %0d",
+                                          boundaries_seen));
+    // forward step that lands just before the next multiple, close to the last boundary
+    step_to(10 * NsPerMs, 3000);
+    wait_cycles(3000);
+    check(skips_seen == 2, $sformatf("skipped %0d", skips_seen));
+    // a step during the remainder computation restarts it
+    arm_step(signed'(ns(64'd50)), '0);
+    wait_cycles(30);
+    arm_step(signed'(ns(64'd60)), '0);
+    wait_cycles(500_000);
+    check(boundaries_seen == 5, $sformatf("boundaries %0d", boundaries_seen));
+  endtask
+
+  // interval lengths of about MinBoundaryCycles cycles put consecutive
+  // boundaries exactly at and one below the minimum spacing
+  task automatic test_spacing();
+    cfg.interval_len = 34'(64'd671_089);
+    wait_cycles(1_600_000);
+    check(boundaries_seen >= 5 && skips_seen == 0, $sformatf("671089 ns: %0d boundaries, %0d skipped",
+                                                             boundaries_seen, skips_seen));
+    cfg.interval_len = 34'(64'd671_088);
+    wait_cycles(2_000_000);
+    check(skips_seen >= 1, $sformatf("671088 ns: %0d skipped", skips_seen));
+  endtask
+
+  task automatic test_reset();
+    cfg.interval_len = 34'(NsPerMs);
+    arm_slew(32'sd400, 32'd100000, ns(64'd1000));
+    arm_step(signed'(ns(64'd999_000)), ns(64'd200));
+    wait_cycles(3000);
+    pps = 1'b1;
+    apply_reset(5);
+    wait_cycles(10);
+    pps = 1'b0;
+    wait_cycles(400_000);
+    check(boundaries_seen == 2, $sformatf("boundary after reset, seen %0d", boundaries_seen));
+    arm_step(signed'(ns(64'd1_000_000)), '0);
+    wait_cycles(3);
+    apply_reset(1);
+    wait_cycles(2000);
+    check(steps_seen == 2, "step count");
+  endtask
+
+  task automatic test_random();
+    int unsigned r;
+    for (int i = 0; i < 400; i++) begin
+      wait_cycles($urandom_range(200, 6000));
+      r = $urandom_range(0, 99);
+      if (r < 20) begin
+        arm_step(signed'(ns(64'($urandom_range(0, 3_000_000)))) - signed'(ns(64'd1_500_000))
+                 + 80'($urandom_range(0, 65535)), tb_out.now + ns(64'($urandom_range(0, 400))));
+      end else if (r < 35) begin
+        arm_slew(signed'(32'($urandom_range(0, 200000)) - 32'd100000),
+                 32'($urandom_range(0, 3000)), tb_out.now + ns(64'($urandom_range(0, 400))));
+      end else if (r < 45) begin
+        cfg.incr = IncrReset + 40'($urandom_range(0, 20000)) - 40'd10000;
+      end else if (r < 55) begin
+        cfg.interval_len = 34'(64'($urandom_range(1, 4)) * 64'd250_000 + 64'($urandom_range(0, 999)));
+      end else if (r < 70) begin
+        pps_pulse($urandom_range(1, 5));
+      end else if (r < 80) begin
+        apply_pending = !apply_pending;
+      end else if (r < 82) begin
+        apply_reset($urandom_range(1, 4));
+      end else if (r < 90) begin
+        step_to(next_boundary, $urandom_range(0, 2000));
+      end
+    end
+    $display("random: %0d boundaries, %0d skipped, %0d steps, %0d pps", boundaries_seen,
+             skips_seen, steps_seen, pps_seen);
+  endtask
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "basic";
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    cfg = '0;
+    cfg.incr = IncrReset;
+    checks = 0;
+    errors = 0;
+    boundaries_seen = 0;
+    skips_seen = 0;
+    steps_seen = 0;
+    pps_seen = 0;
+    wait_cycles(5);
+    rst_n = 1'b1;
+    wait_cycles(2);
+
+    case (test_name)
+      "basic": test_basic();
+      "long": test_long();
+      "step": test_step();
+      "slew": test_slew();
+      "pps": test_pps();
+      "boundary": test_boundary();
+      "step_boundary": test_step_boundary();
+      "spacing": test_spacing();
+      "reset": test_reset();
+      "random": test_random();
+      default: begin
+        $display("unknown test %s", test_name);
+        errors++;
+      end
+    endcase
+
+    wait_cycles(10);
+    $display("%0d checks, %0d errors, %0d boundaries, %0d skipped", checks, errors,
+             boundaries_seen, skips_seen);
+    if (errors == 0 && checks > 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,447 @@
+module klt_timebase
+  import klt_pkg::*;
+#(
+    parameter klt_cfg_t Cfg = KltCfgFull
+) (
+    input  logic           clk_i,
+    input  logic           rst_ni,
+    input  logic           pps_i,
+    input  klt_tb_cfg_t    cfg_i,
+    input  logic           apply_pending_i,
+    output klt_tb_out_t    tb_o,
+    output klt_tb_status_t status_o
+);
+
+  localparam int unsigned SliceW = 32;
+  localparam int unsigned AccW = 3 * SliceW;
+  localparam int unsigned AccFracW = 32;
+  localparam int unsigned SlewSumW = IncrW + 2;
+  localparam int unsigned LenW = 34;
+  localparam int unsigned SplitW = 17;
+  localparam int unsigned NsW = TimeW - TimeFracW;
+  localparam int unsigned DivCountW = $clog2(NsW);
+  localparam int unsigned SinceW = $clog2(Cfg.MinBoundaryCycles + 1);
+  localparam int PpsStages = 2;
+  localparam int unsigned StepPublishDelay = 4;
+
+  // 2.56 ns in 8.32, rounded
+  localparam logic [IncrW-1:0] IncrReset = 40'd10995116278;
+
+  typedef logic [AccW-1:0] acc_t;
+  typedef logic [NsW-1:0] ns_t;
+
+  typedef enum logic [2:0] {
+    SchedIdle,
+    SchedDivide,
+    SchedSubtract,
+    SchedAddLow,
+    SchedAddHigh
+  } sched_state_e;
+
+  // effective increment
+  logic [IncrW-1:0] incr_q;
+  logic signed [SlewSumW-1:0] slewed_incr_q;
+  logic signed [SlewSumW-1:0] armed_incr_q;
+  logic slew_first_q;
+  logic slew_active_q;
+  acc_t increment;
+  acc_t step_addend;
+
+  // the first slewed cycle takes the armed offset, later ones the captured copy
+  assign increment = !slew_active_q ? AccW'(incr_q) :
+      (slew_first_q ? unsigned'(AccW'(armed_incr_q)) : unsigned'(AccW'(slewed_incr_q)));
+
+  // scheduled step and slew
+  logic step_pending_q;
+  logic signed [TimeW-1:0] step_offset_q;
+  klt_time_t step_at_q;
+  logic step_go_q;
+  logic [StepPublishDelay-1:0] step_delay_q;
+  logic slew_pending_q;
+  logic signed [31:0] slew_armed_offset_q;
+  logic signed [31:0] slew_offset_q;
+  logic [31:0] slew_armed_rest_q;
+  logic slew_armed_nonzero_q;
+  logic [31:0] slew_left_q;
+  klt_time_t slew_at_q;
+  logic step_fire;
+  logic slew_fire;
+
+  // increment plus a signed slew offset, with the bits above 31 selected by
+  // the low carry so that no carry chain is longer than 32 bits
+  function automatic logic signed [SlewSumW-1:0] slewed_sum(logic [IncrW-1:0] incr,
+                                                            logic signed [31:0] offset);
+    logic [32:0] low;
+    logic [SlewSumW-33:0] high;
+    low  = {1'b0, incr[31:0]} + {1'b0, offset};
+    high = (SlewSumW - 32)'(incr[IncrW-1:32]) - (SlewSumW - 32)'(offset[31]);
+    return signed'({low[32] ? high + 1'b1 : high, low[31:0]});
+  endfunction
+
+  assign step_addend = step_go_q ? {step_offset_q, {(AccW - TimeW) {1'b0}}} : '0;
+
+  // split accumulator, each slice one cycle behind the one below
+  logic [SliceW-1:0] slice0_q;
+  logic [SliceW-1:0] slice1_q;
+  logic [SliceW-1:0] slice2_q;
+  logic [1:0] carry0_q;
+  logic [1:0] carry1_q;
+  logic [SliceW-1:AccFracW-TimeFracW] slice0_d1_q;
+  logic [SliceW-1:AccFracW-TimeFracW] slice0_d2_q;
+  logic [SliceW-1:0] slice1_d1_q;
+  logic [SliceW-1:0] addend1_q;
+  logic [SliceW-1:0] addend2_d1_q;
+  logic [SliceW-1:0] addend2_q;
+  logic [SliceW-1:0] step1_q;
+  logic [SliceW-1:0] step2_d1_q;
+  logic [SliceW-1:0] step2_q;
+  logic [SliceW+1:0] sum0;
+  logic [SliceW+1:0] sum1;
+  logic [SliceW-1:0] sum2;
+  klt_time_t coherent_time;
+
+  assign sum0 = (SliceW + 2)'(slice0_q) + (SliceW + 2)'(increment[SliceW-1:0]) +
+      (SliceW + 2)'(step_addend[SliceW-1:0]);
+  assign sum1 = (SliceW + 2)'(slice1_q) + (SliceW + 2)'(addend1_q) + (SliceW + 2)'(step1_q) +
+      (SliceW + 2)'(carry0_q);
+  assign sum2 = slice2_q + addend2_q + step2_q + SliceW'(carry1_q);
+
+  assign coherent_time = {slice2_q, slice1_d1_q, slice0_d2_q};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slice0_q <= '0;
+      slice1_q <= '0;
+      slice2_q <= '0;
+      carry0_q <= '0;
+      carry1_q <= '0;
+      slice0_d1_q <= '0;
+      slice0_d2_q <= '0;
+      slice1_d1_q <= '0;
+      addend1_q <= '0;
+      addend2_d1_q <= '0;
+      addend2_q <= '0;
+      step1_q <= '0;
+      step2_d1_q <= '0;
+      step2_q <= '0;
+    end else begin
+      {carry0_q, slice0_q} <= sum0;
+      {carry1_q, slice1_q} <= sum1;
+      slice2_q <= sum2;
+      slice0_d1_q <= slice0_q[SliceW-1:AccFracW-TimeFracW];
+      slice0_d2_q <= slice0_d1_q;
+      slice1_d1_q <= slice1_q;
+      addend1_q <= increment[2*SliceW-1:SliceW];
+      addend2_d1_q <= increment[AccW-1:2*SliceW];
+      addend2_q <= addend2_d1_q;
+      step1_q <= step_addend[2*SliceW-1:SliceW];
+      step2_d1_q <= step_addend[AccW-1:2*SliceW];
+      step2_q <= step2_d1_q;
+    end
+  end
+
+  // step and slew scheduling
+  assign step_fire = step_pending_q && !cfg_i.step_arm && (coherent_time >= step_at_q);
+  assign slew_fire = slew_pending_q && !cfg_i.slew_arm && (coherent_time >= slew_at_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      incr_q <= IncrReset;
+      slewed_incr_q <= SlewSumW'(IncrReset);
+      armed_incr_q <= SlewSumW'(IncrReset);
+      slew_first_q <= 1'b0;
+      step_pending_q <= 1'b0;
+      step_offset_q <= '0;
+      step_at_q <= '0;
+      step_go_q <= 1'b0;
+      step_delay_q <= '0;
+      slew_pending_q <= 1'b0;
+      slew_armed_offset_q <= '0;
+      slew_armed_rest_q <= '0;
+      slew_armed_nonzero_q <= 1'b0;
+      slew_offset_q <= '0;
+      slew_left_q <= '0;
+      slew_at_q <= '0;
+      slew_active_q <= 1'b0;
+    end else begin
+      incr_q <= cfg_i.incr;
+      slewed_incr_q <= slewed_sum(cfg_i.incr, slew_offset_q);
+      armed_incr_q <= slewed_sum(cfg_i.incr, slew_armed_offset_q);
+      slew_first_q <= slew_fire;
+
+      if (cfg_i.step_arm) begin
+        step_pending_q <= 1'b1;
+        step_offset_q <= cfg_i.step_offset;
+        step_at_q <= cfg_i.step_at;
+      end else if (step_fire) begin
+        step_pending_q <= 1'b0;
+      end
+      step_go_q <= step_fire;
+      step_delay_q <= {step_delay_q[StepPublishDelay-2:0], step_go_q};
+
+      if (cfg_i.slew_arm) begin
+        slew_pending_q <= 1'b1;
+        slew_armed_offset_q <= cfg_i.slew_offset;
+        slew_armed_rest_q <= cfg_i.slew_cycles - 1'b1;
+        slew_armed_nonzero_q <= (cfg_i.slew_cycles != '0);
+        slew_at_q <= cfg_i.slew_at;
+      end else if (slew_fire) begin
+        slew_pending_q <= 1'b0;
+      end
+
+      // the count is loaded in the first active cycle, to keep it off the compare
+      if (slew_fire) begin
+        slew_offset_q <= slew_armed_offset_q;
+        slew_active_q <= slew_armed_nonzero_q;
+      end else if (slew_active_q && slew_first_q) begin
+        slew_left_q <= slew_armed_rest_q;
+        if (slew_armed_rest_q == '0) slew_active_q <= 1'b0;
+      end else if (slew_active_q) begin
+        slew_left_q <= slew_left_q - 1'b1;
+        if (slew_left_q == 32'd1) slew_active_q <= 1'b0;
+      end
+    end
+  end
+
+  // publication and half increment
+  klt_time_t now_q;
+  klt_key_t tap_q;
+  logic [StepCntW-1:0] step_cnt_q;
+  logic [2:0][31:0] half_incr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      now_q <= '0;
+      tap_q <= '0;
+      step_cnt_q <= '0;
+      half_incr_q <= '0;
+    end else begin
+      now_q <= coherent_time;
+      tap_q <= tap_q + 32'd2;
+      if (step_delay_q[StepPublishDelay-2]) step_cnt_q <= step_cnt_q + 1'b1;
+      half_incr_q[0] <= increment[AccFracW+TimeFracW:AccFracW-TimeFracW+1];
+      half_incr_q[1] <= half_incr_q[0];
+      half_incr_q[2] <= half_incr_q[1];
+    end
+  end
+
+  // boundary schedule: next multiple of the interval length, recomputed by a
+  // serial remainder after a step or a length change
+  logic [LenW-1:0] len_q;
+  sched_state_e sched_state_q;
+  ns_t dividend_q;
+  ns_t base_q;
+  logic [LenW-1:0] remainder_q;
+  logic [LenW-1:0] gap_q;
+  logic [DivCountW-1:0] div_count_q;
+  logic add_carry_q;
+  ns_t next_boundary_q;
+  logic next_valid_q;
+  logic [LenW:0] partial;
+  logic div_phase_q;
+  logic [SplitW:0] div_low_q;
+  logic [LenW-SplitW:0] div_high;
+  logic [LenW-1:0] gap_diff;
+  logic restart;
+  logic reached;
+  logic reached_q;
+
+  assign partial = {remainder_q, dividend_q[NsW-1]};
+  assign div_high = partial[LenW:SplitW] - (LenW - SplitW + 1)'(len_q[LenW-1:SplitW]) -
+      (LenW - SplitW + 1)'(div_low_q[SplitW]);
+  assign gap_diff = LenW'(split_sub({1'b0, len_q}, remainder_q));
+  assign restart = step_delay_q[StepPublishDelay-1] || (cfg_i.interval_len != len_q);
+  // the schedule acts on the registered compare, one cycle after the boundary
+  assign reached = next_valid_q && !reached_q &&
+      (coherent_time[TimeW-1:TimeFracW] >= next_boundary_q);
+
+  // a - b over LenW + 1 bits, the upper half chosen by the borrow of the lower
+  function automatic logic [LenW:0] split_sub(logic [LenW:0] a, logic [LenW-1:0] b);
+    logic [SplitW:0] low;
+    logic [LenW-SplitW:0] high;
+    logic [LenW-SplitW:0] high_borrow;
+    low = {1'b0, a[SplitW-1:0]} - {1'b0, b[SplitW-1:0]};
+    high = a[LenW:SplitW] - (LenW - SplitW + 1)'(b[LenW-1:SplitW]);
+    high_borrow = a[LenW:SplitW] - (LenW - SplitW + 1)'(b[LenW-1:SplitW]) - 1'b1;
+    return {low[SplitW] ? high_borrow : high, low[SplitW-1:0]};
+  endfunction
+
+  // minimum spacing, counted in cycles since the last accepted boundary
+  logic [SinceW-1:0] since_q;
+  logic accept;
+  logic boundary_q;
+  logic [IntervalW-1:0] interval_q;
+  logic [IntervalW-1:0] interval_next_q;
+  logic [31:0] skipped_q;
+  logic [31:0] skipped_next_q;
+
+  assign accept = reached && (since_q >= SinceW'(Cfg.MinBoundaryCycles - 1));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      len_q <= '0;
+      sched_state_q <= SchedIdle;
+      dividend_q <= '0;
+      base_q <= '0;
+      remainder_q <= '0;
+      gap_q <= '0;
+      div_count_q <= '0;
+      div_phase_q <= 1'b0;
+      div_low_q <= '0;
+      add_carry_q <= 1'b0;
+      next_boundary_q <= '0;
+      next_valid_q <= 1'b0;
+    end else begin
+      len_q <= cfg_i.interval_len;
+      if (restart) begin
+        next_valid_q <= 1'b0;
+        dividend_q <= now_q[TimeW-1:TimeFracW];
+        base_q <= now_q[TimeW-1:TimeFracW];
+        remainder_q <= '0;
+        div_count_q <= '0;
+        div_phase_q <= 1'b0;
+        sched_state_q <= (cfg_i.interval_len != '0) ? SchedDivide : SchedIdle;
+      end else if (reached_q && sched_state_q == SchedIdle) begin
+        next_valid_q <= 1'b0;
+        base_q <= next_boundary_q;
+        gap_q <= len_q;
+        sched_state_q <= SchedAddLow;
+      end else begin
+        case (sched_state_q)
+          // one quotient bit in two cycles, the low half of the subtraction first
+          SchedDivide: begin
+            if (!div_phase_q) begin
+              div_low_q <= {1'b0, partial[SplitW-1:0]} - {1'b0, len_q[SplitW-1:0]};
+            end else begin
+              remainder_q <= div_high[LenW-SplitW] ? partial[LenW-1:0] :
+                  {div_high[LenW-SplitW-1:0], div_low_q[SplitW-1:0]};
+              dividend_q <= dividend_q << 1;
+              div_count_q <= div_count_q + 1'b1;
+              if (div_count_q == DivCountW'(NsW - 1)) sched_state_q <= SchedSubtract;
+            end
+            div_phase_q <= !div_phase_q;
+          end
+          SchedSubtract: begin
+            gap_q <= gap_diff;
+            sched_state_q <= SchedAddLow;
+          end
+          SchedAddLow: begin
+            {add_carry_q, next_boundary_q[31:0]} <= {1'b0, base_q[31:0]} + {1'b0, gap_q[31:0]};
+            sched_state_q <= SchedAddHigh;
+          end
+          SchedAddHigh: begin
+            next_boundary_q[NsW-1:32] <= base_q[NsW-1:32] + (NsW - 32)'(gap_q[LenW-1:32]) +
+                (NsW - 32)'(add_carry_q);
+            next_valid_q <= 1'b1;
+            sched_state_q <= SchedIdle;
+          end
+          SchedIdle: ;
+          default:   ;
+        endcase
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      since_q <= SinceW'(Cfg.MinBoundaryCycles);
+      reached_q <= 1'b0;
+      boundary_q <= 1'b0;
+      interval_q <= '0;
+      interval_next_q <= 32'd1;
+      skipped_q <= '0;
+      skipped_next_q <= 32'd1;
+    end else begin
+      reached_q  <= reached;
+      boundary_q <= accept;
+      if (accept) begin
+        since_q <= '0;
+        interval_q <= interval_next_q;
+      end else if (since_q != SinceW'(Cfg.MinBoundaryCycles)) begin
+        since_q <= since_q + 1'b1;
+      end
+      if (reached && !accept && (skipped_q != '1)) skipped_q <= skipped_next_q;
+
+      // incremented copies ready for the next boundary, which is at least four cycles away
+      interval_next_q <= interval_q + 1'b1;
+      skipped_next_q  <= skipped_q + 1'b1;
+    end
+  end
+
+  // pps capture, compensated for the synchronizer by a delayed copy of the time
+  logic pps_sync;
+  logic pps_prev_q;
+  klt_time_t [PpsStages-1:0] now_hist_q;
+  klt_time_t pps_time_q;
+  logic [31:0] pps_count_q;
+
+  klt_sync #(
+      .Stages(PpsStages)
+  ) u_pps_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (pps_i),
+      .q_o   (pps_sync)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pps_prev_q  <= 1'b0;
+      now_hist_q  <= '0;
+      pps_time_q  <= '0;
+      pps_count_q <= '0;
+    end else begin
+      pps_prev_q <= pps_sync;
+      now_hist_q[0] <= now_q;
+      for (int i = 1; i < PpsStages; i++) now_hist_q[i] <= now_hist_q[i-1];
+      if (pps_sync && !pps_prev_q) begin
+        pps_time_q  <= now_hist_q[PpsStages-1];
+        pps_count_q <= pps_count_q + 1'b1;
+      end
+    end
+  end
+
+  // outputs
+  assign tb_o.now = now_q;
+  assign tb_o.tap = tap_q;
+  assign tb_o.half_incr = half_incr_q[2];
+  assign tb_o.step_cnt = step_cnt_q;
+  assign tb_o.boundary = boundary_q;
+  assign tb_o.token.key = tap_q;
+  assign tb_o.token.time_at = now_q;
+  assign tb_o.token.interval = interval_q;
+  assign tb_o.token.apply = apply_pending_i;
+
+  assign status_o.pps_time = pps_time_q;
+  assign status_o.pps_count = pps_count_q;
+  assign status_o.step_pending = step_pending_q;
+  assign status_o.slew_pending = slew_pending_q;
+  assign status_o.slew_active = slew_active_q;
+  assign status_o.interval = interval_q;
+  assign status_o.boundaries_skipped = skipped_q;
+
+`ifndef SYNTHESIS
+  a_tap_advances :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+      rst_ni
+  ) |-> tb_o.tap == $past(
+      tb_o.tap
+  ) + 32'd2);
+  a_boundary_pulse :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tb_o.boundary |=> !tb_o.boundary);
+  a_boundary_needs_length :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) reached |-> len_q != '0);
+  a_boundary_at_multiple :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      accept |=> tb_o.now[TimeW-1:TimeFracW] >= $past(
+      next_boundary_q
+  ));
+  a_remainder_below_length :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sched_state_q == SchedDivide |-> remainder_q < len_q);
+  a_slew_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      slew_active_q && !slew_first_q |-> slew_left_q != '0);
+`endif
+
+endmodule
