@@ -1,0 +1,236 @@
+Formal proofs
+=============
+
+The event merger, the export DMA and the flop FIFO are proved with SymbiYosys
+at small sizes, where requests meet after a few cycles. Each proof has a folder
+in ``dv/formal`` holding a harness module, its ``.sby`` file and a random
+testbench. The harness instantiates the unit with a reduced configuration,
+models the units around it, states their contract as assumptions and states
+every property as an assertion. ``make formal`` runs every proof and then every
+harness testbench under the second simulator, whose command is kept with the
+other tool commands in ``tools/``. It fails when a proof fails, ends with an
+error or is left undecided, or when a testbench fails. The whole run takes
+about 5 minutes on two cores, and the work folders go to ``build/formal``.
+
+Yosys reads the sources with ``read_slang``, which takes immediate assertions
+and a clocked ``assert property`` of one expression. Each property is therefore
+computed as a signal in the harness and asserted in that form under the
+``FORMAL`` define. The same property is also written as concurrent SVA in the
+other branch of the define, and the harness testbench runs it with random
+legal stimulus, reset in mid-traffic and a reference of its own. Those
+testbenches are listed in ``dv/formal/tests.txt`` and run in ``make test``
+under Verilator as well. ``read_slang`` defines ``SYNTHESIS``, so the units' own
+assertions take part in the simulations only.
+
+Results
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 38 14 14 16
+
+   * - Proof (task)
+     - Size
+     - Engine
+     - Depth
+     - Result
+   * - fifo (depth1, depth3, depth4)
+     - ``klt_fifo`` with 3-bit words and 1, 3 or 4 entries
+     - abc pdr
+     - unbounded
+     - proved
+   * - merger (order)
+     - two ports, skew 4 cycles (8 columns), one idle slot in 8 cycles
+     - smtbmc bitwuzla
+     - 13 cycles
+     - no failure
+   * - merger (strict)
+     - as order, with no port ever left out
+     - smtbmc bitwuzla
+     - 13 cycles
+     - no failure
+   * - export (any_restart)
+     - bursts of at most 4 beats, 4 outstanding, record queue 4, alarm
+       queue 2, snapshot queue 8, rings of 1 to 8 entries
+     - smtbmc bitwuzla
+     - 11 cycles
+     - fails at cycle 9, see `Open faults`_
+   * - export (slow_restart)
+     - as any_restart, with a ring enabled again no earlier than two cycles
+       after its error flush ends
+     - smtbmc bitwuzla
+     - 11 cycles
+     - no failure
+
+A bounded proof shows that no assertion fails in the stated number of cycles
+from reset. Reset may be asserted again in any cycle, so every state reachable
+within the depth after a mid-traffic reset is covered too.
+
+FIFO
+----
+
+The harness tracks one token. Its value is chosen while in reset, and the
+assumption is that it is pushed at most once until the next reset. When the
+token is pushed, the harness records how many entries are ahead of it and
+counts them down as they are popped.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Property
+     - Statement
+   * - count
+     - ``count_o`` equals pushes less pops since reset or the last flush
+   * - full and empty
+     - ``push_ready_o`` is low exactly when the count equals the depth, and
+       ``pop_valid_o`` is high exactly when the count is not zero
+   * - token order
+     - a pop shows the token value only when every entry pushed before the
+       token has been popped, so the token is never duplicated or reordered
+   * - token not lost
+     - the pop that follows the last entry ahead of the token shows the token
+   * - entries ahead
+     - while the token is held, fewer entries are ahead of it than are held
+
+A flush discards every entry, including a push in the same cycle.
+
+Event merger
+------------
+
+The merger is proved with two ports and a ``klt_cfg_t`` whose skew is 4
+cycles and whose scrub period is 8 cycles. Events carry their port and a
+per-port sequence number. The environment keeps the merger's contract:
+
+- tap time starts at 16 columns and advances by 2 every cycle, so keys wrap
+  through zero within the depth;
+- an event offered and not taken is offered again unchanged;
+- the keys of one port never decrease, and a watermark never decreases;
+- an event that becomes visible has a key at or after its port's watermark of
+  the previous cycle;
+- every watermark and every offered key lies within 16 columns before tap
+  time;
+- a boundary comes only while no token is held, and its key is the tap time;
+- in the strict task, no port lags tap time by more than the skew.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Property
+     - Statement
+   * - order
+     - every release that is not late comes at or after the previous one in
+       key order, with the token before events of its key and events of one
+       key by ascending port
+   * - release rule
+     - when an item is released in order, every other port holds an event
+       that comes after it, or has a watermark past it (at or past it for the
+       token), or is left out for lagging
+   * - port order
+     - the events of each port leave in the order they were taken, each
+       exactly once, and only events that were taken
+   * - token
+     - the token is released once per boundary, with the boundary's key, and
+       never late
+   * - tracked event
+     - an event chosen by the environment is released no later than 8 cycles
+       after every other port's watermark has passed its key, not counting
+       cycles that release a late event
+   * - no late event
+     - in the strict task, no event is released late
+
+Export DMA
+----------
+
+The export proof has three rings whose base is a multiple of 32 bytes and
+whose size is 1 to 8 entries, so both the 4 KB boundary and the ring end fall
+within a few bursts. Base and size stay fixed between resets, and ring enables
+change freely. The host keeps its consumer index between ``producer - size``
+and ``producer`` and only advances it. The interconnect raises AW and W ready
+at will and answers a burst of a ring only after its address and last data
+beat have been accepted, in order per ring, with OKAY or an error.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Property
+     - Statement
+   * - address held
+     - AW valid and payload stay unchanged until AW ready
+   * - data held
+     - W valid and payload stay unchanged until W ready
+   * - burst length
+     - ``aw.len`` is below the longest burst (here 4 beats, 16 at full size)
+   * - 4 KB boundary
+     - no burst crosses a 4 KB boundary
+   * - ring end
+     - no burst runs past the end of its ring
+   * - free space
+     - no burst writes at or beyond ``consumer + size``
+   * - address
+     - every burst starts at ``base + (index mod size) x 32``, where the index
+       is the model's next entry of the ring, rewound to the producer index
+       when an error flush ends
+   * - outstanding
+     - bursts presented or accepted and not yet answered never exceed the
+       limit (here 4, 16 at full size)
+   * - data beats
+     - every data beat belongs to a burst whose address is accepted or
+       presented, and ``w.last`` marks exactly the beat given by ``aw.len``
+   * - producer
+     - the producer index advances only on an OKAY response, by the length of
+       the ring's oldest outstanding burst, and not during an error flush
+
+Simulation twins
+----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - Harness and stimulus
+   * - formal_fifo
+     - 8-bit words, 3 entries, random push, pop and flush, 40 resets
+   * - formal_merger
+     - two ports, skew 8 cycles, frames committing 2 to 6 cycles after they
+       start and one in ten up to 40 cycles, so ports lag and late events
+       occur, boundary tokens, a reset every 500 cycles and a drain at the end
+   * - formal_merger_strict
+     - skew 24 cycles, commits within 12 cycles, no late event allowed
+   * - formal_export
+     - bursts of 4, rings of 1 to 64 entries placed next to a 4 KB boundary
+       or anywhere in a page, random ready, error responses, enables toggled
+       with the slow restart, resets in mid-traffic and drains
+   * - formal_export_restart
+     - as formal_export without the slow restart, with more errors and a ring
+       enabled again in the cycle after an error on it while disabled
+
+Open faults
+-----------
+
+The any_restart task of the export proof fails. A ring receives an error
+response while it is disabled, so it is not stopped, and it is enabled again
+before its flush ends. In the cycle after the flush, the issue index is rewound
+to the producer index, but the registered burst address and burst limit still
+hold the values computed from the old index. A burst issued in that cycle
+starts one or more entries past the producer index, leaves a hole in the ring
+and may cross the ring end or a 4 KB boundary. The slow_restart task shows that
+no other assertion fails when the ring is enabled no earlier than two cycles
+after the flush ends. The random twin has not reproduced the fault.
+
+Not proved
+----------
+
+- The histogram engine's read-modify-write forwarding has no proof.
+- The merger is proved with two ports. Keys lie within 16 columns of tap
+  time, so the raise of the last released key across a spell longer than 2^31
+  columns is covered by simulation only.
+- The export proof uses bursts of 4 and 4 outstanding. The limits of 16 are
+  parameters of the same logic and are checked by the unit and top-level
+  tests.
+- The contents and order of the entries in host memory, the drop counters and
+  the snapshot flow control are not proved.
+- The bounded proofs say nothing about behaviour deeper than their depth.
