@@ -22,9 +22,13 @@ lint-verilator:
 	verilator --lint-only -Wall $(LINT_WAIVERS) -f $(FILELIST) --top-module $(TOP)
 	verilator --lint-only -Wall $(LINT_WAIVERS) +define+KLT_REDUCED -f $(FILELIST) --top-module $(TOP)
 
+# slang waivers: a default arm is kept in every case so synthesis never infers a latch from a
+# case that is full only by its enum, and a width cast is kept where it states an intended width
+SLANG_FLAGS := -Wextra -Wno-case-redundant-default -Wno-useless-cast -Werror --error-limit=0
+
 lint-slang:
-	slang -f $(FILELIST) --top $(TOP) -Weverything -Wno-unused -Wno-padding
-	slang -f $(FILELIST) --top $(TOP) -Weverything -Wno-unused -Wno-padding -DKLT_REDUCED
+	slang -f $(FILELIST) --top $(TOP) $(SLANG_FLAGS)
+	slang -f $(FILELIST) --top $(TOP) $(SLANG_FLAGS) -DKLT_REDUCED
 
 test:
 	python3 dv/run_tests.py --seed $(SEED) -k '$(TESTS)' $(addprefix --area ,$(AREA))
@@ -38,3 +42,26 @@ elab:
 
 clean:
 	rm -rf build
+
+.PHONY: synth
+
+# full-size synthesis and timing, with results in build/synth
+synth:
+	$(SYNTH_CMD)
+
+.PHONY: formal
+
+# every proof under dv/formal, then their harness testbenches under the second simulator
+formal:
+	@mkdir -p build/formal; status=0; \
+	for proof in $$(find dv/formal -name '*.sby' | sort); do \
+	  sby -f -j 2 --prefix build/formal/$$(basename $$proof .sby) $$proof || status=1; \
+	done; \
+	python3 dv/formal/run_twins.py $(SEED) $(FORMAL_TWIN_SIM) || status=1; \
+	exit $$status
+
+.PHONY: mutants
+
+# planted faults, each on its own copy of the design against the test named in its row
+mutants:
+	python3 dv/mutants/run.py --rows 4 -j 2

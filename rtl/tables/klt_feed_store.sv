@@ -227,19 +227,19 @@ module klt_feed_store
     end
   end
 
-  function automatic assess_t assess(entry_t entry, logic [TagW-1:0] tag, klt_age_t tap,
-                                     klt_stime_t this_time, klt_age_t limit);
+  function automatic assess_t assess(entry_t stored, logic [TagW-1:0] tag, klt_age_t tap,
+                                     klt_stime_t arrival, klt_age_t limit);
     assess_t result;
     logic [TagW-1:0] tag_delta;
     klt_age_t age;
     klt_stime_t time_delta;
-    tag_delta = entry.tag - tag;
-    age = tap - entry.stamp;
-    time_delta = this_time - entry.time_stored;
+    tag_delta = stored.tag - tag;
+    age = tap - stored.stamp;
+    time_delta = arrival - stored.time_stored;
     result.eq = (tag_delta == '0);
     result.newer = !tag_delta[TagW-1] && (tag_delta != '0);
-    result.aged = entry.valid && !entry.expired && (age > limit);
-    result.live = entry.valid && !entry.expired && !result.aged;
+    result.aged = stored.valid && !stored.expired && (age > limit);
+    result.live = stored.valid && !stored.expired && !result.aged;
     result.earlier = time_delta[StoredTimeW-1];
     return result;
   endfunction

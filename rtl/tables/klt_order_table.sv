@@ -86,12 +86,12 @@ module klt_order_table
   } decision_t;
 
   // set hash by xor folding of the salted key
-  function automatic logic [SetW-1:0] set_hash(logic [SessionW-1:0] session,
-                                               logic [OrderIdW-1:0] order_id, logic [31:0] salt);
+  function automatic logic [SetW-1:0] set_hash(
+      logic [SessionW-1:0] key_session, logic [OrderIdW-1:0] key_order_id, logic [31:0] salt);
     logic [HashChunks*SetW-1:0] salted;
     logic [SetW-1:0] folded;
     salted = '0;
-    salted[KeyBitsW-1:0] = {session, order_id} ^ {salt[SessionW-1:0], salt, salt};
+    salted[KeyBitsW-1:0] = {key_session, key_order_id} ^ {salt[SessionW-1:0], salt, salt};
     folded = '0;
     for (int j = 0; j < HashChunks; j++) folded = folded ^ salted[j*SetW+:SetW];
     return folded;
@@ -211,14 +211,15 @@ module klt_order_table
     end
   end
 
-  function automatic assess_t assess(entry_t entry, logic [SessionW-1:0] session,
-                                     logic [OrderIdW-1:0] order_id, klt_age_t tap, klt_age_t limit);
+  function automatic assess_t assess(entry_t stored, logic [SessionW-1:0] key_session,
+                                     logic [OrderIdW-1:0] key_order_id, klt_age_t tap,
+                                     klt_age_t limit);
     assess_t  result;
     klt_age_t age;
-    age = tap - entry.stamp;
-    result.eq = (entry.session == session) && (entry.order_id == order_id);
-    result.aged = entry.valid && !entry.expired && (age > limit);
-    result.live = entry.valid && !entry.expired && !result.aged;
+    age = tap - stored.stamp;
+    result.eq = (stored.session == key_session) && (stored.order_id == key_order_id);
+    result.aged = stored.valid && !stored.expired && (age > limit);
+    result.live = stored.valid && !stored.expired && !result.aged;
     return result;
   endfunction
 
