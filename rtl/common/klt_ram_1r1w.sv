@@ -13,22 +13,121 @@ module klt_ram_1r1w #(
     output logic [Width-1:0] rdata_o
 );
 
-  logic [Width-1:0] mem_q[Depth];
-  logic [Width-1:0] rdata_q;
+`ifdef KLT_RAM_MACROS
+  localparam bit Tiled = (Depth * Width > klt_pkg::RamFlopMaxBits);
+`else
+  localparam bit Tiled = 1'b0;
+`endif
 
-  // behavioral storage; read of a location written in the same cycle returns the old word
-  always_ff @(posedge clk_i) begin
-    if (we_i) mem_q[waddr_i] <= wdata_i;
-    if (re_i) rdata_q <= mem_q[raddr_i];
+  if (!Tiled) begin : g_flops
+    logic [Width-1:0] mem_q[Depth];
+    logic [Width-1:0] rdata_q;
+
+    // behavioral storage; read of a location written in the same cycle returns the old word
+    always_ff @(posedge clk_i) begin
+      if (we_i) mem_q[waddr_i] <= wdata_i;
+      if (re_i) rdata_q <= mem_q[raddr_i];
+    end
+
+    if (Latency == 1) begin : g_lat1
+      assign rdata_o = rdata_q;
+    end else begin : g_lat2
+      logic [Width-1:0] rdata_d2_q;
+      always_ff @(posedge clk_i) rdata_d2_q <= rdata_q;
+      assign rdata_o = rdata_d2_q;
+    end
   end
+`ifdef KLT_RAM_MACROS
+  if (Tiled) begin : g_tiles
+    // register-file tiles: 32x46 for shallow arrays, 64x64, else 128x64
+    localparam int unsigned TileDepth = (Depth <= 32) ? 32 : ((Depth <= 64) ? 64 : 128);
+    localparam int unsigned TileWidth = (TileDepth == 32) ? 46 : 64;
+    localparam int unsigned TileAddrW = $clog2(TileDepth);
+    localparam int unsigned Rows = (Depth + TileDepth - 1) / TileDepth;
+    localparam int unsigned Cols = (Width + TileWidth - 1) / TileWidth;
+    localparam int unsigned RowW = (Rows > 1) ? $clog2(Rows) : 1;
+    localparam int unsigned PadW = Cols * TileWidth;
 
-  if (Latency == 1) begin : g_lat1
+    logic [TileAddrW-1:0] tile_waddr;
+    logic [TileAddrW-1:0] tile_raddr;
+    logic [RowW-1:0] write_row;
+    logic [RowW-1:0] read_row;
+    logic [RowW-1:0] read_row_q;
+    logic [PadW-1:0] wdata_pad;
+    logic [Rows-1:0][PadW-1:0] row_rdata;
+    logic [Width-1:0] rdata_q;
+
+    if (Rows > 1) begin : g_rows
+      assign tile_waddr = waddr_i[TileAddrW-1:0];
+      assign tile_raddr = raddr_i[TileAddrW-1:0];
+      assign write_row  = waddr_i[AddrW-1:TileAddrW];
+      assign read_row   = raddr_i[AddrW-1:TileAddrW];
+    end else begin : g_one_row
+      assign tile_waddr = TileAddrW'(waddr_i);
+      assign tile_raddr = TileAddrW'(raddr_i);
+      assign write_row  = '0;
+      assign read_row   = '0;
+    end
+
+    assign wdata_pad = PadW'(wdata_i);
+
+    for (genvar r = 0; r < Rows; r++) begin : g_row
+      logic row_we;
+      logic row_re;
+
+      assign row_we = we_i && (write_row == RowW'(r));
+      assign row_re = re_i && (read_row == RowW'(r));
+
+      for (genvar c = 0; c < Cols; c++) begin : g_col
+        if (TileDepth == 128) begin : g_128x64
+          fakeregfile_128x64 u_macro (
+              .rclk     (clk_i),
+              .wclk     (clk_i),
+              .ren_in   (row_re),
+              .raddr_in (tile_raddr),
+              .rdata_out(row_rdata[r][c*TileWidth+:TileWidth]),
+              .wen_in   (row_we),
+              .waddr_in (tile_waddr),
+              .wdata_in (wdata_pad[c*TileWidth+:TileWidth]),
+              .wmask_in ('1)
+          );
+        end else if (TileDepth == 64) begin : g_64x64
+          fakeregfile_64x64 u_macro (
+              .rclk     (clk_i),
+              .wclk     (clk_i),
+              .ren_in   (row_re),
+              .raddr_in (tile_raddr),
+              .rdata_out(row_rdata[r][c*TileWidth+:TileWidth]),
+              .wen_in   (row_we),
+              .waddr_in (tile_waddr),
+              .wdata_in (wdata_pad[c*TileWidth+:TileWidth]),
+              .wmask_in ('1)
+          );
+        end else begin : g_32x46
+          fakeregfile_32x46 u_macro (
+              .rclk     (clk_i),
+              .wclk     (clk_i),
+              .ren_in   (row_re),
+              .raddr_in (tile_raddr),
+              .rdata_out(row_rdata[r][c*TileWidth+:TileWidth]),
+              .wen_in   (row_we),
+              .waddr_in (tile_waddr),
+              .wdata_in (wdata_pad[c*TileWidth+:TileWidth]),
+              .wmask_in ('1)
+          );
+        end
+      end
+    end
+
+    // the row mux is registered, which gives the second cycle of read latency
+    always_ff @(posedge clk_i) begin
+      if (re_i) read_row_q <= read_row;
+      rdata_q <= row_rdata[read_row_q][Width-1:0];
+    end
+
     assign rdata_o = rdata_q;
-  end else begin : g_lat2
-    logic [Width-1:0] rdata_d2_q;
-    always_ff @(posedge clk_i) rdata_d2_q <= rdata_q;
-    assign rdata_o = rdata_d2_q;
   end
+`endif
 
 `ifndef SYNTHESIS
   initial begin

@@ -12,20 +12,42 @@ module klt_ram_1rw #(
     output logic [Width-1:0] rdata_o
 );
 
-  logic [Width-1:0] mem_q[Depth];
-  logic [Width-1:0] rdata_q;
+`ifdef KLT_RAM_MACROS
+  localparam bit Tiled = (Depth * Width > klt_pkg::RamFlopMaxBits);
+`else
+  localparam bit Tiled = 1'b0;
+`endif
 
-  always_ff @(posedge clk_i) begin
-    if (en_i && we_i) mem_q[addr_i] <= wdata_i;
-    if (en_i && !we_i) rdata_q <= mem_q[addr_i];
-  end
+  if (!Tiled) begin : g_flops
+    logic [Width-1:0] mem_q[Depth];
+    logic [Width-1:0] rdata_q;
 
-  if (Latency == 1) begin : g_lat1
-    assign rdata_o = rdata_q;
-  end else begin : g_lat2
-    logic [Width-1:0] rdata_d2_q;
-    always_ff @(posedge clk_i) rdata_d2_q <= rdata_q;
-    assign rdata_o = rdata_d2_q;
+    always_ff @(posedge clk_i) begin
+      if (en_i && we_i) mem_q[addr_i] <= wdata_i;
+      if (en_i && !we_i) rdata_q <= mem_q[addr_i];
+    end
+
+    if (Latency == 1) begin : g_lat1
+      assign rdata_o = rdata_q;
+    end else begin : g_lat2
+      logic [Width-1:0] rdata_d2_q;
+      always_ff @(posedge clk_i) rdata_d2_q <= rdata_q;
+      assign rdata_o = rdata_d2_q;
+    end
+  end else begin : g_tiles
+    // the platform has no one-port register file, so both ports of the 1R1W tiles share the address
+    klt_ram_1r1w #(
+        .Depth(Depth),
+        .Width(Width)
+    ) u_ram (
+        .clk_i  (clk_i),
+        .we_i   (en_i && we_i),
+        .waddr_i(addr_i),
+        .wdata_i(wdata_i),
+        .re_i   (en_i && !we_i),
+        .raddr_i(addr_i),
+        .rdata_o(rdata_o)
+    );
   end
 
 endmodule
