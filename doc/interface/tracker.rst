@@ -142,8 +142,7 @@ finds its queue full is lost and counted as ``alarm_drop``, while its
    * - ``alarm``
      - one per alarm record sent
    * - ``alarm_drop``
-     - one per alarm record lost, at most one per cycle (losses in the same
-       cycle are counted in the following cycles)
+     - one per alarm record lost, up to three in one cycle
    * - ``miss``
      - never (counted by the scan)
 

@@ -689,7 +689,7 @@ package klt_pkg;
   typedef struct packed {
     logic miss;
     logic alarm;
-    logic alarm_drop;
+    logic [1:0] alarm_drop;
   } klt_tracker_cnt_t;
 
   typedef struct packed {

@@ -33,7 +33,6 @@ module klt_pct_tracker
   localparam int unsigned RankIntW = RankW - QFracW;
   localparam int unsigned LastWord = WordsPerStream - 1;
   localparam int unsigned AlarmFifoDepth = 4;
-  localparam int unsigned DropPendW = 4;
 
   typedef logic [CountW-1:0] count_t;
   typedef logic [BinsPerWord-1:0][CountW-1:0] lanes_t;
@@ -621,7 +620,6 @@ module klt_pct_tracker
   logic [NumPct-1:0] rec_pop;
   klt_alarm_t [NumPct-1:0] rec_head;
   logic [PctIdxW-1:0] rec_rr_q;
-  logic [DropPendW-1:0] drop_pend_q;
   logic [1:0] drops;
 
   always_comb begin
@@ -683,20 +681,16 @@ module klt_pct_tracker
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rec_rr_q <= '0;
-      drop_pend_q <= '0;
     end else begin
       for (int p = 0; p < NumPct; p++) begin
         if (rec_pop[p]) rec_rr_q <= (p == NumPct - 1) ? '0 : PctIdxW'(p + 1);
       end
-      // several records can be lost in one cycle, the counter takes one a cycle
-      if (drop_pend_q + DropPendW'(drops) < drop_pend_q) drop_pend_q <= '1;
-      else drop_pend_q <= drop_pend_q + DropPendW'(drops) - DropPendW'(drop_pend_q != '0);
     end
   end
 
   assign cnt_o.miss = 1'b0;
   assign cnt_o.alarm = alarm_valid_o;
-  assign cnt_o.alarm_drop = (drop_pend_q != '0);
+  assign cnt_o.alarm_drop = 2'(drops);
 
 `ifndef SYNTHESIS
   // probe handshake and ownership

@@ -102,6 +102,12 @@ module tb_klt_pct_tracker;
   int alarms_expected = 0;
   int alarm_set_pulses = 0;
   int alarm_latency = -1;
+
+  // records lost at full alarm queues, for the tests that provoke them
+  bit alarm_loss_allowed = 1'b0;
+  int alarm_wait = AlarmDeadline;
+  int alarms_lost = 0;
+  int alarm_drop_pulses = 0;
   longint unsigned first_fire_msg = 0;
   bit count_markers = 1'b1;
   bit marker_gate = 1'b1;
@@ -286,13 +292,15 @@ module tb_klt_pct_tracker;
         end
       end
       foreach (expected[i]) begin
-        if (cycle - expected[i].at > AlarmDeadline) begin
-          check(1'b0, $sformatf(
-                "alarm missing: stream %0d pct %0d msg %0d",
-                expected[i].stream,
-                expected[i].pct,
-                expected[i].msg
-                ));
+        if (cycle - expected[i].at > alarm_wait) begin
+          if (alarm_loss_allowed) alarms_lost++;
+          else
+            check(1'b0, $sformatf(
+                  "alarm missing: stream %0d pct %0d msg %0d",
+                  expected[i].stream,
+                  expected[i].pct,
+                  expected[i].msg
+                  ));
           expected.delete(i);
           break;
         end
@@ -506,6 +514,56 @@ module tb_klt_pct_tracker;
     run_plan();
   endtask
 
+  // every percentile of every stream fires in consecutive cycles, more than the queues hold
+  task automatic alarm_burst(int streams, int bin);
+    int fired_before;
+    for (int s = 0; s < streams; s++) begin
+      for (int p = 0; p < NumPct; p++) set_thresh(s, p, 100, 90, 1, 1'b1);
+    end
+    load_active();
+    apply_now = 1'b1;
+    tick();
+    apply_now = 1'b0;
+
+    alarm_loss_allowed = 1'b1;
+    alarm_wait = NumPct * streams + 40;
+    fired_before = alarms_expected;
+    for (int s = 0; s < streams; s++) add_update(s, bin);
+    run_plan();
+
+    // the monitor retires one overdue record a cycle
+    idle(alarm_wait + NumPct * streams + 20);
+
+    check(alarms_expected - fired_before == NumPct * streams, $sformatf(
+          "reference fired %0d", alarms_expected - fired_before));
+    check(expected.size() == 0, "alarms left after the burst");
+    check(alarms_lost > 0, "no alarm record was lost");
+    check(alarms_seen + alarms_lost == alarms_expected, $sformatf(
+          "records %0d plus lost %0d, fired %0d", alarms_seen, alarms_lost, alarms_expected));
+    check(alarm_drop_pulses == alarms_lost, $sformatf(
+          "alarm_drop counted %0d, lost %0d", alarm_drop_pulses, alarms_lost));
+    $display("burst of %0d alarms: %0d records, %0d lost, %0d counted", NumPct * streams,
+             alarms_seen, alarms_lost, alarm_drop_pulses);
+    alarms_expected -= alarms_lost;
+    alarm_loss_allowed = 1'b0;
+    alarm_wait = AlarmDeadline;
+  endtask
+
+  // a host answer holds until taken
+  task automatic host_held(int s, int p);
+    host_conv_ready = 1'b0;
+    host_check(s, p, -1);
+    for (int n = 0; n < 6; n++) begin
+      check(host_conv_valid && int'(host_conv.stream) == s && int'(host_conv.pct) == p,
+            "host answer not held");
+      tick();
+    end
+    host_conv_ready = 1'b1;
+    tick();
+    tick();
+    check(!host_conv_valid, "host answer not taken");
+  endtask
+
   initial begin
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     void'($value$plusargs("test=%s", test_name));
@@ -652,6 +710,16 @@ module tb_klt_pct_tracker;
         run_plan();
         check(int'(markers[9][0]) == 300, $sformatf("stored marker %0d", markers[9][0]));
       end
+      "alarm_drop": begin
+        alarm_burst(8, 120);
+        add_gap(3000);
+        run_plan();
+        host_held(3, 2);
+      end
+      "alarm_flood": begin
+        // the whole stream range, so losses outrun the one-a-cycle drop count
+        alarm_burst(NumStreams, 120);
+      end
       default: begin
         $display("unknown test %s", test_name);
         errors++;
@@ -662,7 +730,7 @@ module tb_klt_pct_tracker;
     check(expected.size() == 0, "alarms still expected");
     check(alarms_seen == alarms_expected, $sformatf(
           "alarm records %0d expected %0d", alarms_seen, alarms_expected));
-    check(cnt.alarm_drop == 1'b0, "no alarm record dropped");
+    check(cnt.alarm_drop == 2'd0, "no alarm record dropped");
     $display("alarms %0d, alarm latency %0d cycles, probes %0d", alarms_seen, alarm_latency,
              probe_count);
     if (marker_ends > 0) begin
@@ -682,6 +750,10 @@ module tb_klt_pct_tracker;
       $display("TEST FAILED");
       $fatal(1);
     end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) alarm_drop_pulses += int'(cnt.alarm_drop);
   end
 
   // the alarm counter follows the records
