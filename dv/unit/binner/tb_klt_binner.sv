@@ -220,6 +220,22 @@ module tb_klt_binner;
     end
   endtask
 
+  // mantissas just under 2, where the log2 fraction may round up to the next octave
+  task automatic test_near_octave();
+    for (int unsigned e = 0; e < Octaves; e++) begin
+      longint unsigned top;
+      real window;
+      top = 64'd1 << (TimeFracW + e + 1);
+      window = 2.7e-6 * real'(64'd1 << (TimeFracW + e));
+      for (int unsigned f = 1; f <= 40; f++) begin
+        longint unsigned distance;
+        distance = longint'(window * real'(f) / 40.0);
+        if (distance == 0) distance = f;
+        send(top - distance);
+      end
+    end
+  endtask
+
   // dense random sweep, log-uniform with full mantissa detail
   task automatic test_sweep(int unsigned count);
     for (int unsigned n = 0; n < count; n++) begin
@@ -281,6 +297,7 @@ module tb_klt_binner;
 
     if (test == "basic" || test == "powers") test_powers();
     if (test == "basic" || test == "edges") test_edges();
+    if (test == "near_octave") test_near_octave();
     if (test == "basic" || test == "sweep") test_sweep(test == "sweep" ? 50000 : 5000);
     if (test == "basic" || test == "passthru") test_passthru(2000);
     if (test == "basic" || test == "reset") test_reset();

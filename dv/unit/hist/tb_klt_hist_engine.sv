@@ -128,6 +128,7 @@ module tb_klt_hist_engine #(
   int unsigned snapshots_seen;
   int unsigned truncations_seen;
   int unsigned truncated_ends;
+  int unsigned ends_dropped;
   int unsigned live_seen;
   int unsigned misses_seen;
   int update_latency;
@@ -522,6 +523,13 @@ module tb_klt_hist_engine #(
       if (snap_expect.size() == 0) begin
         check(1'b0, "snapshot beat without a swap");
       end else begin
+        // a truncated end beat still queued is dropped with the next snapshot
+        if (snap.kind == SnapEnd && snap.data[40] && snap_expect.size() > 1
+            && snap.data[31:0] != snap_expect[0].interval
+            && snap.data[31:0] == snap_expect[1].interval) begin
+          void'(snap_expect.pop_front());
+          ends_dropped++;
+        end
         done = snap_expect[0];
         case (snap.kind)
           SnapHeader: begin
@@ -613,10 +621,11 @@ module tb_klt_hist_engine #(
   // export ready patterns
   always @(posedge clk) begin
     case (snap_mode)
-      "stall":  snap_ready <= 1'b0;
-      "slow":   snap_ready <= ($urandom_range(0, 3) == 0);
+      "stall": snap_ready <= 1'b0;
+      "slow": snap_ready <= ($urandom_range(0, 3) == 0);
       "random": snap_ready <= $urandom_range(0, 1);
-      default:  snap_ready <= 1'b1;
+      "trickle": snap_ready <= ($urandom_range(0, 63) == 0);
+      default: snap_ready <= 1'b1;
     endcase
     scan_ready <= ($urandom_range(0, 3) != 0);
   end
@@ -985,6 +994,86 @@ module tb_klt_hist_engine #(
     wait_scan_done();
   endtask
 
+  task automatic wait_scan_pass();
+    int unsigned guard;
+    wait_swapped();
+    guard = 0;
+    while (!dut.scan_busy && guard < 100) begin
+      @(posedge clk);
+      guard++;
+    end
+    while (dut.scan_busy && guard < 400000) begin
+      @(posedge clk);
+      guard++;
+    end
+    check(guard < 400000, "scan never finished");
+  endtask
+
+  // an export much slower than the scan, so header, trailer and end beats wait for room
+  task automatic test_snap_hold();
+    snap_timeout <= 32'd1000000;
+    snap_mode = "trickle";
+    send_random(200, 70);
+    swap(1'b0);
+    wait_scan_pass();
+    check(snap_expect.size() > 0, "snapshot drained before the next token");
+    swap(1'b0);
+    send_random(200, 50);
+    wait_scan_done();
+    check(truncations_seen == 0, "snapshot truncated with a long timeout");
+    snap_mode = "fast";
+    snap_timeout <= 32'd100000;
+    idle(2);
+  endtask
+
+  // a truncated snapshot whose end beat still waits when the next one times out
+  task automatic test_end_dropped();
+    int unsigned truncations_before;
+    int unsigned dropped_before;
+    int unsigned ends_before;
+    truncations_before = truncations_seen;
+    dropped_before = ends_dropped;
+    ends_before = truncated_ends;
+    snap_timeout <= 32'd300;
+    snap_mode = "stall";
+    send_random(100, 70);
+    swap(1'b0);
+    wait_scan_pass();
+    send_random(100, 70);
+    swap(1'b0);
+    wait_scan_pass();
+    snap_mode = "fast";
+    wait_scan_done();
+    check(truncations_seen - truncations_before == 2, $sformatf(
+          "truncations %0d, expected 2", truncations_seen - truncations_before));
+    check(ends_dropped - dropped_before == 1, "first end beat not dropped");
+    check(truncated_ends - ends_before == 1, "second end beat missing");
+    snap_timeout <= 32'd100000;
+    idle(2);
+  endtask
+
+  // negative count saturation through preloaded state
+  task automatic test_neg_saturation();
+    int unsigned stream;
+    klt_binned_t entry;
+    stream = 2 % Streams;
+    idle(12);
+    model_flush_quiet();
+    dut.u_stats.neg_count_q[model_copy][stream] = 32'hffff_fffd;
+    model_stats[model_copy][stream].neg_count   = 32'hffff_fffd;
+    for (int unsigned n = 0; n < 5; n++) begin
+      entry = make_update(stream, 0);
+      entry.bin_en = 1'b0;
+      entry.neg_en = 1'b1;
+      entry.neg_stream = StreamW'(stream);
+      send(entry);
+    end
+    check_live(stream);
+    check(model_stats[model_copy][stream].neg_count == '1, "model neg_count not saturated");
+    swap(1'b0);
+    wait_scan_done();
+  endtask
+
   // random traffic with reset in the middle, then an entry in the first cycle
   task automatic test_reset();
     send_random(300, 80);
@@ -1041,6 +1130,7 @@ module tb_klt_hist_engine #(
     snapshots_seen = 0;
     truncations_seen = 0;
     truncated_ends = 0;
+    ends_dropped = 0;
     live_seen = 0;
     misses_seen = 0;
     latency_fixed = 1'b0;
@@ -1105,6 +1195,9 @@ module tb_klt_hist_engine #(
     if (test == "basic" || test == "saturation") test_saturation();
     if (test == "basic" || test == "probes") test_probes_full_load(3000);
     if (test == "basic" || test == "export") test_export();
+    if (test == "snap_hold") test_snap_hold();
+    if (test == "end_dropped") test_end_dropped();
+    if (test == "neg_saturation") test_neg_saturation();
     if (test == "basic" || test == "live") begin
       send_random(400, 90);
       for (int s = 0; s < Streams; s++) check_live(s);
