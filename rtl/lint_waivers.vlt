@@ -19,7 +19,7 @@ lint_off -rule SYNCASYNCNET -file "*rtl/flow/klt_flow_table.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tables/klt_*.sv" -match "*'tb_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tables/klt_*.sv" -match "*'cfg_i'*"
 // feed store and order table: the entry check reads only the fields it compares
-lint_off -rule UNUSEDSIGNAL -file "*rtl/tables/klt_*.sv" -match "*'entry'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tables/klt_*.sv" -match "*'stored'*"
 // order table: stream c of an event is not used by the tables
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tables/klt_order_table.sv" -match "*'event_data'*"
 // feed store and order table: assertions sample rst_ni through disable iff, the flops use it asynchronously
