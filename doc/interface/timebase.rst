@@ -60,13 +60,13 @@ E(m) = I(m - 1) + s(m),
 
 where I(m - 1) is ``cfg_i.incr`` (8.32 ns) in the cycle before, taken as 2.56 ns
 (0x2_8F5C_28F6) for m = 0, and s(m) is the slew offset while a slew is active in
-cycle m and 0 otherwise. The internal value is A(n) = 0 for n <= 3 and
+cycle m and 0 otherwise. The internal value is A(n) = 0 for n <= 4 and
 
-A(n + 1) = A(n) + E(n - 3) + P(n - 3) for n >= 3,
+A(n + 1) = A(n) + E(n - 4) + P(n - 4) for n >= 4,
 
 where P(m) is the step offset shifted into 2^-32 ns units when a step fires in
 cycle m and 0 otherwise. All arithmetic is modulo 2^96. ``half_incr`` in cycle n
-is floor(E(n - 3) / 2^17) for n >= 3 and 0 before. It is half of
+is floor(E(n - 4) / 2^17) for n >= 4 and 0 before. It is half of
 ``now(n + 1) - now(n)`` when no step is involved. E must stay positive, so the
 slew offset must not exceed the increment in magnitude.
 
@@ -80,8 +80,8 @@ Steps and slews
 A one-cycle ``cfg_i.step_arm`` in cycle a captures ``step_offset`` (signed
 64.16 ns) and ``step_at`` (64.16 ns). The step is pending from cycle a + 1, and
 it fires in the first cycle f >= a + 2 in which ``now(f)`` >= ``step_at``. When
-the step fires in cycle f, the offset enters A(f + 4), and ``step_cnt`` is one
-higher from cycle f + 4. A step armed with a time already reached fires in
+the step fires in cycle f, the offset enters A(f + 5), and ``step_cnt`` is one
+higher from cycle f + 5. A step armed with a time already reached fires in
 cycle a + 2. Another arm replaces a pending step, also when it comes in the
 cycle f - 1 in which the step would otherwise have been decided.
 
@@ -118,14 +118,14 @@ multiple of L.
 B is computed anew, as the smallest multiple of L above the integer nanoseconds
 of ``now(t)``, in two kinds of cycle t: a cycle in which ``interval_len``
 differs from its value in the previous cycle (the value before cycle 0 counts
-as 0), and the cycle f + 4 in which a step becomes visible. The computation is
+as 0), and the cycle f + 5 in which a step becomes visible. The computation is
 a serial remainder, so B is not compared before cycle t + 133. Another such
 cycle during the computation starts it again.
 
 The time reaches B in the first cycle n, no earlier than that, with
 ``now(n)`` >= B. B then advances by L, and the next boundary can be reached no
 earlier than cycle n + 4. Because a step keeps the old B until its own
-recomputation, a step that carries the time past B reaches it in cycle f + 4.
+recomputation, a step that carries the time past B reaches it in cycle f + 5.
 
 A boundary reached in cycle n is accepted when no boundary has been accepted
 since reset, or when the last accepted one was in cycle n - 262,144

@@ -12,9 +12,10 @@ module klt_timebase
     output klt_tb_status_t status_o
 );
 
-  localparam int unsigned SliceW = 32;
-  localparam int unsigned AccW = 3 * SliceW;
+  localparam int unsigned SliceW = 24;
+  localparam int unsigned AccW = 4 * SliceW;
   localparam int unsigned AccFracW = 32;
+  localparam int unsigned PubLsb = AccFracW - TimeFracW;
   localparam int unsigned SlewSumW = IncrW + 2;
   localparam int unsigned LenW = 34;
   localparam int unsigned SplitW = 17;
@@ -22,7 +23,7 @@ module klt_timebase
   localparam int unsigned DivCountW = $clog2(NsW);
   localparam int unsigned SinceW = $clog2(Cfg.MinBoundaryCycles + 1);
   localparam int PpsStages = 2;
-  localparam int unsigned StepPublishDelay = 4;
+  localparam int unsigned StepPublishDelay = 5;
 
   // 2.56 ns in 8.32, rounded
   localparam logic [IncrW-1:0] IncrReset = 40'd10995116278;
@@ -80,63 +81,100 @@ module klt_timebase
 
   assign step_addend = step_go_q ? {step_offset_q, {(AccW - TimeW) {1'b0}}} : '0;
 
-  // split accumulator, each slice one cycle behind the one below
+  // split accumulator, each slice one cycle behind the one below, with the
+  // increment and step delayed alike; 24-bit slices keep the three-input add
+  // and its carry within one cycle
   logic [SliceW-1:0] slice0_q;
   logic [SliceW-1:0] slice1_q;
   logic [SliceW-1:0] slice2_q;
+  logic [SliceW-1:0] slice3_q;
   logic [1:0] carry0_q;
   logic [1:0] carry1_q;
-  logic [SliceW-1:AccFracW-TimeFracW] slice0_d1_q;
-  logic [SliceW-1:AccFracW-TimeFracW] slice0_d2_q;
+  logic [1:0] carry2_q;
+  logic [SliceW-1:PubLsb] slice0_d1_q;
+  logic [SliceW-1:PubLsb] slice0_d2_q;
+  logic [SliceW-1:PubLsb] slice0_d3_q;
   logic [SliceW-1:0] slice1_d1_q;
+  logic [SliceW-1:0] slice1_d2_q;
+  logic [SliceW-1:0] slice2_d1_q;
   logic [SliceW-1:0] addend1_q;
   logic [SliceW-1:0] addend2_d1_q;
   logic [SliceW-1:0] addend2_q;
+  logic [SliceW-1:0] addend3_d1_q;
+  logic [SliceW-1:0] addend3_d2_q;
+  logic [SliceW-1:0] addend3_q;
   logic [SliceW-1:0] step1_q;
   logic [SliceW-1:0] step2_d1_q;
   logic [SliceW-1:0] step2_q;
+  logic [SliceW-1:0] step3_d1_q;
+  logic [SliceW-1:0] step3_d2_q;
+  logic [SliceW-1:0] step3_q;
   logic [SliceW+1:0] sum0;
   logic [SliceW+1:0] sum1;
-  logic [SliceW-1:0] sum2;
+  logic [SliceW+1:0] sum2;
+  logic [SliceW-1:0] sum3;
   klt_time_t coherent_time;
 
   assign sum0 = (SliceW + 2)'(slice0_q) + (SliceW + 2)'(increment[SliceW-1:0]) +
       (SliceW + 2)'(step_addend[SliceW-1:0]);
   assign sum1 = (SliceW + 2)'(slice1_q) + (SliceW + 2)'(addend1_q) + (SliceW + 2)'(step1_q) +
       (SliceW + 2)'(carry0_q);
-  assign sum2 = slice2_q + addend2_q + step2_q + SliceW'(carry1_q);
+  assign sum2 = (SliceW + 2)'(slice2_q) + (SliceW + 2)'(addend2_q) + (SliceW + 2)'(step2_q) +
+      (SliceW + 2)'(carry1_q);
+  assign sum3 = slice3_q + addend3_q + step3_q + SliceW'(carry2_q);
 
-  assign coherent_time = {slice2_q, slice1_d1_q, slice0_d2_q};
+  assign coherent_time = {slice3_q, slice2_d1_q, slice1_d2_q, slice0_d3_q};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       slice0_q <= '0;
       slice1_q <= '0;
       slice2_q <= '0;
+      slice3_q <= '0;
       carry0_q <= '0;
       carry1_q <= '0;
+      carry2_q <= '0;
       slice0_d1_q <= '0;
       slice0_d2_q <= '0;
+      slice0_d3_q <= '0;
       slice1_d1_q <= '0;
+      slice1_d2_q <= '0;
+      slice2_d1_q <= '0;
       addend1_q <= '0;
       addend2_d1_q <= '0;
       addend2_q <= '0;
+      addend3_d1_q <= '0;
+      addend3_d2_q <= '0;
+      addend3_q <= '0;
       step1_q <= '0;
       step2_d1_q <= '0;
       step2_q <= '0;
+      step3_d1_q <= '0;
+      step3_d2_q <= '0;
+      step3_q <= '0;
     end else begin
       {carry0_q, slice0_q} <= sum0;
       {carry1_q, slice1_q} <= sum1;
-      slice2_q <= sum2;
-      slice0_d1_q <= slice0_q[SliceW-1:AccFracW-TimeFracW];
+      {carry2_q, slice2_q} <= sum2;
+      slice3_q <= sum3;
+      slice0_d1_q <= slice0_q[SliceW-1:PubLsb];
       slice0_d2_q <= slice0_d1_q;
+      slice0_d3_q <= slice0_d2_q;
       slice1_d1_q <= slice1_q;
+      slice1_d2_q <= slice1_d1_q;
+      slice2_d1_q <= slice2_q;
       addend1_q <= increment[2*SliceW-1:SliceW];
-      addend2_d1_q <= increment[AccW-1:2*SliceW];
+      addend2_d1_q <= increment[3*SliceW-1:2*SliceW];
       addend2_q <= addend2_d1_q;
+      addend3_d1_q <= increment[AccW-1:3*SliceW];
+      addend3_d2_q <= addend3_d1_q;
+      addend3_q <= addend3_d2_q;
       step1_q <= step_addend[2*SliceW-1:SliceW];
-      step2_d1_q <= step_addend[AccW-1:2*SliceW];
+      step2_d1_q <= step_addend[3*SliceW-1:2*SliceW];
       step2_q <= step2_d1_q;
+      step3_d1_q <= step_addend[AccW-1:3*SliceW];
+      step3_d2_q <= step3_d1_q;
+      step3_q <= step3_d2_q;
     end
   end
 
@@ -207,7 +245,7 @@ module klt_timebase
   klt_time_t now_q;
   klt_key_t tap_q;
   logic [StepCntW-1:0] step_cnt_q;
-  logic [2:0][31:0] half_incr_q;
+  logic [3:0][31:0] half_incr_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -222,6 +260,7 @@ module klt_timebase
       half_incr_q[0] <= increment[AccFracW+TimeFracW:AccFracW-TimeFracW+1];
       half_incr_q[1] <= half_incr_q[0];
       half_incr_q[2] <= half_incr_q[1];
+      half_incr_q[3] <= half_incr_q[2];
     end
   end
 
@@ -404,7 +443,7 @@ module klt_timebase
   // outputs
   assign tb_o.now = now_q;
   assign tb_o.tap = tap_q;
-  assign tb_o.half_incr = half_incr_q[2];
+  assign tb_o.half_incr = half_incr_q[3];
   assign tb_o.step_cnt = step_cnt_q;
   assign tb_o.boundary = boundary_q;
   assign tb_o.token.key = tap_q;

@@ -8,8 +8,8 @@ module tb_timebase;
   localparam longint unsigned NsPerS = 64'd1_000_000_000;
 
   // reference pipeline depths of the time base as specified
-  localparam int unsigned ChangeLag = 3;
-  localparam int unsigned StepCntLag = 4;
+  localparam int unsigned ChangeLag = 4;
+  localparam int unsigned StepCntLag = 5;
   localparam int unsigned ScheduleCycles = 132;
   localparam int unsigned NextCycles = 4;
   localparam int unsigned PpsLag = 3;
