@@ -1,0 +1,120 @@
+# gatesyn tools/synth.tcl OUT_DIR [MODULE ...]
+# a MODULE named here is kept as a black box, for a unit that does not build yet
+
+set out_dir [lindex $argv 0]
+set boxes [lrange $argv 1 end]
+file mkdir $out_dir
+
+set threads 4
+if {[info exists ::env(SYNTH_THREADS)]} {
+  set threads $::env(SYNTH_THREADS)
+}
+
+# slow corner and regular threshold voltage, with the macro libraries last
+# because the first library sets the time unit
+set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
+foreach group {
+  AO_RVT_SS_nldm_211120.lib.gz
+  INVBUF_RVT_SS_nldm_220122.lib.gz
+  OA_RVT_SS_nldm_211120.lib.gz
+  SEQ_RVT_SS_nldm_220123.lib
+  SIMPLE_RVT_SS_nldm_211120.lib.gz
+} {
+  read_liberty $lib_dir/asap7sc7p5t_$group
+}
+set macros {fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46}
+foreach macro $macros {
+  read_liberty $lib_dir/$macro.lib
+}
+set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+
+# the design as listed in rtl/klt.f
+set sources {}
+set list_file [open rtl/klt.f]
+foreach line [split [read $list_file] "\n"] {
+  set line [string trim $line]
+  if {$line ne "" && [string index $line 0] ne "#"} {
+    lappend sources $line
+  }
+}
+close $list_file
+
+set read_args [list -define KLT_RAM_MACROS -top klt_top]
+foreach box $boxes {
+  lappend read_args -blackbox $box
+}
+read_rtl {*}$read_args $sources
+
+# flop FIFOs (klt_fifo) are registers by design and pass the default memory limit;
+# every RAM above 4,096 bits is a wrapper that tiles macros
+set_memory_limit 65536
+link_design klt_top
+read_sdc syn/klt.sdc
+set_thread_count $threads
+
+synthesize
+write_netlist $out_dir/klt_top.v
+
+# cells, tiles and slack
+report_cell_usage > $out_dir/cells.txt
+report_checks -path_count 40 -format end > $out_dir/endpoints.txt
+report_checks > $out_dir/worst_path.txt
+
+set tiles 0
+set usage [open $out_dir/cells.txt]
+foreach line [split [read $usage] "\n"] {
+  foreach macro $macros {
+    if {[regexp "^\\s*(\\d+)\\s+\\S+\\s+$macro\\s*$" $line -> count]} {
+      incr tiles $count
+    }
+  }
+}
+close $usage
+
+# worst paths by the unit that holds the endpoint
+set units {
+  timebase u_timebase
+  port_fe g_port*u_port_fe
+  parser g_port*u_parser
+  flow_table u_flow_table
+  merger u_merger
+  feed_store u_feed_store
+  order_table u_order_table
+  binner u_binner
+  hist_engine u_hist_engine
+  pct_tracker u_pct_tracker
+  convert u_convert
+  export u_export
+  regs u_regs
+}
+
+set summary [open $out_dir/summary.txt w]
+puts $summary "cells [llength [get_cells *]]"
+puts $summary "register-file tiles $tiles"
+puts $summary "worst negative slack (ps) [worst_slack -max]"
+puts $summary "total negative slack (ps) [total_negative_slack -max]"
+puts $summary "black boxes: $boxes"
+puts $summary ""
+# flattened logic cells lose their hierarchy, so a unit counts only its named
+# cells, which are mostly its registers
+puts $summary [format "%-12s %12s %12s" unit "named cells" "slack (ps)"]
+foreach {unit pattern} $units {
+  set cells [get_cells $pattern.*]
+  if {[llength $cells] == 0} {
+    puts $summary [format "%-12s %12d %12s" $unit 0 "-"]
+    continue
+  }
+  report_checks -to $cells -path_count 10 -format end > $out_dir/unit_$unit.txt
+  report_checks -to $cells >> $out_dir/unit_$unit.txt
+  set slack "-"
+  set report [open $out_dir/unit_$unit.txt]
+  foreach line [split [read $report] "\n"] {
+    if {[regexp {slack (-?[0-9.]+)} $line -> value]} {
+      set slack $value
+      break
+    }
+  }
+  close $report
+  puts $summary [format "%-12s %12d %12s" $unit [llength $cells] $slack]
+}
+close $summary
