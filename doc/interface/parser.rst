@@ -91,8 +91,9 @@ Byte offsets below count from the first byte of the destination MAC address.
      - Protocol 6, payload after the data offset (5 or more 32-bit words).
        SYN is bit 1 of byte 13 of the TCP header.
    * - Payload end
-     - IPv4 header start plus the total length, or the end of the frame when
-       the frame is shorter. Ethernet padding and the FCS are never payload.
+     - IPv4 header start plus the total length, or the first FCS byte (the
+       frame length less 4) when that comes first. Ethernet padding and the
+       FCS are never payload.
 
 A frame is counted by the first check that it fails and then ignored (no
 lookup, no events). The checks run in the order of the table below, except
@@ -108,14 +109,21 @@ that the TCP data offset and the payload start are checked last.
      - 16 bytes or fewer, a third VLAN tag, or an EtherType other than 0x0800
    * - ``ip_bad_cksum``
      - wrong version, IHL below 5, bad header checksum, a frame that ends
-       before the 8-byte word holding the last header byte the parser reads
-       (byte 13 of a TCP header, byte 3 of a UDP header, the last IPv4 header
-       byte otherwise), a TCP data offset below 5, or a payload start beyond
-       the payload end
+       (FCS included) before the 8-byte word holding the last header byte the
+       parser reads (byte 13 of a TCP header, byte 3 of a UDP header, the last
+       IPv4 header byte otherwise), a TCP data offset below 5, or a payload
+       start beyond the payload end
    * - ``ip_fragment``
      - MF set or non-zero fragment offset
    * - ``non_udp_tcp``
      - any other IP protocol
+
+A frame whose UDP or TCP header ends inside its FCS therefore counts
+``ip_bad_cksum`` and is not a framing error. For example, a 40-byte frame plus
+FCS with an IPv4 total length of 40 has its payload start at byte 42 and its
+payload end at byte 40. Because the frame length is known only at its end, the
+lookup of a frame is sent only once the frame is known to extend at least 4
+bytes past its payload start, or has ended.
 
 The lookup request carries the port, the frame key, the VLAN, the IPv4
 addresses, the protocol and both L4 ports. An answer with ``hit`` = 0 or with

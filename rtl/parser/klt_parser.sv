@@ -173,6 +173,9 @@ module klt_parser
   );
 
   // lookups, requested and answered in frame order
+  logic req_pending;
+  logic req_short;
+  logic req_room;
   logic req_skip;
   logic req_fire;
   logic ans_skip;
@@ -182,10 +185,16 @@ module klt_parser
   logic ans_head_valid;
   logic ans_pop;
 
-  assign lk_req_valid_o = desc_valid_q[req_ptr_q] && desc_hdr_done_q[req_ptr_q] && !desc_req_done_q[req_ptr_q] &&
-      (desc_hdr_q[req_ptr_q].cls == HdrOk);
-  assign req_skip = desc_valid_q[req_ptr_q] && desc_hdr_done_q[req_ptr_q] && !desc_req_done_q[req_ptr_q] &&
-      (desc_hdr_q[req_ptr_q].cls != HdrOk);
+  // A frame that ends, FCS excluded, before its payload start has a bad header. Its lookup waits
+  // until the frame is known to reach that far, so none is sent for a short frame.
+  assign req_pending = desc_valid_q[req_ptr_q] && desc_hdr_done_q[req_ptr_q] && !desc_req_done_q[req_ptr_q];
+  assign req_short = desc_complete_q[req_ptr_q] && !desc_overflow_q[req_ptr_q] &&
+      (desc_bytes_q[req_ptr_q] < desc_hdr_q[req_ptr_q].need_bytes);
+  assign req_room = desc_overflow_q[req_ptr_q] ||
+      (desc_complete_q[req_ptr_q] ? !req_short :
+       (klt_off_t'({desc_words_q[req_ptr_q], 3'b000}) >= desc_hdr_q[req_ptr_q].need_bytes));
+  assign lk_req_valid_o = req_pending && (desc_hdr_q[req_ptr_q].cls == HdrOk) && req_room;
+  assign req_skip = req_pending && ((desc_hdr_q[req_ptr_q].cls != HdrOk) || req_short);
   assign req_fire = lk_req_valid_o && lk_req_ready_i;
 
   always_comb begin
@@ -238,7 +247,7 @@ module klt_parser
   klt_hdr_t plan_hdr_q;
   klt_widx_t head_words_q;
   logic head_complete_q;
-  klt_off_t head_bytes_q;
+  klt_off_t head_end_q;
   logic head_extract;
   klt_tcp_state_t state_q;
   klt_tcp_state_t post_q;
@@ -369,7 +378,7 @@ module klt_parser
       .base_i          (desc_base_q[head][BufAddrW-1:0]),
       .frame_words_i   (head_words_q),
       .frame_complete_i(head_complete_q),
-      .frame_bytes_i   (head_bytes_q),
+      .frame_end_i     (head_end_q),
       .busy_o          (ext_busy),
       .rd_en_o         (ext_rd_en),
       .rd_addr_o       (ext_rd_addr),
@@ -388,11 +397,12 @@ module klt_parser
     if (!rst_ni) begin
       head_words_q <= '0;
       head_complete_q <= 1'b0;
-      head_bytes_q <= '0;
+      head_end_q <= '0;
     end else begin
       head_words_q <= desc_words_q[head];
       head_complete_q <= desc_complete_q[head];
-      head_bytes_q <= desc_bytes_q[head];
+      head_end_q <= (desc_bytes_q[head] > klt_off_t'(FcsBytes)) ?
+          desc_bytes_q[head] - klt_off_t'(FcsBytes) : '0;
     end
   end
 
@@ -750,10 +760,11 @@ module klt_parser
       cnt_q <= '0;
     end else begin
       cnt_q <= '0;
-      cnt_q.non_ip <= hdr_valid && (hdr.cls == HdrNonIp);
-      cnt_q.ip_bad_cksum <= hdr_valid && (hdr.cls == HdrBadIp);
-      cnt_q.ip_fragment <= hdr_valid && (hdr.cls == HdrFragment);
-      cnt_q.non_udp_tcp <= hdr_valid && (hdr.cls == HdrNonL4);
+      cnt_q.non_ip <= req_skip && (desc_hdr_q[req_ptr_q].cls == HdrNonIp);
+      cnt_q.ip_bad_cksum <= req_skip && ((desc_hdr_q[req_ptr_q].cls == HdrBadIp) ||
+                                         (desc_hdr_q[req_ptr_q].cls == HdrOk));
+      cnt_q.ip_fragment <= req_skip && (desc_hdr_q[req_ptr_q].cls == HdrFragment);
+      cnt_q.non_udp_tcp <= req_skip && (desc_hdr_q[req_ptr_q].cls == HdrNonL4);
       cnt_q.no_rule <= ans_fire && (!lk_rsp_i.hit || (lk_rsp_i.action.role == RoleNone));
       cnt_q.messages <= ext_ev_valid && !ev_drop;
       cnt_q.framing_err <= ext_framing_err;

@@ -14,7 +14,7 @@ module klt_parser_extract
     input  logic            [BufAddrW-1:0] base_i,
     input  klt_widx_t                      frame_words_i,
     input  logic                           frame_complete_i,
-    input  klt_off_t                       frame_bytes_i,
+    input  klt_off_t                       frame_end_i,
     output logic                           busy_o,
     output logic                           rd_en_o,
     output logic            [BufAddrW-1:0] rd_addr_o,
@@ -58,12 +58,13 @@ module klt_parser_extract
   logic active_q;
   klt_off_t payload_end;
 
-  assign payload_end = (frame_complete_i && (frame_bytes_i < ctx_q.payload_end)) ?
-      frame_bytes_i : ctx_q.payload_end;
+  assign payload_end = (frame_complete_i && (frame_end_i < ctx_q.payload_end)) ?
+      frame_end_i : ctx_q.payload_end;
 
   // buffer reader
   klt_widx_t rd_word_q;
   klt_widx_t last_word;
+  logic readable;
   logic [BufLatency-1:0] rd_pipe_valid_q;
   klt_widx_t [BufLatency-1:0] rd_pipe_idx_q;
   logic flush;
@@ -86,7 +87,11 @@ module klt_parser_extract
     for (int unsigned i = 0; i < BufLatency; i++) inflight = inflight + 3'(rd_pipe_valid_q[i]);
   end
 
-  assign rd_en_o = active_q && !flush && (rd_word_q <= last_word) && (rd_word_q < frame_words_i) &&
+  // The newest word of an unfinished frame may hold FCS bytes, so it is read only once the next
+  // word has come or the frame end is known.
+  assign readable = frame_complete_i ? (rd_word_q < frame_words_i) :
+      ((rd_word_q + 1'b1) < frame_words_i);
+  assign rd_en_o = active_q && !flush && (rd_word_q <= last_word) && readable &&
       ((prefetch_count + inflight) < 3'(PrefetchDepth));
   assign rd_addr_o = base_q + BufAddrW'(rd_word_q);
 

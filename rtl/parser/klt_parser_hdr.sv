@@ -377,6 +377,7 @@ module klt_parser_hdr
     hdr_d.tcp_seq = snap_q.acc.tcp_seq;
     hdr_d.payload_start = payload_start;
     hdr_d.payload_end = payload_end;
+    hdr_d.need_bytes = payload_start + klt_off_t'(FcsBytes);
     hdr_d.vlan_valid = snap_q.vlan_valid;
     hdr_d.vlan_id = snap_q.vlan_id;
     hdr_d.src_ip = snap_q.acc.src_ip;

@@ -5,6 +5,7 @@ package klt_parser_pkg;
   // byte offsets within a frame, wide enough for a maximum frame less a carry
   localparam int unsigned OffW = 16;
   localparam int unsigned FrameWordW = OffW - 3;
+  localparam int unsigned FcsBytes = 4;
 
   // frames in flight per port, and forwarding entries (one more than frames)
   localparam int unsigned NumDesc = 8;
@@ -42,6 +43,7 @@ package klt_parser_pkg;
     logic [31:0] tcp_seq;
     klt_off_t payload_start;
     klt_off_t payload_end;
+    klt_off_t need_bytes;
     logic vlan_valid;
     logic [11:0] vlan_id;
     logic [31:0] src_ip;

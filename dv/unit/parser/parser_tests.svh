@@ -329,6 +329,56 @@ task automatic test_reset();
   run_frames();
 endtask
 
+// frames that end before their ip length: the fcs is never payload
+function automatic bytes_t cut_frame(bytes_t f, int keep);
+  bytes_t c;
+  for (int i = 0; i < keep; i++) c.push_back(f[i]);
+  for (int i = 0; i < 4; i++) c.push_back(8'($urandom));
+  return c;
+endfunction
+
+task automatic test_short_frame();
+  bytes_t p;
+  bytes_t f;
+
+  // ip length 40, 40 bytes and the fcs: the udp header ends at byte 41
+  for (int i = 0; i < 12; i++) p.push_back(8'($urandom));
+  f = model.build_frame(model.spec_rule(RuleFeedA), p);
+  model.add_frame(cut_frame(f, 40), 0, 3);
+  model.add_frame(cut_frame(f, 40), 1, 3);
+  model.add_frame(cut_frame(f, 41), 1, 3);
+
+  // payload start exactly at the fcs: a lookup and no message
+  model.add_frame(cut_frame(f, 42), 1, 3);
+
+  // the second message would end in the fcs, which arrives after the word holding the ip end
+  p.delete();
+  model.append(p, model.msg_feed(8'h41, 1, 8));
+  model.append(p, model.msg_feed(8'h41, 2, 14));
+  f = model.build_frame(model.spec_rule(RuleFeedA), p);
+  model.add_frame(cut_frame(f, 63), 1, 3);
+  model.add_frame(cut_frame(f, 64), 1, 3);
+
+  // both messages end before the fcs of a frame shorter than its ip length
+  p.delete();
+  model.append(p, model.msg_feed(8'h41, 1, 8));
+  model.append(p, model.msg_feed(8'h42, 3, 10));
+  for (int i = 0; i < 10; i++) p.push_back(8'hff);
+  f = model.build_frame(model.spec_rule(RuleFeedA), p);
+  model.add_frame(cut_frame(f, 60), 1, 3);
+
+  // the same on a vlan-tagged frame and at minimum gaps, then normal traffic
+  for (int i = 0; i < 20; i++) begin
+    hdr_spec_t h = model.spec_rule(RuleFeedA);
+    h.vlans = i % 3;
+    f = model.build_frame(h, model.feed_payload(2, 8, 12));
+    model.add_frame(cut_frame(f, 14 + 4 * h.vlans + 20 + 8 + $urandom_range(0, 24) - 4), i % 4 != 0,
+                    1);
+    model.udp_frame(RuleFeedB, model.feed_payload(3, 8, 16), 1, 1);
+  end
+  run_frames();
+endtask
+
 // throughput of six-byte messages and the latency of one-message frames
 task automatic test_perf();
   int r = RuleSmall;
@@ -366,6 +416,7 @@ task automatic run_test(string name);
     "tcp_random": test_tcp_random();
     "reset": test_reset();
     "perf": test_perf();
+    "short_frame": test_short_frame();
     default: begin
       model.check(0, {"unknown test ", name});
     end

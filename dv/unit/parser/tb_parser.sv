@@ -515,6 +515,8 @@ module tb_parser;
       int l4;
       int pstart;
       int pend;
+      int frame_end;
+      int ip_end;
       int sum;
       int rule;
       int tags = 0;
@@ -558,6 +560,12 @@ module tb_parser;
       l4 = l3 + hlen;
       pstart = l4 + ((proto == 6) ? 4 * (q[l4+12] >> 4) : 8);
       pend = l3 + {q[l3+2], q[l3+3]};
+      // the fcs is never payload, and headers that do not fit before it are bad
+      frame_end = q.size() - 4;
+      if (pstart > ((frame_end < pend) ? frame_end : pend)) begin
+        exp_cnt.bad_ip++;
+        return;
+      end
       req.port = PortW'(Port);
       req.src_ip = {q[l3+12], q[l3+13], q[l3+14], q[l3+15]};
       req.dst_ip = {q[l3+16], q[l3+17], q[l3+18], q[l3+19]};
@@ -573,6 +581,8 @@ module tb_parser;
         return;
       end
 
+      ip_end = pend;
+      if (frame_end < pend) pend = frame_end;
       if (proto == 17) begin
         klt_profile_t p = rules[rule].profile;
         int pos = pstart + int'(p.first_offset);
@@ -595,7 +605,7 @@ module tb_parser;
         exp_cnt = c;
         if (f.good) foreach (evs[i]) exp_events.push_back(evs[i]);
       end else begin
-        ref_tcp_segment(f, rule, q, l4, pstart, pend);
+        ref_tcp_segment(f, rule, q, l4, pstart, ip_end);
       end
     endfunction
 
