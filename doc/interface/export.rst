@@ -127,6 +127,20 @@ write response. A burst is issued only when all its entries are queued, so its
 data beats, which follow the bursts in issue order, never wait for an entry
 still to come.
 
+Because the data beats follow the issue order, a snapshot burst delays every
+burst issued after it. A snapshot burst is therefore issued only while all of
+the following hold:
+
+- the record queue holds fewer than 16 entries, including those of issued
+  bursts not yet sent;
+- at most one issued burst still has data beats to send;
+- no other snapshot burst is outstanding;
+- fewer than 15 bursts are outstanding.
+
+Records thus keep the write channel and 15 of the 16 outstanding bursts, and
+the snapshot takes the bandwidth that is left. A snapshot that waits too long
+is truncated by the histogram engine's export timeout.
+
 .. list-table::
    :header-rows: 1
    :widths: 22 78
@@ -158,8 +172,9 @@ still to come.
 The data beats of a burst may be presented before its address is accepted.
 Write responses of different rings may come in any order. Responses of one
 ring must come in issue order, as AXI requires for one ID. Record throughput
-at full load (0.76 beats per cycle) is sustained while write responses return
-within about 300 cycles of the last data beat.
+at full load (0.76 beats per cycle) is sustained, also while a snapshot is
+written, when write responses return within 250 cycles of the last data beat.
+This bound is an integration requirement.
 
 Write errors
 ------------
@@ -347,6 +362,12 @@ may be outstanding.
    * - bandwidth
      - records at 0.76 per cycle, write responses after 250 cycles, no record
        dropped
+   * - snap_load
+     - records at 0.76 per cycle and a snapshot beat offered every cycle,
+       memory always ready with write responses after 2 cycles, no record
+       dropped and snapshot entries written
+   * - snap_load_slow
+     - as snap_load with write responses after 250 cycles
    * - error
      - SLVERR on ring 0 stops it while the others run, restart by disable and
        enable, DECERR on ring 2
@@ -361,3 +382,26 @@ may be outstanding.
      - three resets in the middle of a burst with the memory model reset, a
        record in the first cycle after reset, then the quiesce sequence and a
        reset
+
+Results with seed 1 over 40,000 cycles:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - Test
+     - Records dropped
+     - Snapshot beats per cycle
+     - Record queue peak
+   * - bandwidth
+     - 0
+     - none offered
+     - 31
+   * - snap_load
+     - 0
+     - 0.24
+     - 29
+   * - snap_load_slow
+     - 0
+     - 0.06
+     - 39

@@ -42,6 +42,7 @@ module klt_export
       ((Cfg.RecordFifoDepth > Cfg.AlarmFifoDepth) ? Cfg.RecordFifoDepth : Cfg.AlarmFifoDepth) :
       ((SnapFifoDepth > Cfg.AlarmFifoDepth) ? SnapFifoDepth : Cfg.AlarmFifoDepth);
   localparam int unsigned FillW = $clog2(MaxFifoDepth + 1);
+  localparam int unsigned SnapOutstanding = 1;
   localparam int unsigned GatherWait = 8;
   localparam int unsigned LongWait = 64;
   localparam int unsigned WaitW = $clog2(LongWait + 1);
@@ -101,6 +102,7 @@ module klt_export
   // burst choice
   logic [NumRings-1:0][FillW-1:0] avail;
   logic [NumRings-1:0] want;
+  logic snap_gate;
   logic [NumRings-1:0] issue;
   logic issue_any;
   logic [RingW-1:0] issue_ring;
@@ -270,7 +272,8 @@ module klt_export
         full_q[r] <= 1'b0;
         space_base_q[r] <= '0;
       end else begin
-        limit_valid_q[r] <= !issue[r];
+        // a flush rewinds the issue index, so the limit computed from the old index is dropped
+        limit_valid_q[r] <= !issue[r] && !(flushing_q[r] && len_fill[r] == '0);
         limit_q[r] <= limit;
         full_q[r] <= (used == size);
         space_base_q[r] <= cfg_i.ring[r].consumer + size;
@@ -317,6 +320,14 @@ module klt_export
     assign b_hit[r] = b_fire && (b_ring == RingW'(r));
   end
 
+  // Data beats leave in issue order, so a snapshot burst delays every record burst behind it. A
+  // snapshot burst is issued only while the record queue holds less than a burst, at most one
+  // burst of data waits ahead and no other snapshot burst is outstanding, and it never takes the
+  // last free slot.
+  assign snap_gate = (fifo_fill[RingRecord] < FillW'(MaxBurst)) && (wcmd_fill <= OutstandingW'(1)) &&
+      (len_fill[RingSnap] < OutstandingW'(SnapOutstanding)) &&
+      (outstanding_q < OutstandingW'(MaxOutstanding - SnapOutstanding));
+
   // burst choice: a full burst at once, a partial one after a wait
   always_comb begin
     for (int r = 0; r < NumRings; r++) begin
@@ -333,7 +344,7 @@ module klt_export
         outstanding_q < OutstandingW'(MaxOutstanding)) begin
       if (want[RingAlarm]) issue[RingAlarm] = 1'b1;
       else if (want[RingRecord]) issue[RingRecord] = 1'b1;
-      else if (want[RingSnap]) issue[RingSnap] = 1'b1;
+      else if (want[RingSnap] && snap_gate) issue[RingSnap] = 1'b1;
     end
     issue_any  = |issue;
 

@@ -537,6 +537,16 @@ module tb_export;
     do_reset(4);
 
     case (test)
+      "carry": begin
+        // rings across 2^37, 2^38 and 2^40, where the upper address half takes the carry
+        setup_rings(64'h0000_001f_ffff_f800, 8, 64'h0000_003f_ffff_ff00, 6,
+                    64'h0000_00ff_ffff_ff80, 4);
+        run(30000);
+        drain_and_account(1'b1);
+        check(mem.exists(64'h0000_0020_0000_0000), "record ring written at 2^37");
+        check(mem.exists(64'h0000_0040_0000_0000), "snapshot ring written at 2^38");
+        check(mem.exists(64'h0000_0100_0000_0000), "alarm ring written at 2^40");
+      end
       "basic": begin
         run(30000);
         drain_and_account(1'b1);
@@ -553,13 +563,34 @@ module tb_export;
         aw_ready_pct = 100;
         w_ready_pct = 100;
         b_ready_lat_min = 250;
-        b_ready_lat_max = 250;
+        void'($value$plusargs("b_latency=%d", b_ready_lat_min));
+        b_ready_lat_max = b_ready_lat_min;
         run(40000);
         drain_and_account(1'b1);
         $display(
             "bandwidth: %0d records offered, %0d dropped, %0d beats, %0d bursts outstanding at most, record queue %0d at most",
             offered[0], drops[0], w_beats, max_outstanding, max_record_fill);
         check(drops[0] == 0, "no record dropped at 0.76 per cycle");
+      end
+      "snap_load", "snap_load_slow": begin
+        // records at 0.76 per cycle while a snapshot is offered every cycle
+        setup_rings(64'h0000_0001_0000_0000, 16, 64'h0000_0002_0000_0000, 14,
+                    64'h0000_0003_0000_0000, 8);
+        rec_permille = 760;
+        snap_permille = 1000;
+        alarm_permille = 1;
+        aw_ready_pct = 100;
+        w_ready_pct = 100;
+        b_ready_lat_min = (test == "snap_load") ? 2 : 250;
+        void'($value$plusargs("b_latency=%d", b_ready_lat_min));
+        b_ready_lat_max = b_ready_lat_min;
+        run(40000);
+        drain_and_account(1'b1);
+        $display(
+            "%s: %0d records offered, %0d dropped, %0d snapshot beats written, record queue %0d at most, %0d bursts outstanding at most",
+            test, offered[0], drops[0], consumed[1], max_record_fill, max_outstanding);
+        check(drops[0] == 0, "no record dropped while the snapshot runs");
+        check(consumed[1] > 1000, "the snapshot takes the bandwidth left");
       end
       "error": begin
         error_ring  = 0;
