@@ -207,6 +207,12 @@ Tests
        message named by the first alarm record (the 3,000th A/B sample) to
        ``irq_o``, which must be at most 98 cycles (96 plus the status and
        interrupt registers)
+   * - ``top_long_frame``
+     - 24 frames of 1,522 bytes (one VLAN tag, FCS included) on port 0, each
+       holding 245 six-byte updates after a 2-byte count, one every 2,000
+       cycles, while ports 1 to 7 carry back-to-back 64-byte frames: no late
+       event, no skew exclusion, no event FIFO, histogram or record drop, and
+       every record and counter as in the model
    * - ``top_reset_traffic``
      - reset in mid-traffic with the host memory reset alongside, an access in
        the first cycle after it, then new traffic compared in full

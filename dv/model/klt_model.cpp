@@ -118,17 +118,17 @@ i128 Model::incr_sum(i64 last) const {
 
 // internal time A(n) in 2^-32 ns
 i128 Model::fine(i64 n) const {
-  if (n <= 3) return 0;
-  i128 value = incr_sum(n - 5);
+  if (n <= TimeLag) return 0;
+  i128 value = incr_sum(n - TimeLag - 2);
   for (const Step &step : steps)
-    if (step.fire && (i64)step.fire + 4 <= n) value += step.offset << 16;
+    if (step.fire && (i64)step.fire + TimeLag + 1 <= n) value += step.offset << 16;
   return value;
 }
 
 unsigned Model::step_count(i64 n) const {
   unsigned count = 0;
   for (const Step &step : steps)
-    if (step.fire && (i64)step.fire + 4 <= n) count++;
+    if (step.fire && (i64)step.fire + TimeLag + 1 <= n) count++;
   return count;
 }
 
@@ -582,7 +582,7 @@ void Model::compute_boundaries(i64 end) {
     length = entry.second;
   }
   for (const Step &step : steps)
-    if (step.fire) recomputes.push_back({(i64)step.fire + 4, true, 0});
+    if (step.fire) recomputes.push_back({(i64)step.fire + TimeLag + 1, true, 0});
   std::stable_sort(recomputes.begin(), recomputes.end(), [](auto &a, auto &b) { return a.cycle < b.cycle; });
   recomputes.push_back({end, false, ~0ull});
 

@@ -25,6 +25,7 @@ constexpr int BinOverflow = 961;
 constexpr int TimeFrac = 16;
 constexpr int QFrac = 24;
 constexpr int Log2Frac = 18;
+constexpr int TimeLag = 4;  // cycles from an increment or step to the time it moves
 
 enum Kind { KindNone = 0, KindUpdate = 1, KindOrder = 2, KindAck = 3, KindFill = 4, KindSeqOnly = 5, KindToken = 7 };
 
@@ -309,7 +310,7 @@ class Model {
 
   // time base outputs in time base cycle n
   i128 now(i64 n) const { return fine(n) >> 16; }
-  i128 half_incr(i64 n) const { return n >= 3 ? (i128)(incr_at(n - 4) >> 17) : 0; }
+  i128 half_incr(i64 n) const { return n >= TimeLag ? (i128)(incr_at(n - TimeLag - 1) >> 17) : 0; }
   unsigned step_count(i64 n) const;
   i64 tb_cycle(u64 harness_cycle) const { return (i64)harness_cycle - (i64)cycle0; }
 

@@ -22,11 +22,13 @@ FILL = 0x46
 HEARTBEAT = 0x48
 UPDATE_LEN = 12
 ORDER_LEN = 20
+COMPACT_LEN = 6
 
 # lab addresses
 FEED_SRC = {"A": "10.0.0.1", "B": "10.0.0.2"}
 FEED_GROUP = {"A": "239.1.1.1", "B": "239.1.2.1"}
 FEED_DPORT = {"A": 6000, "B": 6001}
+COMPACT_DPORT = 6002
 CLIENT_IP = "10.1.0.1"
 EXCHANGE_IP = "10.2.0.1"
 CLIENT_PORT = 40000
@@ -39,6 +41,10 @@ def update_msg(channel, seq, length=UPDATE_LEN, kind=UPDATE):
     return head + bytes(length - len(head))
 
 
+def compact_msg(channel, seq):
+    return struct.pack(">HBBH", COMPACT_LEN, UPDATE, channel, seq & 0xFFFF)
+
+
 def order_msg(kind, channel, seq, order_id, length=ORDER_LEN):
     head = struct.pack(">HBBQQ", length, kind, channel, seq, order_id)
     return head + bytes(length - len(head))
@@ -48,13 +54,13 @@ def pad(frame):
     return frame + bytes(max(0, MIN_FRAME - len(frame)))
 
 
-def feed_frame(line, payload, vlan=None):
+def feed_frame(line, payload, vlan=None, dport=None):
     eth = Ether(src="02:00:00:00:0a:%02x" % (1 if line == "A" else 2),
                 dst="01:00:5e:01:01:01")
     if vlan is not None:
         eth = eth / Dot1Q(vlan=vlan)
     pkt = eth / IP(src=FEED_SRC[line], dst=FEED_GROUP[line], ttl=8) / \
-        UDP(sport=5000, dport=FEED_DPORT[line], chksum=0) / Raw(payload)
+        UDP(sport=5000, dport=dport or FEED_DPORT[line], chksum=0) / Raw(payload)
     return pad(bytes(pkt))
 
 
@@ -276,6 +282,23 @@ def full_load_frames(case, ports, per_port, start_ns=0, channels=4, seq_base=1):
 
 def case_full_load(case):
     full_load_frames(case, list(range(8)), 1500)
+
+
+def case_long_frame(case):
+    # run with the compact profile on port 0: a 2-byte count, then 245 six-byte
+    # updates, fill a 1,522-byte tagged frame (FCS included)
+    full_load_frames(case, list(range(1, 8)), 4600)
+    per_frame = 245
+    seq = 1
+    for n in range(24):
+        messages = b"".join(compact_msg(0, seq + i) for i in range(per_frame))
+        frame = feed_frame("A", struct.pack(">H", per_frame) + messages, vlan=100,
+                           dport=COMPACT_DPORT)
+        assert len(frame) == 1518
+        # one frame every 2,000 cycles: the merger releases one event per cycle
+        # and the seven short-frame ports already take two thirds of that
+        case.add(0, 1000 + 5120 * n + case.rng.randrange(0, 100), frame)
+        seq += per_frame
 
 
 def case_swap_load(case):

@@ -808,6 +808,75 @@ void test_full_load(Env &env) {
   traffic_test(env, "full_load", options);
 }
 
+// long frames of six-byte updates on port 0 among full load on the other ports
+void test_long_frame(Env &env) {
+  constexpr unsigned CompactProfile = 2, CompactRule = 4, CompactDport = 6002;
+  constexpr unsigned PerFrame = 245, FrameLength = 1522;
+  TrafficOptions options;
+  options.tune = [=](Env &e) {
+    kltm::Profile compact = e.cfg.profiles[0];
+    compact.first_offset = 2;
+    compact.seq = {4, 2, true};
+    compact.min_len = 6;
+    e.cfg.profiles[CompactProfile] = compact;
+
+    kltm::Rule rule = e.cfg.rules[0];
+    rule.port_mask = 0x01;
+    rule.dport = CompactDport;
+    rule.action.profile = CompactProfile;
+    e.cfg.rules[CompactRule] = rule;
+    e.cfg.port[0].max_len = FrameLength;
+  };
+  options.during = [](Env &e) {
+    std::printf("traffic starts in cycle %llu\n", (unsigned long long)e.traffic_start);
+  };
+  options.extra = [=](Env &e, std::vector<HostRecord> &host) {
+    Harness &h = *e.h;
+
+    // the stimulus as intended
+    u64 long_frames = 0;
+    for (const auto &frame : h.sent) {
+      if (frame.port != 0) continue;
+      long_frames++;
+      e.check.check(frame.bytes.size() == FrameLength, "port 0 frame of %zu bytes", frame.bytes.size());
+    }
+    e.check.check(long_frames >= 20, "%llu long frames sent", (unsigned long long)long_frames);
+    e.check.check(read_counter(h, KLT_CNT_FE(0, KLT_CNT_FE_FRAME)) == long_frames, "port 0 frame counter");
+    e.check.check(read_counter(h, KLT_CNT_PARSER(0, KLT_CNT_PARSER_MESSAGES)) == PerFrame * long_frames,
+                  "port 0 messages %u, expected %llu", read_counter(h, KLT_CNT_PARSER(0, KLT_CNT_PARSER_MESSAGES)),
+                  (unsigned long long)(PerFrame * long_frames));
+
+    // nothing late and nothing lost
+    e.check.check(read_counter(h, KLT_CNT_MERGER_LATE) == 0, "late events: %u", read_counter(h, KLT_CNT_MERGER_LATE));
+    e.check.check(read_counter(h, KLT_CNT_MERGER_SKEW_EXCLUDED) == 0, "skew exclusions: %u",
+                  read_counter(h, KLT_CNT_MERGER_SKEW_EXCLUDED));
+    for (unsigned n = 0; n < 8; n++) {
+      u32 drops = read_counter(h, KLT_CNT_PARSER(n, KLT_CNT_PARSER_FIFO_DROP));
+      e.check.check(drops == 0, "port %u event FIFO drops: %u", n, drops);
+      e.check.check(read_counter(h, KLT_CNT_FE(n, KLT_CNT_FE_OVERSIZE)) == 0, "port %u oversize frames", n);
+    }
+    for (unsigned s = 0; s < e.cfg.num_streams; s++)
+      e.check.check(read_counter(h, KLT_CNT_HIST_DROP(s)) == 0, "histogram drops on stream %u", s);
+    for (unsigned k = 0; k < 3; k++)
+      e.check.check(read_counter(h, KLT_CNT_EXPORT_DROP(k)) == 0, "ring %u drops", k);
+    e.check.check(h.read32(KLT_RING_PRODUCER(KLT_RING_RECORDS)) < (1u << RingSizeLog2[KLT_RING_RECORDS]),
+                  "record ring wrapped");
+
+    // every update of the long frames exported, and A/B pairs closed by port 1
+    u64 port0 = 0, measured = 0;
+    for (const HostRecord &r : host) {
+      if (r.port == 0) port0 += r.kind == kltm::KindUpdate && r.rule == CompactRule;
+      if (r.port == 1 && r.outcome == kltm::OutMeasured && r.stream == StreamAb) measured++;
+    }
+    e.check.check(port0 == PerFrame * long_frames, "%llu port 0 update records, expected %llu",
+                  (unsigned long long)port0, (unsigned long long)(PerFrame * long_frames));
+    e.check.check(measured > 0, "no A/B measurement against the long frames");
+    std::printf("long frames: %llu of %u messages, %zu records, %llu A/B measurements on port 1\n",
+                (unsigned long long)long_frames, PerFrame, host.size(), (unsigned long long)measured);
+  };
+  traffic_test(env, "long_frame", options);
+}
+
 // every measurement counted once, in the interval of its key
 void check_swap(Env &env, std::vector<HostRecord> &host, unsigned min_intervals) {
   env.check.check(env.model.boundary_keys.size() >= min_intervals, "model saw %zu boundaries, expected %u or more",
@@ -1044,6 +1113,7 @@ int main(int argc, char **argv) {
       {"negative_step", [&] { test_negative_step(env); }},
       {"order_before_b", [&] { test_order_before_b(env); }},
       {"full_load", [&] { test_full_load(env); }},
+      {"long_frame", [&] { test_long_frame(env); }},
       {"swap_inflight", [&] { test_swap(env, "swap_inflight", 1); }},
       {"apply", [&] { test_apply(env); }},
       {"ab_lead", [&] { test_ab_lead(env); }},
