@@ -586,6 +586,15 @@ module tb_regs;
     end
     check_all(1'b1);
 
+    // every word of the global and time base pages that no register occupies
+    for (int unsigned word = 0; word < 32'h400; word += 4) begin
+      if (!reg_index.exists(word)) begin
+        axil_read(word, data, resp);
+        check(resp == SlvErr && data == 0, $sformatf(
+              "unmapped read 0x%08x gave 0x%08x resp %0d", word, data, resp));
+      end
+    end
+
     // write and read meeting in one cycle
     max_delay = 0;
     fork
