@@ -11,7 +11,7 @@ include tools/tools.mk
 
 LINT_WAIVERS := rtl/lint_waivers.vlt
 
-.PHONY: all lint lint-verilator lint-slang test elab coverage clean
+.PHONY: all lint lint-verilator lint-slang test elab coverage coverage-report clean
 
 all: lint test elab
 
@@ -30,11 +30,16 @@ lint-slang:
 	slang -f $(FILELIST) --top $(TOP) $(SLANG_FLAGS)
 	slang -f $(FILELIST) --top $(TOP) $(SLANG_FLAGS) -DKLT_REDUCED
 
+# COVERAGE=1 builds with line and branch coverage and writes one data file per test
 test:
-	python3 dv/run_tests.py --seed $(SEED) -k '$(TESTS)' $(addprefix --area ,$(AREA))
+	$(if $(COVERAGE),rm -rf build/test/cov)
+	python3 dv/run_tests.py --seed $(SEED) -k '$(TESTS)' $(addprefix --area ,$(AREA)) $(if $(COVERAGE),--coverage)
 
 coverage:
-	python3 dv/run_tests.py --seed $(SEED) --coverage -k '$(TESTS)'
+	$(MAKE) test COVERAGE=1
+	$(MAKE) coverage-report
+
+coverage-report:
 	python3 dv/coverage_report.py build/test/cov
 
 elab:

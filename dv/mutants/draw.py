@@ -81,8 +81,6 @@ def applies(name, pattern, code):
         return False
     if name == "drop-not" and "rst_ni" in code:
         return False
-    if name == "drop-not" and "rst_ni" in code:
-        return False
     return re.search(pattern, code) is not None
 
 
@@ -103,7 +101,9 @@ def main():
     ap.add_argument("--seed", default="kiskadee-ltap")
     opts = ap.parse_args()
     existing = TABLE.read_text().splitlines() if TABLE.exists() else []
-    taken = {tuple(line.split("\t")[1:3]) for line in existing[1:]}
+    comments = [line for line in existing if line.startswith("#")]
+    body = [line for line in existing if line.strip() and not line.startswith("#")]
+    taken = {tuple(line.split("\t")[1:3]) for line in body[1:]}
     pool = [r for r in candidates() if (r[0], str(r[1])) not in taken]
     picked = []
     work = ROOT / "build" / "mutants"
@@ -118,7 +118,9 @@ def main():
         for row in out.stdout.splitlines():
             path, number = row.split("\t")
             picked.append((path, int(number), kind))
-    rows = existing or ["id\tfile\tline\tkind\toperator\told\tnew\ttest"]
+    comments = comments or ["# deliberate test bugs, each applied by run.py to a copy of the design "
+                            "and never to rtl/ itself"]
+    rows = body or ["id\tfile\tline\tkind\toperator\told\tnew\ttest"]
     next_id = len(rows)
     for path, number, kind in picked:
         text = (ROOT / path).read_text().splitlines()[number - 1]
@@ -126,7 +128,7 @@ def main():
         rows.append("\t".join([f"m{next_id:02d}", path, str(number), kind, name,
                                text.strip(), new.strip(), "-"]))
         next_id += 1
-    TABLE.write_text("\n".join(rows) + "\n")
+    TABLE.write_text("\n".join(comments + rows) + "\n")
     print(f"{len(picked)} rows added to {TABLE.relative_to(ROOT)}")
 
 

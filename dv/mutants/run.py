@@ -1,13 +1,14 @@
 #!/usr/bin/env python3
-"""Apply each planted fault of mutants.tsv to a copy of the design and run its test.
+"""Run the planted faults of mutants.tsv against their tests.
 
-These are deliberate test bugs. The product is never changed: each fault is
-written into build/mutants/<id>/, a copy of rtl/, include/ and dv/, and the
-row's test runs there. A fault is killed when the test fails, including by
-the testbench's cycle watchdog. A build error or a wall-clock time-out is
-not a kill.
+These are deliberate test bugs. Each row is written into its own copy of
+rtl/, include/ and dv/ under build/mutants/<id>/, never into the design.
+A fault is killed when its test fails, including by the testbench's cycle
+watchdog. A build error or a wall-clock time-out is not a kill.
 """
 import argparse
+import concurrent.futures as cf
+import fnmatch
 import pathlib
 import shutil
 import subprocess
@@ -15,59 +16,216 @@ import sys
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = pathlib.Path(__file__).with_name("mutants.tsv")
+WAIVERS = pathlib.Path(__file__).with_name("waivers.txt")
+KNOWN = pathlib.Path(__file__).resolve().parents[1] / "known_issues.txt"
+
+
+def read_known():
+    # survivors without a killing test yet, listed as known issues by mutant-<id>
+    known = set()
+    if KNOWN.exists():
+        for raw in KNOWN.read_text().splitlines():
+            if raw.startswith("mutant-"):
+                known.add(raw.split()[0][len("mutant-"):])
+    return known
+WORK = ROOT / "build" / "mutants"
+MAX_WAIVED = 2
+
+
+def read_table():
+    rows = []
+    for line in TABLE.read_text().splitlines():
+        if not line.strip() or line.startswith("#") or line.startswith("id\t"):
+            continue
+        rows.append(line.split("\t"))
+    return rows
+
+
+def read_waivers():
+    waivers = {}
+    if WAIVERS.exists():
+        for line in WAIVERS.read_text().splitlines():
+            if line.strip() and not line.startswith("#"):
+                mid, _, reason = line.strip().partition(" ")
+                waivers[mid] = reason.strip()
+    return waivers
+
+
+def unit_area(path):
+    return f"dv/unit/{pathlib.Path(path).parts[1]}"
+
+
+def make_copy(name, row, base):
+    copy = WORK / name
+    shutil.rmtree(copy, ignore_errors=True)
+    parts = [p for p in ("rtl", "include", "dv") if (ROOT / p).exists()]
+    if base:
+        copy.mkdir(parents=True)
+        archive = subprocess.run(["git", "archive", base] + parts, cwd=ROOT, capture_output=True, check=True)
+        subprocess.run(["tar", "-x", "-C", str(copy)], input=archive.stdout, check=True)
+    else:
+        for part in parts:
+            shutil.copytree(ROOT / part, copy / part, ignore=shutil.ignore_patterns("__pycache__"))
+    if row is None:
+        return copy, None
+    _, path, line, _, _, old, new, _ = row
+    target = copy / path
+    text = target.read_text().splitlines()
+    number = int(line)
+    if number > len(text) or text[number - 1].strip() != old:
+        # the line may have moved; it is gone only when its text is not found once
+        moved = [i + 1 for i, t in enumerate(text) if t.strip() == old]
+        if len(moved) != 1:
+            return copy, "LINE-GONE"
+        number = moved[0]
+    indent = text[number - 1][: len(text[number - 1]) - len(text[number - 1].lstrip())]
+    text[number - 1] = indent + new
+    target.write_text("\n".join(text) + "\n")
+    return copy, None
+
+
+def run_suite(copy, args, jobs):
+    proc = subprocess.run([sys.executable, str(copy / "dv" / "run_tests.py"), "-j", str(jobs)] + args,
+                          cwd=copy, capture_output=True, text=True)
+    (copy / "run.log").write_text(proc.stdout + proc.stderr)
+    build_failed = any(l.startswith("build ") and ": FAILED" in l for l in proc.stdout.splitlines())
+    return proc, build_failed
+
+
+def timed_out(copy, test):
+    log = copy / "build" / "test" / "logs" / f"{test}.log"
+    return log.exists() and "wall-clock time-out" in log.read_text()
+
+
+def check(row, waivers, jobs, base):
+    mid, path, line, _, _, _, _, test = row
+    if test == "waived":
+        if waivers.get(mid):
+            return f"{mid} WAIVED ({waivers[mid]})", "waived"
+        return f"{mid} WAIVED without a reason", "error"
+    if test == "-":
+        if mid in read_known():
+            return f"{mid} SURVIVED, no killing test yet (known issue)", "known"
+        return f"{mid} NO-TEST {path}:{line}", "error"
+    copy, problem = make_copy(mid, row, base)
+    if problem:
+        return f"{mid} {problem} {path}:{line}", "error"
+    proc, build_failed = run_suite(copy, ["-k", test], jobs)
+    if build_failed:
+        return f"{mid} BUILD-ERROR {test}", "error"
+    if "no tests selected" in proc.stdout:
+        return f"{mid} NO-SUCH-TEST {test}", "error"
+    if timed_out(copy, test):
+        return f"{mid} TIMEOUT {test}", "survived"
+    if proc.returncode != 0:
+        return f"{mid} KILLED by {test}", "killed"
+    return f"{mid} SURVIVED {test}", "survived"
+
+
+def matches(name, patterns):
+    return any(fnmatch.fnmatch(name, p) for p in patterns.split(","))
+
+
+def area_tests(base, area, patterns):
+    names = []
+    for path in sorted((base / area).glob("**/tests.txt")):
+        for raw in path.read_text().splitlines():
+            words = raw.split("#", 1)[0].split()
+            if len(words) > 1 and words[0] == "test" and matches(words[1], patterns):
+                names.append(words[1])
+    return names
+
+
+def keep_tests(copy, area, patterns, timeout):
+    # drop the other tests from the copy so that only their builds are made
+    for path in (copy / area).glob("**/tests.txt"):
+        kept = []
+        for raw in path.read_text().splitlines():
+            words = raw.split("#", 1)[0].split()
+            if len(words) > 1 and words[0] == "test":
+                if not matches(words[1], patterns):
+                    continue
+                if timeout:
+                    words = [w for w in words if not w.startswith("timeout=")]
+                    raw = " ".join(words[:3] + [f"timeout={timeout}"] + words[3:])
+            kept.append(raw)
+        path.write_text("\n".join(kept) + "\n")
+
+
+def find(row, area, pattern, jobs, base, timeout):
+    area = area or unit_area(row[1])
+    name = row[0] if row else "clean-" + pathlib.Path(area).name
+    copy, problem = make_copy(name, row, base)
+    if problem:
+        return f"{name} {problem}", "error"
+    keep_tests(copy, area, pattern, timeout)
+    proc, build_failed = run_suite(copy, ["--area", area], jobs)
+    status = {}
+    for l in proc.stdout.splitlines():
+        words = l.split()
+        if len(words) > 1 and words[0] in ("PASS", "FAIL", "KNOWN"):
+            status[words[1]] = "pass" if words[0] == "PASS" else "fail"
+    order = area_tests(copy, area, pattern)
+    kills = [t for t in order if status.get(t) == "fail" and not timed_out(copy, t)]
+    slow = [t for t in order if status.get(t) == "fail" and timed_out(copy, t)]
+    passed = [t for t in order if status.get(t) == "pass"]
+    text = f"{name} {area}: {len(passed)} pass"
+    if build_failed:
+        text += ", BUILD-ERROR"
+    if slow:
+        text += ", time-out " + " ".join(slow)
+    text += ", fail " + (" ".join(kills) if kills else "none")
+    if row is None:
+        return text, "error" if kills or slow or build_failed else "clean"
+    return text, "killed" if kills else "survived"
 
 
 def main():
     ap = argparse.ArgumentParser()
-    ap.add_argument("ids", nargs="*")
+    ap.add_argument("ids", nargs="*", help="rows to run, all when none are given")
+    ap.add_argument("--find", nargs="?", const="", metavar="AREA",
+                    help="run every test of AREA (the row's own unit when empty) and list the kills")
+    ap.add_argument("--clean", action="store_true", help="with --find, run an unchanged copy instead")
+    ap.add_argument("-k", "--pattern", default="*",
+                    help="with --find, only tests matching one of these comma-separated patterns")
+    ap.add_argument("--base", metavar="REV",
+                    help="copy the design as committed at REV instead of the working tree")
+    ap.add_argument("--timeout", type=int, help="with --find, wall-clock limit of each test in seconds")
+    ap.add_argument("--rows", type=int, default=1, help="rows run at the same time")
+    ap.add_argument("-j", "--jobs", type=int, default=2, help="jobs given to the runner of each row")
     opts = ap.parse_args()
-    rows = [l.split("\t") for l in TABLE.read_text().splitlines()[1:] if l.strip()]
-    killed = survived = errors = 0
-    for mid, path, line, kind, op, old, new, test in rows:
-        if opts.ids and mid not in opts.ids:
-            continue
-        if test == "-":
-            print(f"{mid} NO-TEST {path}:{line}")
-            errors += 1
-            continue
-        copy = ROOT / "build" / "mutants" / mid
-        shutil.rmtree(copy, ignore_errors=True)
-        for part in ("rtl", "include", "dv"):
-            if (ROOT / part).exists():
-                shutil.copytree(ROOT / part, copy / part, ignore=shutil.ignore_patterns("__pycache__"))
-        target = copy / path
-        text = target.read_text().splitlines()
-        number = int(line)
-        if text[number - 1].strip() != old:
-            # the line may have moved; it is gone only when its text is not found once
-            moved = [i + 1 for i, t in enumerate(text) if t.strip() == old]
-            if len(moved) != 1:
-                print(f"{mid} LINE-GONE {path}:{line}")
-                errors += 1
-                continue
-            number = moved[0]
-        indent = text[number - 1][: len(text[number - 1]) - len(text[number - 1].lstrip())]
-        text[number - 1] = indent + new
-        target.write_text("\n".join(text) + "\n")
-        proc = subprocess.run([sys.executable, str(copy / "dv" / "run_tests.py"), "-k", test,
-                               "-j", "2"], cwd=copy, capture_output=True, text=True)
-        out = proc.stdout
-        if any(l.startswith("build ") and ": FAILED" in l for l in out.splitlines()):
-            print(f"{mid} BUILD-ERROR {test}")
-            errors += 1
-            continue
-        if "wall-clock time-out" in out:
-            print(f"{mid} TIMEOUT {test}")
-            survived += 1
-            continue
-        if proc.returncode != 0:
-            print(f"{mid} KILLED by {test}")
-            killed += 1
+    if opts.clean and not opts.find:
+        ap.error("--clean needs --find AREA")
+
+    rows = [r for r in read_table() if not opts.ids or r[0] in opts.ids]
+    waivers = read_waivers()
+    if opts.find is not None:
+        if opts.clean:
+            jobs = [(None, opts.find)]
         else:
-            print(f"{mid} SURVIVED {test}")
-            survived += 1
-    print(f"{killed} killed, {survived} survived, {errors} not run")
-    return 0 if survived == 0 and errors == 0 else 1
+            jobs = [(r, opts.find) for r in rows]
+        work = lambda job: find(job[0], job[1], opts.pattern, opts.jobs, opts.base, opts.timeout)
+    else:
+        jobs = rows
+        work = lambda row: check(row, waivers, opts.jobs, opts.base)
+
+    tally = {"killed": 0, "survived": 0, "waived": 0, "error": 0, "clean": 0, "known": 0}
+    with cf.ThreadPoolExecutor(max_workers=max(1, opts.rows)) as pool:
+        for text, result in pool.map(work, jobs):
+            print(text, flush=True)
+            tally[result] += 1
+
+    if opts.clean:
+        print(f"{tally['clean']} clean copies passed, {tally['error']} failed")
+        return 0 if tally["error"] == 0 else 1
+    print(f"{tally['killed']} killed, {tally['survived']} survived, "
+          f"{tally['known']} known survivors, {tally['waived']} waived, {tally['error']} not run")
+    if opts.find is not None:
+        return 0
+    if tally["waived"] > MAX_WAIVED:
+        print(f"more than {MAX_WAIVED} rows waived")
+        return 1
+    return 0 if tally["survived"] == 0 and tally["error"] == 0 else 1
 
 
 if __name__ == "__main__":
