@@ -9,7 +9,10 @@ them with ``verilator_coverage``, removes the lines listed in
 Hits of one line, block and branch are added over every instance and every
 build of a module (full size, reduced size and the register-file models), as
 lcov merges them. The target is 90% of lines and 90% of branches. A test that
-fails writes no coverage data, so its hits are not counted.
+fails writes no coverage data, so its hits are not counted. The top-level
+harness build is marked ``nocov`` in its test list and is not instrumented,
+because its coverage build takes over 20 minutes to compile, so the figures
+come from the unit testbenches and the proof twins.
 
 Results
 -------

@@ -2,7 +2,7 @@
 """Build and run the testbenches listed in dv/**/tests.txt with Verilator.
 
 A tests.txt holds two kinds of lines:
-  build <name> <verilator arguments and C++ sources>
+  build <name> [nocov] <verilator arguments and C++ sources>
   test  <name> <build> [timeout=<s>] [plusargs...]
 A test passes when it exits 0, prints 'TEST PASSED' and prints no
 '%Error' or failed assertion. Tests named in dv/known_issues.txt are run
@@ -37,7 +37,9 @@ def read_lists(areas):
                 continue
             words = shlex.split(line)
             if words[0] == "build":
-                builds[words[1]] = (path.parent, words[2:])
+                # 'nocov' keeps a build out of coverage collection
+                nocov = len(words) > 2 and words[2] == "nocov"
+                builds[words[1]] = (path.parent, words[3:] if nocov else words[2:], nocov)
             elif words[0] == "test":
                 tests.append((words[1], words[2], words[3:]))
             else:
@@ -57,7 +59,8 @@ def known_issues():
     return known
 
 
-def build(name, where, args, coverage):
+def build(name, where, args, nocov, coverage):
+    coverage = coverage and not nocov
     out = BUILD / name
     out.mkdir(parents=True, exist_ok=True)
     sources = [a for a in args if a.endswith((".cpp", ".cc"))]

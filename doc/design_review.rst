@@ -1,0 +1,190 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who had no part
+in it, from the requirements and the plan alone. Each finding below is a
+concrete case that broke the plan. The plan was changed as stated, and the last
+column names the test or run that covers the case. A second review of the plan
+added the findings SR-1 to SR-6.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 30 9 30 23
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - Two back-to-back TCP segments of one session on one port. The second
+       segment's lookup reads the stream state before the first commits, sees
+       a false gap, drops the carry and misframes.
+     - critical
+     - A TCP rule names exactly one port. Extraction waits for the commit of
+       the port's earlier frames of the same rule and uses the committed state.
+     - parser_tcp_dr1 (back-to-back segments at minimum gap with a carried message, segment n bad), top_tcp_back_to_back
+   * - DR-2
+     - Full load on 64 streams with 1 ms intervals. Markers restarting at each
+       swap climbed one bin per probe, probes took update slots, the queue
+       overflowed and the latency target was missed.
+     - critical
+     - Probes use only free slots and never delay an update. Markers keep
+       their positions across a swap with zero cached counts.
+     - klt_hist_engine_probes (probes offered every cycle at full load, update latency constant), top_swap_load
+   * - DR-3
+     - 10,000 samples at or below bin 400, p99 threshold at bin 405, then 102
+       samples at bin 500. The exact p99 reaches bin 500 on the 102nd update
+       but a one-bin marker is far behind, so the alarm is late.
+     - critical
+     - Alarms fire from exact threshold markers compared with the rank after
+       every update, with a second marker at the hysteresis bin.
+     - klt_pct_tracker_dr3 (alarm on exactly the 102nd update at bin 500)
+   * - DR-4
+     - At 1 ms intervals and full load, measurements whose messages preceded
+       the boundary were counted in the next interval, a stream reassigned at
+       the boundary got old samples, and a late TCP write-back overwrote a
+       reset state.
+     - major
+     - The boundary key is a token released in key order. Rules are selected
+       by frame key. Rule generations drop stale write-backs. Each histogram
+       copy keeps its own percentiles.
+     - top_swap_inflight, top_apply, flow_boundary, klt_hist_engine_swap
+   * - DR-5
+     - A leads by 300 ns on 90% of messages and B by 40 ns on 10%. Binning the
+       loser's lag gave +40 ns for the B-leads samples, and a correction on A
+       made the lag negative and unbinned.
+     - major
+     - d = t_B - t_A from corrected times. A negative d is counted as the
+       stream's negative and its magnitude binned in an optional B-leads
+       stream. The sign credits the win count.
+     - tables_ab_mixed, top_ab_lead
+   * - DR-6
+     - 100 updates on A, then on B, and one order gave 101 records. The first
+       arrivals never reached the host.
+     - major
+     - One record per merged message with its outcome, enabled per kind and
+       outcome.
+     - every top-level traffic test compares the record ring with the model message for message; top_feed_mix
+   * - DR-7
+     - A -1 s step made every stored age negative, an entry 2^40 ns old read
+       as 300 ns old, and a B copy 16K messages late overwrote a newer entry.
+     - critical
+     - Ages in tap time from age stamps, a scrub in idle slots, and first
+       arrivals written only over invalid, aged or older-tag entries.
+     - tables_wrap, tables_aging, tables_negative, top_negative_step, top_seq_wrap, top_aging
+   * - DR-8
+     - A reset in mid-burst left the interconnect expecting the rest of the
+       old burst.
+     - critical
+     - ``rst_ni`` is also ARESETn of both AXI interfaces. Software quiesces
+       the DMA before a reset of the block alone.
+     - export_reset, top_reset_traffic, regs_reset (access in the first cycle after reset)
+   * - DR-9
+     - No mapped event for 3 s. The last released key left the comparison
+       window and events were released in commit order.
+     - major
+     - The last released key is raised to the minimum watermark every cycle.
+     - merger_gap (tap time advanced by 3 x 2^30 columns)
+   * - DR-10
+     - Read-modify-write tables need 1R1W RAMs that the platform offers only
+       as 128x64 register files.
+     - critical
+     - The wrapper tiles register files with a registered read mux, and the
+       budget counts two-cycle reads.
+     - ram_tiled (tiled macros against the behavioural model), make synth (tile count and read-path timing)
+   * - DR-11
+     - L = 1024 ns landed in bin 320, because vectoring never rotates by zero,
+       and samples near every sub-bin edge landed one bin off.
+     - major
+     - The CORDIC's sub-bin is corrected against a table of the 32 exact edges.
+     - klt_binner_powers, klt_binner_edges, klt_binner_sweep, top_pow2
+   * - DR-12
+     - Partial fills were counted as duplicates.
+     - minor
+     - Later fills count as subsequent fills.
+     - tables_fills
+   * - DR-13
+     - A change of static correction made a port's timestamps decrease.
+     - minor
+     - The correction is writable only while the port is disabled.
+     - fe_correction, regs_corr
+   * - DR-14
+     - Clearing a counter by a write lost increments between read and write.
+     - minor
+     - A write subtracts the written value, saturating at zero.
+     - regs_counters
+   * - DR-15
+     - 1,522-byte frames of 6-byte messages outlasted the skew.
+     - minor
+     - The skew is 384 cycles. Longer frames may be released late and are
+       counted.
+     - top_long_frame, which fails (see the known issues)
+   * - DR-16
+     - Samples 310, 310, 300, 300 at p50 allowed several marker bins.
+     - minor
+     - One rule, cum(m-1) < qN <= cum(m), for scan, tracker and model.
+     - klt_hist_engine_dr16, klt_pct_tracker_dr16
+   * - DR-17
+     - Eight outstanding bursts capped record bandwidth.
+     - minor
+     - 16 outstanding bursts, and an integration bound on write response
+       latency.
+     - export_bandwidth (0.76 records per cycle, 250-cycle responses, no drop)
+   * - DR-18
+     - A resync after a TCP gap could lock onto a byte in mid-message.
+     - minor
+     - A resync is accepted only when message lengths chain exactly to the
+       segment end.
+     - parser_tcp_seq, parser_tcp_random (resync accepted and refused)
+   * - SR-1
+     - q = 0.99, threshold 1 us, minimum count 100, every latency 2 us. The
+       percentile reaches the threshold at the first sample, when the count is
+       below the minimum, and no later transition occurs, so the slowest
+       stream never alarms.
+     - major
+     - An armed flag per percentile. The alarm fires when armed, at or above
+       the threshold and at or above the minimum count. Firing disarms, and
+       the hysteresis or a new interval re-arms.
+     - klt_pct_tracker_slow (alarm at exactly the minimum count)
+   * - SR-2
+     - B's port has a -100 ns correction. An update arrives on A at 1000 ns
+       and on B at 1050 ns (950 corrected). A stays stored, and an order at
+       1400 ns measures 400 ns instead of 450 ns.
+     - major
+     - When the second copy has an earlier corrected time, it replaces the
+       stored time and line.
+     - tables_ab_mixed (correction that reverses arrival order), top_ab_lead
+   * - SR-3
+     - A -5 us step just after a boundary brings the time back to the same
+       boundary about 1,950 cycles later, and the engine swaps back to a copy
+       the scan has not cleared.
+     - major
+     - The time base ignores a boundary fewer than 262,144 cycles of tap time
+       after the last accepted one, and counts it.
+     - timebase_spacing, timebase_step_boundary
+   * - SR-4
+     - On one port, a 1,460-byte segment of rule R, a 64-byte frame of rule S
+       and a 64-byte frame of R. The third frame's lookup precedes the first
+       frame's commit, and the wait applied only to the previous frame.
+     - major
+     - The wait covers every earlier uncommitted frame of the port with the
+       same rule.
+     - parser_tcp_dr1 (1,460-byte segment of rule R, 64-byte frame of rule S, then R)
+   * - SR-5
+     - A slot holds sequence 5 and an order cites the lost sequence 16,389 on
+       the same slot, reported missing where the requirements ask for
+       expired. An entry just past its age limit reported expired or missing
+       depending on where the scrub was.
+     - major
+     - The scrub marks entries expired and keeps their tags and keys. Any
+       other tag reports expired, and missing is left for entries never
+       written.
+     - tables_wrap, tables_scrub_hazard, tables_order_scrub_hazard, tables_aging, top_seq_wrap
+   * - SR-6
+     - A feed numbers administrative messages that the profile does not map.
+       Skipping them counted a gap for every one.
+     - major
+     - On feed rules an unmapped message becomes a sequence-only event that
+       takes part in gap and duplicate tracking and closes no measurement.
+     - tables_seq_only, parser_basic (unmapped feed type), parser_udp_random
