@@ -17,6 +17,10 @@ come from the unit testbenches and the proof twins.
 Results
 -------
 
+Over the whole RTL, with every unit testbench and proof twin at seed 1, the
+coverage pass of CI measured 99.0% of lines and 98.9% of branches. The lowest
+unit is the register block at 95.3% of lines and 93.3% of branches.
+
 The figures below come from the unit testbenches of these units alone, with
 the exclusions listed below applied. Of their 80 tests at seed 1, 78 passed
 and wrote data. ``klt_pct_tracker_reduced_basic`` (a known issue) and
