@@ -90,42 +90,28 @@ module klt_feed_store
     logic earlier;
   } assess_t;
 
-  // init sweep
-  logic init_done_q;
-  logic [IndexW-1:0] init_index_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      init_done_q  <= 1'b0;
-      init_index_q <= '0;
-    end else if (!init_done_q) begin
-      init_index_q <= init_index_q + 1'b1;
-      if (init_index_q == IndexW'(Depth - 1)) init_done_q <= 1'b1;
-    end
-  end
-
-  assign init_done_o = init_done_q;
-
-  // scrub walk, one entry per idle slot
+  // init sweep and scrub walk, one entry per idle slot
+  logic init_done;
+  logic [IndexW-1:0] init_index;
   logic scrub_slot;
-  logic [IndexW-1:0] scrub_index_q;
-  logic [ChannelW-1:0] scrub_channel_q;
+  logic [IndexW-1:0] scrub_index;
+  logic [ChannelW-1:0] scrub_channel;
 
-  assign scrub_slot = init_done_q && !in_valid_i;
+  klt_table_walk #(
+      .Rows   (Depth),
+      .Columns(NumChannels)
+  ) u_walk (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .busy_i        (in_valid_i),
+      .init_done_o   (init_done),
+      .init_row_o    (init_index),
+      .scrub_o       (scrub_slot),
+      .scrub_row_o   (scrub_index),
+      .scrub_column_o(scrub_channel)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      scrub_index_q   <= '0;
-      scrub_channel_q <= '0;
-    end else if (scrub_slot) begin
-      if (scrub_channel_q == ChannelW'(NumChannels - 1)) begin
-        scrub_channel_q <= '0;
-        scrub_index_q   <= scrub_index_q + 1'b1;
-      end else begin
-        scrub_channel_q <= scrub_channel_q + 1'b1;
-      end
-    end
-  end
+  assign init_done_o = init_done;
 
   // classify the incoming slot
   slot_t slot_in;
@@ -151,8 +137,8 @@ module klt_feed_store
     end
     if (scrub_slot) begin
       slot_in.op = OpScrub;
-      slot_in.channel = scrub_channel_q;
-      slot_in.index = scrub_index_q;
+      slot_in.channel = scrub_channel;
+      slot_in.index = scrub_index;
     end
   end
 
@@ -167,9 +153,9 @@ module klt_feed_store
     logic [EntryW-1:0] write_data;
 
     assign read = (slot_in.op != OpPass) && (slot_in.channel == ChannelW'(c));
-    assign write = !init_done_q || (write_q.write && (write_q.channel == ChannelW'(c)));
-    assign write_index = init_done_q ? write_q.index : init_index_q;
-    assign write_data = init_done_q ? write_q.entry : '0;
+    assign write = !init_done || (write_q.write && (write_q.channel == ChannelW'(c)));
+    assign write_index = init_done ? write_q.index : init_index;
+    assign write_data = init_done ? write_q.entry : '0;
 
     klt_ram_1r1w #(
         .Depth(Depth),
@@ -380,9 +366,9 @@ module klt_feed_store
       tracking_q <= '0;
     end else begin
       write_q <= write_d;
-      write_q.write <= write_d.write && init_done_q;
-      raised_q <= raise && init_done_q;
-      if (raise && init_done_q) tracking_q[current.channel] <= 1'b1;
+      write_q.write <= write_d.write && init_done;
+      raised_q <= raise && init_done;
+      if (raise && init_done) tracking_q[current.channel] <= 1'b1;
     end
   end
 
@@ -465,8 +451,7 @@ module klt_feed_store
 `ifndef SYNTHESIS
   // traffic only after the init sweep, and one write per cycle at most
   a_no_event_in_init :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !init_done_q |-> !in_valid_i || in_i.token);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !init_done |-> !in_valid_i || in_i.token);
   a_scrub_only_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) slot_in.op == OpScrub |-> !in_valid_i);
   a_fixed_latency :
@@ -479,7 +464,7 @@ module klt_feed_store
       out_valid_o && out_o.meas_valid |->
       out_o.merged.event_data.kind inside {KindUpdate, KindOrder});
   a_write_after_init :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) write_q.write |-> init_done_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) write_q.write |-> init_done);
 `endif
 
 endmodule

@@ -97,42 +97,28 @@ module klt_order_table
     return folded;
   endfunction
 
-  // init sweep
-  logic init_done_q;
-  logic [SetW-1:0] init_set_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      init_done_q <= 1'b0;
-      init_set_q  <= '0;
-    end else if (!init_done_q) begin
-      init_set_q <= init_set_q + 1'b1;
-      if (init_set_q == SetW'(Sets - 1)) init_done_q <= 1'b1;
-    end
-  end
-
-  assign init_done_o = init_done_q;
-
-  // scrub walk, one way per idle slot
+  // init sweep and scrub walk, one way per idle slot
+  logic init_done;
+  logic [SetW-1:0] init_set;
   logic scrub_slot;
-  logic [SetW-1:0] scrub_set_q;
-  logic [WayW-1:0] scrub_way_q;
+  logic [SetW-1:0] scrub_set;
+  logic [WayW-1:0] scrub_way;
 
-  assign scrub_slot = init_done_q && !in_valid_i;
+  klt_table_walk #(
+      .Rows   (Sets),
+      .Columns(Ways)
+  ) u_walk (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .busy_i        (in_valid_i),
+      .init_done_o   (init_done),
+      .init_row_o    (init_set),
+      .scrub_o       (scrub_slot),
+      .scrub_row_o   (scrub_set),
+      .scrub_column_o(scrub_way)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      scrub_set_q <= '0;
-      scrub_way_q <= '0;
-    end else if (scrub_slot) begin
-      if (scrub_way_q == WayW'(Ways - 1)) begin
-        scrub_way_q <= '0;
-        scrub_set_q <= scrub_set_q + 1'b1;
-      end else begin
-        scrub_way_q <= scrub_way_q + 1'b1;
-      end
-    end
-  end
+  assign init_done_o = init_done;
 
   // classify the incoming slot
   slot_t slot_in;
@@ -155,8 +141,8 @@ module klt_order_table
     end
     if (scrub_slot) begin
       slot_in.op  = OpScrub;
-      slot_in.set = scrub_set_q;
-      slot_in.way = scrub_way_q;
+      slot_in.set = scrub_set;
+      slot_in.way = scrub_way;
     end
   end
 
@@ -169,9 +155,9 @@ module klt_order_table
     logic [SetW-1:0] write_set;
     logic [EntryW-1:0] write_data;
 
-    assign write = !init_done_q || (write_q.write && (write_q.way == WayW'(w)));
-    assign write_set = init_done_q ? write_q.set : init_set_q;
-    assign write_data = init_done_q ? write_q.entry : '0;
+    assign write = !init_done || (write_q.write && (write_q.way == WayW'(w)));
+    assign write_set = init_done ? write_q.set : init_set;
+    assign write_data = init_done ? write_q.entry : '0;
 
     klt_ram_1r1w #(
         .Depth(Sets),
@@ -339,7 +325,7 @@ module klt_order_table
       write_q <= '0;
     end else begin
       write_q <= write_d;
-      write_q.write <= write_d.write && init_done_q;
+      write_q.write <= write_d.write && init_done;
     end
   end
 
@@ -482,7 +468,7 @@ module klt_order_table
   // traffic only after the init sweep, fixed latency, tokens in order without a record
   a_no_event_in_init :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !init_done_q |-> !in_valid_i || in_i.merged.token);
+      !init_done |-> !in_valid_i || in_i.merged.token);
   a_fixed_latency :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       in_valid_i && in_i.merged.token |-> ##(Decide + 2) meas_valid_o && meas_o.token);
@@ -498,7 +484,7 @@ module klt_order_table
       hit_live
   ));
   a_write_after_init :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) write_q.write |-> init_done_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) write_q.write |-> init_done);
 `endif
 
 endmodule
