@@ -20,7 +20,8 @@ import sys
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
-BUILD = ROOT / "build" / "test"
+# KLT_BUILD moves the build folder, so that several runs can share one checkout
+BUILD = pathlib.Path(os.environ.get("KLT_BUILD", ROOT / "build")).resolve() / "test"
 FAIL_RE = re.compile(r"%Error|Assertion failed|%Fatal|TEST FAILED")
 
 
