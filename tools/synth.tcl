@@ -1,7 +1,12 @@
 # gatesyn tools/synth.tcl OUT_DIR [MODULE ...]
-# a MODULE named here is kept as a black box, for a unit that does not build yet
+# a MODULE named here is kept as a black box, for a unit that does not build yet;
+# SYNTH_TOP names a unit to synthesize alone with its default parameters
 
 set out_dir [lindex $argv 0]
+set top klt_top
+if {[info exists ::env(SYNTH_TOP)] && $::env(SYNTH_TOP) ne ""} {
+  set top $::env(SYNTH_TOP)
+}
 set boxes [lrange $argv 1 end]
 file mkdir $out_dir
 
@@ -39,7 +44,7 @@ foreach line [split [read $list_file] "\n"] {
 }
 close $list_file
 
-set read_args [list -define KLT_RAM_MACROS -top klt_top]
+set read_args [list -define KLT_RAM_MACROS -top $top]
 foreach box $boxes {
   lappend read_args -blackbox $box
 }
@@ -48,12 +53,12 @@ read_rtl {*}$read_args $sources
 # flop FIFOs (klt_fifo) are registers by design and pass the default memory limit;
 # every RAM above 4,096 bits is a wrapper that tiles macros
 set_memory_limit 65536
-link_design klt_top
+link_design $top
 read_sdc syn/klt.sdc
 set_thread_count $threads
 
 synthesize
-write_netlist $out_dir/klt_top.v
+write_netlist $out_dir/$top.v
 
 # cells, tiles and slack
 report_cell_usage > $out_dir/cells.txt
