@@ -54,6 +54,13 @@ clean:
 synth:
 	$(SYNTH_CMD)
 
+.PHONY: synth-unit
+
+# one unit alone at full size, for example UNIT=klt_merger, results in build/synth_UNIT
+synth-unit:
+	@test -n "$(UNIT)" || { echo "UNIT is not set"; exit 1; }
+	$(SYNTH_UNIT_CMD)
+
 .PHONY: formal
 
 # every proof under dv/formal, then their harness testbenches under the second simulator
