@@ -119,7 +119,7 @@ def main():
     ap.add_argument("-k", "--pattern", default="*")
     ap.add_argument("--area", action="append", default=[])
     ap.add_argument("--seed", type=int, default=1)
-    ap.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 2)
+    ap.add_argument("-j", "--jobs", type=int, default=len(os.sched_getaffinity(0)) or 2)
     ap.add_argument("--coverage", action="store_true")
     opts = ap.parse_args()
 
