@@ -30,10 +30,17 @@ lint-slang:
 	slang -f $(FILELIST) --top $(TOP) $(SLANG_FLAGS)
 	slang -f $(FILELIST) --top $(TOP) $(SLANG_FLAGS) -DKLT_REDUCED
 
-# COVERAGE=1 builds with line and branch coverage and writes one data file per test
+# COVERAGE=1 builds with line and branch coverage and writes one data file per test;
+# SIM names the simulator (tools/tools.mk lists the others), and only Verilator counts coverage
+SIM ?= verilator
+SIM_COMMAND_verilator := verilator
+SIM_BUILD_verilator := build/test
+
 test:
+	@test -n "$(SIM_COMMAND_$(SIM))" || { echo "unknown simulator $(SIM)"; exit 1; }
+	@test -z "$(COVERAGE)" || test "$(SIM)" = verilator || { echo "coverage is collected by Verilator only"; exit 1; }
 	$(if $(COVERAGE),rm -rf build/test/cov)
-	python3 dv/run_tests.py --seed $(SEED) -k '$(TESTS)' $(addprefix --area ,$(AREA)) $(if $(COVERAGE),--coverage)
+	KLT_BUILD=$(SIM_BUILD_$(SIM)) python3 dv/run_tests.py --simulator '$(SIM_COMMAND_$(SIM))' --seed $(SEED) -k '$(TESTS)' $(addprefix --area ,$(AREA)) $(if $(COVERAGE),--coverage)
 
 coverage:
 	$(MAKE) test COVERAGE=1

@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Build and run the testbenches listed in dv/**/tests.txt with Verilator.
+"""Build and run the testbenches listed in dv/**/tests.txt with Verilator, or with
+another simulator that takes Verilator's options (--simulator).
 
 A tests.txt holds two kinds of lines:
   build <name> [nocov] <verilator arguments and C++ sources>
@@ -20,8 +21,8 @@ import sys
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
-# KLT_BUILD moves the build folder, so that several runs can share one checkout
-BUILD = pathlib.Path(os.environ.get("KLT_BUILD", ROOT / "build")).resolve() / "test"
+# KLT_BUILD moves the build folder, which must stay two levels below the root
+BUILD = (ROOT / os.environ.get("KLT_BUILD", "build/test")).resolve()
 FAIL_RE = re.compile(r"%Error|Assertion failed|%Fatal|TEST FAILED")
 
 
@@ -60,12 +61,12 @@ def known_issues():
     return known
 
 
-def build(name, where, args, nocov, coverage):
+def build(name, where, args, nocov, coverage, simulator):
     coverage = coverage and not nocov
     out = BUILD / name
     out.mkdir(parents=True, exist_ok=True)
     sources = [a for a in args if a.endswith((".cpp", ".cc"))]
-    cmd = ["verilator", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--assert",
+    cmd = shlex.split(simulator) + ["-Wno-fatal", "-Wno-lint", "-Wno-style", "--assert",
            "--x-assign", "unique", "--x-initial", "unique", "-j", "2",
            "--Mdir", str(out / "obj"), "-o", str(out / "sim"),
            "-CFLAGS", "-O1", "+incdir+" + str(ROOT / "include")]
@@ -121,6 +122,8 @@ def main():
     ap.add_argument("--seed", type=int, default=1)
     ap.add_argument("-j", "--jobs", type=int, default=len(os.sched_getaffinity(0)) or 2)
     ap.add_argument("--coverage", action="store_true")
+    ap.add_argument("--simulator", default="verilator",
+                    help="command that takes Verilator's options and builds each testbench")
     opts = ap.parse_args()
 
     builds, tests = read_lists(opts.area)
@@ -131,7 +134,7 @@ def main():
 
     built = {}
     with cf.ThreadPoolExecutor(max_workers=max(1, opts.jobs // 2)) as pool:
-        futs = [pool.submit(build, b, *builds[b], opts.coverage) for b in needed if b in builds]
+        futs = [pool.submit(build, b, *builds[b], opts.coverage, opts.simulator) for b in needed if b in builds]
         for fut in cf.as_completed(futs):
             name, ok, secs = fut.result()
             built[name] = ok
