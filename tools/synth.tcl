@@ -50,6 +50,15 @@ foreach box $boxes {
 }
 read_rtl {*}$read_args $sources
 
+# every unit keeps its border, so cells, flops and area can be counted per unit;
+# parser and front end instances are built once each
+if {$top eq "klt_top"} {
+  set_keep_hierarchy -ports {
+    klt_timebase klt_port_fe klt_parser klt_flow_table klt_merger klt_feed_store
+    klt_order_table klt_binner klt_hist_engine klt_pct_tracker klt_convert klt_export klt_regs
+  }
+}
+
 # flop FIFOs (klt_fifo) are registers by design and pass the default memory limit;
 # every RAM above 4,096 bits is a wrapper that tiles macros
 set_memory_limit 65536
