@@ -69,24 +69,22 @@ set_thread_count $threads
 synthesize
 write_netlist $out_dir/$top.v
 
-# cells, tiles and slack
+# cell usage by unit, slack, and the ten worst endpoints of every unit;
+# tools/synth_report.py reads these files
 report_cell_usage > $out_dir/cells.txt
 report_checks -path_count 40 -format end > $out_dir/endpoints.txt
 report_checks > $out_dir/worst_path.txt
 
-set tiles 0
-set usage [open $out_dir/cells.txt]
-foreach line [split [read $usage] "\n"] {
-  foreach macro $macros {
-    if {[regexp "^\\s*(\\d+)\\s+\\S+\\s+$macro\\s*$" $line -> count]} {
-      incr tiles $count
-    }
-  }
-}
-close $usage
+set summary [open $out_dir/summary.txt w]
+puts $summary "worst negative slack (ps) [worst_slack -max]"
+puts $summary "total negative slack (ps) [total_negative_slack -max]"
+puts $summary "black boxes: $boxes"
+close $summary
 
-# worst paths by the unit that holds the endpoint
-set units {
+if {$top ne "klt_top"} {
+  return
+}
+foreach {unit pattern} {
   timebase u_timebase
   port_fe g_port*u_port_fe
   parser g_port*u_parser
@@ -100,35 +98,8 @@ set units {
   convert u_convert
   export u_export
   regs u_regs
-}
-
-set summary [open $out_dir/summary.txt w]
-puts $summary "cells [llength [get_cells *]]"
-puts $summary "register-file tiles $tiles"
-puts $summary "worst negative slack (ps) [worst_slack -max]"
-puts $summary "total negative slack (ps) [total_negative_slack -max]"
-puts $summary "black boxes: $boxes"
-puts $summary ""
-# flattened logic cells lose their hierarchy, so a unit counts only its named
-# cells, which are mostly its registers
-puts $summary [format "%-12s %12s %12s" unit "named cells" "slack (ps)"]
-foreach {unit pattern} $units {
-  set cells [get_cells $pattern.*]
-  if {[llength $cells] == 0} {
-    puts $summary [format "%-12s %12d %12s" $unit 0 "-"]
-    continue
-  }
+} {
+  set cells [get_cells $pattern/*]
   report_checks -to $cells -path_count 10 -format end > $out_dir/unit_$unit.txt
   report_checks -to $cells >> $out_dir/unit_$unit.txt
-  set slack "-"
-  set report [open $out_dir/unit_$unit.txt]
-  foreach line [split [read $report] "\n"] {
-    if {[regexp {slack (-?[0-9.]+)} $line -> value]} {
-      set slack $value
-      break
-    }
-  }
-  close $report
-  puts $summary [format "%-12s %12d %12s" $unit [llength $cells] $slack]
 }
-close $summary
