@@ -81,6 +81,7 @@ formal:
 
 .PHONY: mutants
 
-# planted faults, each on its own copy of the design against the test named in its row
+# planted faults, each on its own copy of the design against the test named in its row,
+# built by the simulator that MUTANT_SIM names (tools/tools.mk), which builds in seconds
 mutants:
-	python3 dv/mutants/run.py --rows 4 -j 2
+	python3 dv/mutants/run.py --rows 4 -j 1 --simulator '$(SIM_COMMAND_$(MUTANT_SIM))'

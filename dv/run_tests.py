@@ -69,7 +69,10 @@ def build(name, where, args, nocov, coverage, simulator):
     cmd = shlex.split(simulator) + ["-Wno-fatal", "-Wno-lint", "-Wno-style", "--assert",
            "--x-assign", "unique", "--x-initial", "unique", "-j", "2",
            "--Mdir", str(out / "obj"), "-o", str(out / "sim"),
-           "-CFLAGS", "-O1", "+incdir+" + str(ROOT / "include")]
+           "+incdir+" + str(ROOT / "include")]
+    # coverage builds compile unoptimized, which takes about half the time, because
+    # the unit tests they serve run for seconds
+    cmd += ["-CFLAGS", "-O0" if coverage else "-O1"]
     if sources:
         cmd += ["--cc", "--exe", "--build"]
     else:

@@ -84,8 +84,9 @@ def make_copy(name, row, base):
     return copy, None
 
 
-def run_suite(copy, args, jobs):
-    proc = subprocess.run([sys.executable, str(copy / "dv" / "run_tests.py"), "-j", str(jobs)] + args,
+def run_suite(copy, args, jobs, simulator):
+    proc = subprocess.run([sys.executable, str(copy / "dv" / "run_tests.py"), "-j", str(jobs),
+                           "--simulator", simulator] + args,
                           cwd=copy, capture_output=True, text=True)
     (copy / "run.log").write_text(proc.stdout + proc.stderr)
     build_failed = any(l.startswith("build ") and ": FAILED" in l for l in proc.stdout.splitlines())
@@ -97,7 +98,7 @@ def timed_out(copy, test):
     return log.exists() and "wall-clock time-out" in log.read_text()
 
 
-def check(row, waivers, jobs, base):
+def check(row, waivers, jobs, base, simulator):
     mid, path, line, _, _, _, _, test = row
     if test == "waived":
         if waivers.get(mid):
@@ -110,7 +111,7 @@ def check(row, waivers, jobs, base):
     copy, problem = make_copy(mid, row, base)
     if problem:
         return f"{mid} {problem} {path}:{line}", "error"
-    proc, build_failed = run_suite(copy, ["-k", test], jobs)
+    proc, build_failed = run_suite(copy, ["-k", test], jobs, simulator)
     if build_failed:
         return f"{mid} BUILD-ERROR {test}", "error"
     if "no tests selected" in proc.stdout:
@@ -152,14 +153,14 @@ def keep_tests(copy, area, patterns, timeout):
         path.write_text("\n".join(kept) + "\n")
 
 
-def find(row, area, pattern, jobs, base, timeout):
+def find(row, area, pattern, jobs, base, timeout, simulator):
     area = area or unit_area(row[1])
     name = row[0] if row else "clean-" + pathlib.Path(area).name
     copy, problem = make_copy(name, row, base)
     if problem:
         return f"{name} {problem}", "error"
     keep_tests(copy, area, pattern, timeout)
-    proc, build_failed = run_suite(copy, ["--area", area], jobs)
+    proc, build_failed = run_suite(copy, ["--area", area], jobs, simulator)
     status = {}
     for l in proc.stdout.splitlines():
         words = l.split()
@@ -193,6 +194,8 @@ def main():
     ap.add_argument("--timeout", type=int, help="with --find, wall-clock limit of each test in seconds")
     ap.add_argument("--rows", type=int, default=1, help="rows run at the same time")
     ap.add_argument("-j", "--jobs", type=int, default=2, help="jobs given to the runner of each row")
+    ap.add_argument("--simulator", default="verilator",
+                    help="command that takes Verilator's options and builds each testbench")
     opts = ap.parse_args()
     if opts.clean and not opts.find:
         ap.error("--clean needs --find AREA")
@@ -204,10 +207,10 @@ def main():
             jobs = [(None, opts.find)]
         else:
             jobs = [(r, opts.find) for r in rows]
-        work = lambda job: find(job[0], job[1], opts.pattern, opts.jobs, opts.base, opts.timeout)
+        work = lambda job: find(job[0], job[1], opts.pattern, opts.jobs, opts.base, opts.timeout, opts.simulator)
     else:
         jobs = rows
-        work = lambda row: check(row, waivers, opts.jobs, opts.base)
+        work = lambda row: check(row, waivers, opts.jobs, opts.base, opts.simulator)
 
     tally = {"killed": 0, "survived": 0, "waived": 0, "error": 0, "clean": 0, "known": 0}
     with cf.ThreadPoolExecutor(max_workers=max(1, opts.rows)) as pool:
