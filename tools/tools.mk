@@ -19,6 +19,9 @@ POPPY_SIM = $(POPPY) sim
 SIM_COMMAND_poppy = $(POPPY) verilate
 SIM_BUILD_poppy := build/poppy
 
+# mutants: planted faults are built and run by this simulator
+MUTANT_SIM := poppy
+
 # synth: full-size synthesis with the register-file tiles, reports in build/synth
 SYNTH_THREADS ?= 4
 SYNTH_BLACKBOX ?=
