@@ -1,10 +1,11 @@
 module klt_parser_evq
   import klt_pkg::*;
 #(
-    parameter  int unsigned Depth   = 64,
-    localparam int unsigned AddrW   = $clog2(Depth),
-    localparam int unsigned Width   = $bits(klt_event_t),
-    localparam int unsigned Latency = klt_ram_latency(Depth, Width)
+    parameter  int unsigned Depth        = 64,
+    parameter  int unsigned TransitDepth = (Depth >= 16) ? Depth / 4 : 4,
+    localparam int unsigned AddrW        = $clog2(Depth),
+    localparam int unsigned Width        = $bits(klt_event_t),
+    localparam int unsigned Latency      = klt_ram_latency(Depth, Width)
 ) (
     input  logic       clk_i,
     input  logic       rst_ni,
@@ -23,7 +24,6 @@ module klt_parser_evq
 
   localparam int unsigned OutDepth = Latency + 2;
   localparam int unsigned OutCountW = $clog2(OutDepth + 1);
-  localparam int unsigned TransitDepth = 8;
 
   // pointers with a wrap bit, the speculative tail running ahead of the committed one
   logic [AddrW:0] wr_spec_q;
@@ -57,16 +57,24 @@ module klt_parser_evq
 
   logic [AddrW:0] landed_q;
   logic [AddrW:0] commit_end;
+  logic commit_events;
   logic transit_push;
   logic transit_pop;
   transit_t transit_head;
   transit_t transit_in;
+  transit_t commit_entry;
+
+  // frames beyond the queue share one spill entry
+  logic spill_valid_q;
+  transit_t spill_q;
 
   assign commit_end = wr_spec_q + (AddrW + 1)'(write);
-  assign transit_push = commit_i && (commit_end != wr_commit_q);
+  assign commit_events = commit_i && (commit_end != wr_commit_q);
+  assign commit_entry = '{end_ptr: commit_end, key: commit_key_i};
+  assign transit_push = (spill_valid_q || commit_events) && transit_room;
+  assign transit_in = spill_valid_q ? spill_q : commit_entry;
   assign transit_pop = transit_o && (landed_q == transit_head.end_ptr);
   assign transit_key_o = transit_head.key;
-  assign transit_in = '{end_ptr: commit_end, key: commit_key_i};
 
   klt_fifo #(
       .Width($bits(transit_t)),
@@ -83,6 +91,22 @@ module klt_parser_evq
       .pop_data_o  (transit_head),
       .count_o     ()
   );
+
+  // A spilled frame keeps the key of the oldest frame it absorbs, which only holds the
+  // watermark back. Such frames are deep in the queue, so the port shows events meanwhile.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      spill_valid_q <= 1'b0;
+      spill_q <= '0;
+    end else if (spill_valid_q) begin
+      if (commit_events && transit_room) spill_q <= commit_entry;
+      else if (commit_events) spill_q.end_ptr <= commit_end;
+      else if (transit_room) spill_valid_q <= 1'b0;
+    end else if (commit_events && !transit_room) begin
+      spill_valid_q <= 1'b1;
+      spill_q <= commit_entry;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -140,8 +164,13 @@ module klt_parser_evq
   a_occupancy :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ((wr_spec_q - rd_q) <= (AddrW + 1)'(Depth)) && ((wr_commit_q - rd_q) <= (wr_spec_q - rd_q)));
-  a_transit_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) commit_i |-> transit_room);
+  a_spill_behind_queue :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) spill_valid_q |-> transit_o);
+  a_transit_ends_ahead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      transit_o |-> (transit_head.end_ptr - landed_q) <= (wr_commit_q - landed_q));
+  a_nothing_untracked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !transit_o |-> landed_q == wr_commit_q);
   a_read_committed_only :
   assert property (@(posedge clk_i) disable iff (!rst_ni) read |-> rd_q != wr_commit_q);
 `endif
