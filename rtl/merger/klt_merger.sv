@@ -22,6 +22,11 @@ module klt_merger
   localparam int unsigned SlotW = $clog2(Cfg.ScrubPeriod);
   localparam int unsigned PortRankW = $clog2(NumPorts + 1);
 
+  // The lag flag trails the parser's event queue by five cycles, and a port's last event can
+  // leave the merger two cycles after it lands there, so a port is left out only after four
+  // cycles without an event.
+  localparam int unsigned QuietCycles = 4;
+
   // modulo 2^32 order of keys
   function automatic logic key_lt(klt_key_t a, klt_key_t b);
     klt_key_t diff;
@@ -44,10 +49,12 @@ module klt_merger
   logic [NumPorts-1:0] head_valid;
   logic [NumPorts-1:0] push;
 
-  // watermarks, one cycle old
+  // watermarks, one cycle old, and their lag one cycle later
   klt_key_t wm_q[NumPorts];
   klt_key_t tap_q;
-  logic [NumPorts-1:0] lag;
+  logic [NumPorts-1:0] lag_q;
+  logic [NumPorts-1:0] held_q[QuietCycles-1];
+  logic [NumPorts-1:0] quiet;
   logic [NumPorts-1:0] left_out;
 
   // held boundary token
@@ -62,6 +69,11 @@ module klt_merger
   logic [SlotW-1:0] slot_q;
   logic [IntervalW-1:0] interval_q;
   logic [MsgIdxW-1:0] msg_idx_q;
+  logic out_token_q;
+  logic out_apply_q;
+  logic out_late_q;
+  logic [IntervalW-1:0] out_interval_q;
+  klt_event_t out_event_q;
 
   // floor of unreleased keys, a heap with the ports as leaves
   logic [2*NumPorts-1:1] node_valid_q;
@@ -102,7 +114,7 @@ module klt_merger
     assign head_valid[p] = (fill_q[p] != 2'd0);
     assign ev_ready_o[p] = active_q && (fill_q[p] != 2'd2);
     assign push[p] = ev_valid_i[p] && ev_ready_o[p];
-    assign left_out[p] = !head_valid[p] && lag[p];
+    assign left_out[p] = quiet[p] && lag_q[p];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -128,16 +140,34 @@ module klt_merger
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) wm_q[p] <= '0;
-      else wm_q[p] <= watermark_i[p];
+      if (!rst_ni) begin
+        wm_q[p]  <= '0;
+        lag_q[p] <= 1'b0;
+      end else begin
+        wm_q[p]  <= watermark_i[p];
+        lag_q[p] <= active_q && key_lags(tap_q, wm_q[p]);
+      end
     end
-
-    assign lag[p] = active_q && key_lags(tap_q, wm_q[p]);
 
     // an equal key is late only behind a higher port already released
     assign late[p] = last_valid_q && head_valid[p] && (key_lt(
         head_q[p].key, last_q
     ) || (head_q[p].key == last_q && PortRankW'(p + 1) < last_rank_q));
+  end
+
+  // recent heads
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < QuietCycles - 1; i++) held_q[i] <= '0;
+    end else begin
+      held_q[0] <= head_valid;
+      for (int i = 1; i < QuietCycles - 1; i++) held_q[i] <= held_q[i-1];
+    end
+  end
+
+  always_comb begin
+    quiet = ~head_valid;
+    for (int i = 0; i < QuietCycles - 1; i++) quiet = quiet & ~held_q[i];
   end
 
   // token slot
@@ -183,7 +213,7 @@ module klt_merger
     end
   end
 
-  // a port without a head bounds every candidate by its watermark unless it lags
+  // a port without a head bounds every candidate by its watermark unless it is left out
   always_comb begin
     for (int i = 0; i < NumCand; i++) begin
       is_min[i]   = cand_valid[i] && &(precedes[i] | ~cand_valid);
@@ -192,7 +222,7 @@ module klt_merger
         logic bound_ok;
         if (i == TokenIdx) bound_ok = !key_lt(wm_q[p], cand_key[i]);
         else bound_ok = key_lt(cand_key[i], wm_q[p]);
-        if (p != i && !head_valid[p] && !lag[p] && !bound_ok) eligible[i] = 1'b0;
+        if (p != i && !head_valid[p] && !left_out[p] && !bound_ok) eligible[i] = 1'b0;
       end
     end
   end
@@ -235,7 +265,7 @@ module klt_merger
       node_valid_q <= '0;
     end else begin
       for (int p = 0; p < NumPorts; p++) begin
-        node_valid_q[NumPorts+p] <= head_valid[p] || (active_q && !lag[p]);
+        node_valid_q[NumPorts+p] <= head_valid[p] || (active_q && !left_out[p]);
       end
       for (int n = 1; n < NumPorts; n++) begin
         node_valid_q[n] <= node_valid_q[2*n] || node_valid_q[2*n+1];
@@ -287,11 +317,11 @@ module klt_merger
     end else begin
       slot_q <= slot_q + 1'b1;
       if (release_token) interval_q <= token_q.interval;
-      if (release_event) msg_idx_q <= msg_idx_q + 1'b1;
+      if (out_valid_o && !out_token_q) msg_idx_q <= msg_idx_q + 1'b1;
     end
   end
 
-  // output register
+  // output register, with the event count kept behind it and off the release path
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_valid_o <= 1'b0;
@@ -305,14 +335,22 @@ module klt_merger
 
   always_ff @(posedge clk_i) begin
     if (release_any) begin
-      out_o.token <= release_token;
-      out_o.apply <= release_token && token_q.apply;
-      out_o.late <= any_late;
-      out_o.interval <= release_token ? token_q.interval : interval_q;
-      out_o.msg_idx <= msg_idx_q;
-      out_o.event_data <= pick_event;
+      out_token_q <= release_token;
+      out_apply_q <= release_token && token_q.apply;
+      out_late_q <= any_late;
+      out_interval_q <= release_token ? token_q.interval : interval_q;
+      out_event_q <= pick_event;
     end
   end
+
+  assign out_o = '{
+          token: out_token_q,
+          apply: out_apply_q,
+          late: out_late_q,
+          interval: out_interval_q,
+          msg_idx: msg_idx_q,
+          event_data: out_event_q
+      };
 
 `ifndef SYNTHESIS
   logic last_from_event_q;
@@ -355,6 +393,8 @@ module klt_merger
         ev_i[p]
     ));
   end
+  a_left_out_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (left_out & head_valid) == '0);
   a_token_not_lost :
   assert property (@(posedge clk_i) disable iff (!rst_ni) tb_i.boundary |-> !token_valid_q);
 

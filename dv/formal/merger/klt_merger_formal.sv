@@ -130,8 +130,10 @@ module klt_merger_formal
   klt_key_t [NumPorts-1:0] pushed_key_q;
   klt_key_t [NumPorts-1:0] wm_d1_q;
   klt_key_t [NumPorts-1:0] wm_d2_q;
+  klt_key_t [NumPorts-1:0] wm_d3_q;
   klt_key_t tap_d1_q;
   klt_key_t tap_d2_q;
+  klt_key_t tap_d3_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -147,8 +149,10 @@ module klt_merger_formal
     stall_key_q <= ev_key_i;
     wm_d1_q <= watermark_i;
     wm_d2_q <= wm_d1_q;
+    wm_d3_q <= wm_d2_q;
     tap_d1_q <= tap_i;
     tap_d2_q <= tap_d1_q;
+    tap_d3_q <= tap_d2_q;
     for (int p = 0; p < NumPorts; p++) begin
       if (push[p]) pushed_key_q[p] <= ev_key_i[p];
     end
@@ -316,7 +320,8 @@ module klt_merger_formal
     chk_order = !(out_ordered && last_valid_q) ||
         !item_before(out_key, out_rank, last_key_q, last_rank_q);
 
-    // every other port either holds a later event, has its watermark past the item or is left out
+    // every other port either holds a later event, has its watermark past the item or lagged
+    // when the merger last looked at the skew
     chk_release_rule = 1'b1;
     if (out_ordered && run_q == 2'd3) begin
       for (int p = 0; p < NumPorts; p++) begin
@@ -324,7 +329,7 @@ module klt_merger_formal
         if (out_o.token) passed = !key_lt(wm_d2_q[p], out_key);
         else passed = key_lt(out_key, wm_d2_q[p]);
         if (!(out_event && out_port == PortW'(p)) && !passed && !lags(
-                tap_d2_q, wm_d2_q[p]
+                tap_d3_q, wm_d3_q[p]
             ) && !(first_valid_q[p] && item_before(
                 out_key, out_rank, first_key_q[p], OrderRankW'(p + 1)
             )))

@@ -245,7 +245,7 @@ module tb_merger;
         frame_t frame;
         int delay;
         delay = $urandom_range(max_delay, min_delay);
-        if (stuck_port0 && p == 0 && $urandom_range(99) < 3) delay = 700;
+        if (stuck_port0 && p == 0 && $urandom_range(99) < 3) delay = Cfg.MergerSkewCycles + 316;
         frame.key = tb_out.tap;
         frame.count = $urandom_range(max_msgs, 1);
         frame.commit_at = cycle + delay;
