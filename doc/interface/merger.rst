@@ -65,7 +65,10 @@ The parsers must keep this contract, on which the order depends:
 - ``watermark_i[p]`` never decreases;
 - ``watermark_i[p]`` never passes the key of an event of port p that is not yet
   visible at ``ev_i[p]``, so an event becomes visible no later than the cycle
-  in which the watermark moves past its key.
+  in which the watermark moves past its key;
+- ``watermark_i[p]`` shows the departure of the last visible event of a frame
+  from the parser's event queue at most two cycles after the event is first
+  visible at ``ev_i[p]``.
 
 Released items
 --------------
@@ -106,11 +109,20 @@ second boundary never arrives while a token is held.
 Skew and late events
 --------------------
 
-A port is left out of the release rule while ``tb_i.tap - watermark_i[p]``,
-taken modulo 2^32 and sampled in the previous cycle, is positive and greater
-than 2 x ``Cfg.MergerSkewCycles`` columns (768 at the shipped size). This keeps
-a port that holds a long frame from stalling the others. A port that holds an
-event is never left out, because its held event takes part in the order.
+A port is left out of the release rule when both of these hold:
+
+- ``tb_i.tap - watermark_i[p]``, taken modulo 2^32 and sampled two cycles
+  earlier, is positive and greater than 2 x ``Cfg.MergerSkewCycles`` columns
+  (2,048 at both shipped sizes);
+- the port has held no event in the current cycle and the three cycles
+  before it.
+
+This keeps a port that is stuck on one frame from stalling the others. A port
+that holds an event is never left out, because its held event takes part in
+the order. The second condition is needed because a port's watermark reaches
+the merger several cycles after the port's last held event has gone. Without
+it, a port that has just released an old frame would be left out on its stale
+watermark.
 
 The merger keeps the last released key L and the port rank of that release.
 An event at the head of a port is late when its key is before L, or equal to L
@@ -125,6 +137,119 @@ and is not left out. The floor is computed over four cycles from older values,
 so it never passes a key that is still to be released in order. It is not
 raised past the key of a held token. This keeps L within the comparison window
 when no event arrives for longer than 2^31 columns.
+
+Long frames
+-----------
+
+A frame of many short messages is a burst above the pipeline's rate of one
+event per cycle. The parser extracts one message per cycle, and the frame's
+events become visible together at its commit. Until the last of them has been
+released, every event of the other ports with a later key waits in its own
+event queue. The figures below are for the full configuration, with the frame
+on one port and 64-byte one-message frames back to back on the other seven.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 54
+
+   * - Quantity
+     - Value
+   * - wire time of a 1,522-byte frame (FCS included) with preamble and gap
+     - 1,542 bytes at 8 bytes per cycle, 193 cycles
+   * - six-byte messages in it (IPv4 and UDP without options, no VLAN tag)
+     - M = 1,476 / 6 = 246
+   * - extraction, one message per cycle after the header and lookup
+     - commit at t_c, about 280 cycles after the frame's key
+   * - release of the frame, 255 events per 256 cycles
+     - last event at H = t_c + M, about 530 cycles after the key
+   * - load of the other seven ports
+     - 7 / 10.5 = 2/3 event per cycle
+   * - events held per short-frame port at H
+     - H / 10.5, about 51 (about 45 of them still in the event RAM)
+   * - backlog of the seven ports at H
+     - 7 x 51, about 355 events
+   * - drain rate against the other ports' load
+     - 255/256 - 2/3 = 0.33 event per cycle, so about 1,070 cycles
+   * - recovery time R from the frame's key to an empty backlog
+     - about 1,600 cycles (4.1 us)
+
+The event-queue testbench, whose parser model commits such a frame about 270
+cycles after its key, measures its last release 517 cycles after the key
+(``make test``, test ``merger_evq_envelope``).
+
+The block therefore takes one such frame on one port, and another one on any
+port once R has passed, with nothing lost, no late event and no skew
+exclusion. The queues are sized for it:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Resource
+     - Needed
+     - Full
+     - Reduced
+   * - event RAM per port (``Cfg.EventFifoDepth``)
+     - M = 246 on the long port, 51 on the others
+     - 256
+     - 64
+   * - frames in transit per port (``EventFifoDepth`` / 4)
+     - 45
+     - 64
+     - 16
+   * - skew (``Cfg.MergerSkewCycles``)
+     - t_c, about 280 cycles, without a held event
+     - 1,024
+     - 1,024
+
+While a port waits for its own frame to commit, its watermark stays at the
+frame's key and it holds no event, so the skew must cover t_c. Once the frame
+is visible, the port holds events until its last one has gone, so the
+release time does not count against the skew. The skew is set well above t_c
+so that overload, below, never leaves a port out either.
+
+In the reduced configuration the event RAM holds 64 events, so a frame with
+more than 64 messages loses the rest to event-queue drops.
+
+A committed frame whose events have not all been moved from the event RAM to
+the queue's output holds the port's watermark at its key. The event queue
+tracks ``EventFifoDepth`` / 4 such frames. Further frames share one spare
+entry that keeps the key of the oldest of them, which only holds the
+watermark lower for a while. The port shows events throughout, so the spare
+entry does not delay any release.
+
+Overload
+--------
+
+Long frames more often than once per R, on one or several ports, are a legal
+input. They are handled as follows:
+
+- The merger never drops an event and never releases one late. Every port's
+  oldest unfinished frame stays younger than the skew, because the parser
+  extracts without waiting for the merger, and its payload buffer
+  (``Cfg.PayloadBufDepth`` = 512 words) holds at most 4,096 bytes, that is
+  about 700 cycles of six-byte messages.
+- An event written to a parser's event queue while it holds
+  ``Cfg.EventFifoDepth`` events is dropped there. It counts one in that port's
+  FIFO drops counter (index 128 + 16 n + 8). Events of one port that are kept
+  leave in their order.
+- A frame whose words do not all fit the payload buffer, or that arrives
+  while eight frames of the port are in flight, yields no events and counts
+  one in the same FIFO drops counter.
+
+For each port n and frames with a good CRC, the messages of a run are
+accounted for as follows, where
+``messages`` and ``fifo drops`` are the parser's counters, ``released`` is the
+number of records of port n and ``frame drops`` is the number of frames
+dropped whole:
+
+- ``released`` = ``messages`` - event drops;
+- ``fifo drops`` = event drops + frame drops;
+- messages sent = ``messages`` + the messages of the frames dropped whole.
+
+A port whose messages are shorter than six bytes can hold a frame unfinished
+for longer than the skew. It is then left out and its later events are
+released late, and counted in the late events counter (index 256).
 
 Idle slot and throughput
 ------------------------
@@ -154,7 +279,7 @@ Counters
      - one per late event released
    * - ``skew_excluded``
      - one per in-order release (event or token) made while at least one port
-       that holds no event is left out
+       is left out
 
 Reset
 -----
@@ -166,11 +291,20 @@ cleared, so the parsers' FIFOs must be reset with the merger.
 Verification
 ------------
 
-The testbench models eight ports whose frames commit 5 to 40 cycles after they
-start, each with one to three events, and checks every release against a
-reference of the order above: per-port FIFO order and content, key and port
-order of in-order releases, token position and interval, ``msg_idx`` and the
-counters. Every run ends by advancing the watermarks until every event has left.
+The merger testbench models eight ports whose frames commit 5 to 40 cycles
+after they start, each with one to three events, and checks every release
+against a reference of the order above: per-port FIFO order and content, key
+and port order of in-order releases, token position and interval, ``msg_idx``
+and the counters. Every run ends by advancing the watermarks until every event
+has left.
+
+A second testbench puts the merger behind eight of the parser's event queues
+at full size. Its parser model accepts frames into a 4,096-byte payload buffer
+with eight descriptors, writes one message per cycle from 20 cycles after the
+frame's start, commits 14 cycles after the frame's end at the earliest and
+forms the watermark as the parser does. It checks the per-port order and
+content of every release, the key order, and that every message sent is
+released, dropped at an event queue or dropped with its frame.
 
 .. list-table::
    :header-rows: 1
@@ -196,3 +330,15 @@ counters. Every run ends by advancing the watermarks until every event has left.
        backlogged (releases in 255 of 256 cycles)
    * - reset
      - four resets in mid-traffic, each followed by an event in the first cycle
+   * - evq_envelope
+     - a 1,522-byte frame of 246 six-byte messages on port 0 every 1,600
+       cycles, full load on ports 1 to 7: nothing dropped, no late event, no
+       skew exclusion
+   * - evq_overload_one
+     - such frames back to back on port 0, full load on ports 1 to 7: drops,
+       all counted, no late event, no skew exclusion
+   * - evq_overload_two
+     - such frames every 600 cycles on ports 0 and 1, full load on the others,
+       with the same checks
+   * - evq_overload_all
+     - such frames back to back on all eight ports, with the same checks
