@@ -130,13 +130,13 @@ module klt_merger
       end
     end
 
-    // a release shifts the second entry forward, a push fills the first free slot
+    // A release shifts the second entry forward and a push fills the first free slot. Every
+    // push also writes the second entry, where it is unused unless it stays there, so that
+    // the release choice does not reach its enables.
     always_ff @(posedge clk_i) begin
       if (pick[p] && fill_q[p] == 2'd2) head_q[p] <= next_q[p];
-      if (push[p]) begin
-        if (fill_q[p] == 2'd0 || (fill_q[p] == 2'd1 && pick[p])) head_q[p] <= ev_i[p];
-        else next_q[p] <= ev_i[p];
-      end
+      if (push[p] && (fill_q[p] == 2'd0 || (fill_q[p] == 2'd1 && pick[p]))) head_q[p] <= ev_i[p];
+      if (push[p]) next_q[p] <= ev_i[p];
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
