@@ -67,7 +67,7 @@ The parsers must keep this contract, on which the order depends:
   visible at ``ev_i[p]``, so an event becomes visible no later than the cycle
   in which the watermark moves past its key;
 - ``watermark_i[p]`` shows the departure of the last visible event of a frame
-  from the parser's event queue at most two cycles after the event is first
+  from the parser's event queue at most three cycles after the event is first
   visible at ``ev_i[p]``.
 
 Released items
