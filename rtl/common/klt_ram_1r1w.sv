@@ -22,11 +22,33 @@ module klt_ram_1r1w #(
   if (!Tiled) begin : g_flops
     logic [Width-1:0] mem_q[Depth];
     logic [Width-1:0] rdata_q;
+    logic [Width-1:0] read_word;
 
-    // behavioral storage; read of a location written in the same cycle returns the old word
+    // an address past a depth that is not a power of two writes nothing and reads zero
+    if (Depth == (1 << AddrW)) begin : g_full_range
+      assign read_word = mem_q[raddr_i];
+
+      always_ff @(posedge clk_i) begin
+        if (we_i) mem_q[waddr_i] <= wdata_i;
+      end
+    end else begin : g_guarded
+      always_comb begin
+        read_word = '0;
+        for (int unsigned entry = 0; entry < Depth; entry++) begin
+          if (raddr_i == AddrW'(entry)) read_word = mem_q[entry];
+        end
+      end
+
+      always_ff @(posedge clk_i) begin
+        for (int unsigned entry = 0; entry < Depth; entry++) begin
+          if (we_i && waddr_i == AddrW'(entry)) mem_q[entry] <= wdata_i;
+        end
+      end
+    end
+
+    // a read of a location written in the same cycle returns the old word
     always_ff @(posedge clk_i) begin
-      if (we_i) mem_q[waddr_i] <= wdata_i;
-      if (re_i) rdata_q <= mem_q[raddr_i];
+      if (re_i) rdata_q <= read_word;
     end
 
     if (Latency == 1) begin : g_lat1
@@ -55,6 +77,7 @@ module klt_ram_1r1w #(
     logic [RowW-1:0] read_row_q;
     logic [PadW-1:0] wdata_pad;
     logic [Rows-1:0][PadW-1:0] row_rdata;
+    logic [PadW-1:0] row_word;
     logic [Width-1:0] rdata_q;
 
     if (Rows > 1) begin : g_rows
@@ -119,10 +142,24 @@ module klt_ram_1r1w #(
       end
     end
 
+    // row select, with a row count that is not a power of two decoded row by row
+    if (Rows == 1) begin : g_no_mux
+      assign row_word = row_rdata[0];
+    end else if (Rows == (1 << RowW)) begin : g_full_mux
+      assign row_word = row_rdata[read_row_q];
+    end else begin : g_guarded_mux
+      always_comb begin
+        row_word = '0;
+        for (int unsigned row = 0; row < Rows; row++) begin
+          row_word |= row_rdata[row] & {PadW{read_row_q == RowW'(row)}};
+        end
+      end
+    end
+
     // the row mux is registered, which gives the second cycle of read latency
     always_ff @(posedge clk_i) begin
       if (re_i) read_row_q <= read_row;
-      rdata_q <= row_rdata[read_row_q][Width-1:0];
+      rdata_q <= row_word[Width-1:0];
     end
 
     assign rdata_o = rdata_q;

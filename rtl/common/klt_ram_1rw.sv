@@ -21,10 +21,32 @@ module klt_ram_1rw #(
   if (!Tiled) begin : g_flops
     logic [Width-1:0] mem_q[Depth];
     logic [Width-1:0] rdata_q;
+    logic [Width-1:0] read_word;
+
+    // an address past a depth that is not a power of two writes nothing and reads zero
+    if (Depth == (1 << AddrW)) begin : g_full_range
+      assign read_word = mem_q[addr_i];
+
+      always_ff @(posedge clk_i) begin
+        if (en_i && we_i) mem_q[addr_i] <= wdata_i;
+      end
+    end else begin : g_guarded
+      always_comb begin
+        read_word = '0;
+        for (int unsigned entry = 0; entry < Depth; entry++) begin
+          if (addr_i == AddrW'(entry)) read_word = mem_q[entry];
+        end
+      end
+
+      always_ff @(posedge clk_i) begin
+        for (int unsigned entry = 0; entry < Depth; entry++) begin
+          if (en_i && we_i && addr_i == AddrW'(entry)) mem_q[entry] <= wdata_i;
+        end
+      end
+    end
 
     always_ff @(posedge clk_i) begin
-      if (en_i && we_i) mem_q[addr_i] <= wdata_i;
-      if (en_i && !we_i) rdata_q <= mem_q[addr_i];
+      if (en_i && !we_i) rdata_q <= read_word;
     end
 
     if (Latency == 1) begin : g_lat1
