@@ -1097,6 +1097,30 @@ module tb_klt_hist_engine #(
     wait_scan_done();
   endtask
 
+  // a reset of one clock edge while the statistics pipeline is full, then one update per stream
+  task automatic test_reset_pulse();
+    klt_binned_t entry;
+    for (int unsigned n = 0; n < 40; n++) begin
+      entry = make_update(n % Streams, 300 + n);
+      entry.latency[StoredTimeW-1:32] = '1;
+      entry.neg_en = 1'b1;
+      entry.neg_stream = StreamW'((n + 1) % Streams);
+      drive_queue.push_back(entry);
+    end
+    idle(20);
+    drive_queue.delete();
+    do_reset(1);
+    wait_init();
+    for (int unsigned s = 0; s < Streams; s++) begin
+      entry = make_update(s, 100 + s);
+      entry.latency = klt_lat_t'(64'h0000_0123_0000_0000 + s);
+      entry.log2 = klt_log2_t'(s + 1);
+      entry.neg_en = 1'b0;
+      send(entry);
+    end
+    for (int unsigned s = 0; s < Streams; s++) check_live(s);
+  endtask
+
   task automatic test_random(int unsigned intervals);
     snap_mode = "random";
     for (int unsigned n = 0; n < intervals; n++) begin
@@ -1203,6 +1227,7 @@ module tb_klt_hist_engine #(
       for (int s = 0; s < Streams; s++) check_live(s);
     end
     if (test == "basic" || test == "reset") test_reset();
+    if (test == "reset_pulse") test_reset_pulse();
     if (test == "random") test_random(12);
     swap(1'b0);
     wait_scan_done();
