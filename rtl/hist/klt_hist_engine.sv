@@ -41,6 +41,10 @@ module klt_hist_engine
   localparam int unsigned QueueCountW = $clog2(QueueDepth + 1);
   localparam int unsigned EntryW = $bits(klt_binned_t);
   localparam int unsigned WriteDepth = RamLatency + 1;
+  localparam int unsigned ProbeDepth = 4;
+  localparam int unsigned ProbeCountW = $clog2(ProbeDepth + 1);
+  localparam int unsigned LiveWait = 16;
+  localparam int unsigned LiveWaitW = $clog2(LiveWait + 1);
 
   typedef logic [IndexW-1:0] index_t;
 
@@ -126,46 +130,68 @@ module klt_hist_engine
   logic issue_meas;
   logic issue_swap;
   logic probe_take;
+  logic probe_room;
+  logic probe_bank_free;
+  logic [ProbeCountW-1:0] probe_count_q;
   logic live_pending_q;
+  logic live_force;
+  logic live_take;
+  logic [LiveWaitW-1:0] live_wait_q;
   logic [StreamW-1:0] live_stream_q;
   logic cur_copy_q;
 
   assign swap_blocked = scan_busy || p1_q.swap || p2_q.swap || swap_p3_q || swap_p4_q || swap_p5_q;
-  assign issue_meas = init_done_q && head_valid && !head.token;
+  assign issue_meas = init_done_q && head_valid && !head.token && !live_force;
   assign issue_swap = init_done_q && head_valid && head.token && !swap_blocked;
   assign pop = issue_meas || issue_swap;
 
-  // probes only take a slot that no bin update or swap uses
-  assign probe_ready_o = init_done_q && !(issue_meas && head.bin_en) && !issue_swap;
+  // probes read the bank that the slot's bin update leaves free, and wait only for room in
+  // the answer queue
+  assign probe_room = (ProbeCountW + 1)'(probe_count_q) + (ProbeCountW + 1)'(p1_q.probe)
+      + (ProbeCountW + 1)'(p2_q.probe) < (ProbeCountW + 1)'(ProbeDepth);
+  assign probe_bank_free = !(issue_meas && head.bin_en) || (probe_i.word[0] != head.bin[LaneW]);
+  assign probe_ready_o = init_done_q && probe_room && probe_bank_free;
   assign probe_take = probe_valid_i && probe_ready_o;
+
+  // a live read takes a slot without a statistics update. After LiveWait cycles without one it
+  // holds the queue for a slot, so a response never waits for a gap in the traffic.
+  assign live_force = live_pending_q && (live_wait_q == LiveWaitW'(LiveWait));
+  assign live_take = init_done_q && live_pending_q && !(issue_meas && (head.bin_en || head.neg_en));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       live_pending_q <= 1'b0;
       live_stream_q  <= '0;
+      live_wait_q    <= '0;
     end else if (live_req_valid_i) begin
       live_pending_q <= 1'b1;
       live_stream_q  <= live_req_stream_i;
-    end else if (init_done_q) begin
+      live_wait_q    <= '0;
+    end else if (live_take) begin
       live_pending_q <= 1'b0;
+    end else if (live_pending_q && !live_force) begin
+      live_wait_q <= live_wait_q + 1'b1;
     end
   end
 
+  // a live slot reads both statistics RAMs at the requested stream
   always_comb begin
     op = '0;
     op.upd = issue_meas && head.bin_en;
     op.neg = issue_meas && head.neg_en;
     op.swap = issue_swap;
     op.probe = probe_take;
-    op.live = init_done_q && live_pending_q;
+    op.live = live_take;
     op.copy = cur_copy_q;
     op.apply = head.apply;
     op.interval = head.interval;
-    op.stream = probe_take ? probe_i.stream : head.stream;
-    op.word = probe_take ? probe_i.word : head.bin[BinW-1:LaneW];
+    op.stream = live_take ? live_stream_q : head.stream;
+    op.word = head.bin[BinW-1:LaneW];
     op.bin = head.bin;
+    op.probe_stream = probe_i.stream;
+    op.probe_word = probe_i.word;
     op.tag = probe_i.tag;
-    op.neg_stream = head.neg_stream;
+    op.neg_stream = live_take ? live_stream_q : head.neg_stream;
     op.live_stream = live_stream_q;
     op.latency = head.latency[StoredTimeW-1:0];
     op.log2 = head.log2;
@@ -227,7 +253,9 @@ module klt_hist_engine
   logic scan_wr_bank;
   index_t scan_wr_index;
   index_t op_index;
+  index_t probe_index;
   index_t p2_index;
+  index_t p2_probe_index;
   klt_hist_word_t new_word;
   logic scan_copy;
   logic [WriteDepth-1:0] write_valid_q;
@@ -237,14 +265,17 @@ module klt_hist_engine
   klt_hist_word_t write_data_q[WriteDepth];
 
   assign scan_copy = !cur_copy_q;
-  assign op_index  = index_t'({op.stream, op.word[WordIdxW-1:1]});
-  assign p2_index  = index_t'({p2_q.stream, p2_q.word[WordIdxW-1:1]});
+  assign op_index = index_t'({op.stream, op.word[WordIdxW-1:1]});
+  assign probe_index = index_t'({op.probe_stream, op.probe_word[WordIdxW-1:1]});
+  assign p2_index = index_t'({p2_q.stream, p2_q.word[WordIdxW-1:1]});
+  assign p2_probe_index = index_t'({p2_q.probe_stream, p2_q.probe_word[WordIdxW-1:1]});
 
   for (genvar copy = 0; copy < 2; copy++) begin : g_copy
     for (genvar bank = 0; bank < 2; bank++) begin : g_bank
       logic upd_we;
       logic scan_we;
       logic upd_re;
+      logic probe_re;
       logic scan_re;
       logic we;
       logic re;
@@ -255,13 +286,14 @@ module klt_hist_engine
       assign upd_we = write_valid_q[0] && (write_copy_q[0] == 1'(copy))
           && (write_bank_q[0] == 1'(bank));
       assign scan_we = scan_wr_valid && (scan_copy == 1'(copy)) && (scan_wr_bank == 1'(bank));
-      assign upd_re = (op.upd || op.probe) && (cur_copy_q == 1'(copy)) && (op.word[0] == 1'(bank));
+      assign upd_re = op.upd && (cur_copy_q == 1'(copy)) && (op.word[0] == 1'(bank));
+      assign probe_re = op.probe && (cur_copy_q == 1'(copy)) && (op.probe_word[0] == 1'(bank));
       assign scan_re = scan_rd_valid && (scan_copy == 1'(copy)) && (scan_rd_bank == 1'(bank));
       assign we = !init_done_q || upd_we || scan_we;
       assign waddr = !init_done_q ? sweep_q : (upd_we ? write_index_q[0] : scan_wr_index);
       assign wdata = (init_done_q && upd_we) ? write_data_q[0] : '0;
-      assign re = upd_re || scan_re;
-      assign raddr = upd_re ? op_index : scan_rd_index;
+      assign re = upd_re || probe_re || scan_re;
+      assign raddr = upd_re ? op_index : (probe_re ? probe_index : scan_rd_index);
 
       klt_ram_1r1w #(
           .Depth(BankDepth),
@@ -278,7 +310,9 @@ module klt_hist_engine
 
 `ifndef SYNTHESIS
       a_one_reader :
-      assert property (@(posedge clk_i) disable iff (!rst_ni) !(upd_re && scan_re));
+      assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+          {upd_re, probe_re, scan_re}
+      ));
       a_one_writer :
       assert property (@(posedge clk_i) disable iff (!rst_ni) !(upd_we && scan_we));
 `endif
@@ -291,16 +325,23 @@ module klt_hist_engine
   // read-modify-write: the new word is written one cycle later from a register, and
   // the three writes a read can miss are forwarded, never across copies
   logic [WriteDepth-1:0] match;
+  logic [WriteDepth-1:0] probe_match;
   klt_hist_word_t base_word;
+  klt_hist_word_t probe_word;
   logic [LaneW-1:0] lane;
   logic [CountW-1:0] lane_count;
 
   always_comb begin
-    base_word = bank_rdata[p2_q.copy][p2_q.word[0]];
+    base_word  = bank_rdata[p2_q.copy][p2_q.word[0]];
+    probe_word = bank_rdata[p2_q.copy][p2_q.probe_word[0]];
     for (int entry = WriteDepth - 1; entry >= 0; entry--) begin
       match[entry] = write_valid_q[entry] && (write_copy_q[entry] == p2_q.copy)
           && (write_bank_q[entry] == p2_q.word[0]) && (write_index_q[entry] == p2_index);
+      probe_match[entry] = write_valid_q[entry] && (write_copy_q[entry] == p2_q.copy)
+          && (write_bank_q[entry] == p2_q.probe_word[0])
+          && (write_index_q[entry] == p2_probe_index);
       if (match[entry]) base_word = write_data_q[entry];
+      if (probe_match[entry]) probe_word = write_data_q[entry];
     end
   end
 
@@ -333,8 +374,67 @@ module klt_hist_engine
     end
   end
 
+  // probe answers wait here for a record slot that no update or swap takes. A waiting answer
+  // takes the word of every later update to it and is cleared by a swap, because its record
+  // goes out after theirs.
+  typedef struct packed {
+    logic copy;
+    logic [StreamW-1:0] stream;
+    logic [WordIdxW-1:0] word;
+    logic [PctIdxW-1:0] tag;
+    klt_hist_word_t counts;
+  } probe_answer_t;
+
+  probe_answer_t probe_q[ProbeDepth];
+  probe_answer_t probe_next[ProbeDepth+1];
+  probe_answer_t probe_entering;
+  logic [ProbeCountW:0] probe_total;
+  logic record_busy;
+  logic probe_emit;
+
+  assign record_busy = p2_q.upd || p2_q.swap;
+  assign probe_total = (ProbeCountW + 1)'(probe_count_q) + (ProbeCountW + 1)'(p2_q.probe);
+  assign probe_emit  = !record_busy && (probe_total != '0);
+
+  always_comb begin
+    probe_entering.copy = p2_q.copy;
+    probe_entering.stream = p2_q.probe_stream;
+    probe_entering.word = p2_q.probe_word;
+    probe_entering.tag = p2_q.tag;
+    probe_entering.counts = probe_word;
+    for (int entry = 0; entry <= ProbeDepth; entry++) probe_next[entry] = probe_entering;
+    for (int entry = 0; entry < ProbeDepth; entry++) begin
+      if (ProbeCountW'(entry) < probe_count_q) probe_next[entry] = probe_q[entry];
+    end
+    for (int entry = 0; entry <= ProbeDepth; entry++) begin
+      if (p2_q.upd && probe_next[entry].copy == p2_q.copy
+          && probe_next[entry].stream == p2_q.stream && probe_next[entry].word == p2_q.word) begin
+        probe_next[entry].counts = new_word;
+      end
+      if (p2_q.swap) begin
+        probe_next[entry].copy   = !p2_q.copy;
+        probe_next[entry].counts = '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      probe_count_q <= '0;
+    end else begin
+      probe_count_q <= ProbeCountW'(probe_total - (ProbeCountW + 1)'(probe_emit));
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int entry = 0; entry < ProbeDepth; entry++) begin
+      probe_q[entry] <= probe_emit ? probe_next[entry+1] : probe_next[entry];
+    end
+  end
+
   // statistics
   logic [CountW-1:0] count_after;
+  logic stats_read;
   logic [StreamW-1:0] stats_stream;
   klt_stats_t scan_stats;
   logic stats_clear;
@@ -342,19 +442,22 @@ module klt_hist_engine
   klt_hist_stats #(
       .Cfg(Cfg)
   ) u_stats (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .op_i         (p1_q),
-      .count_o      (count_after),
-      .live_valid_o (live_rsp_valid_o),
-      .live_o       (live_rsp_o),
-      .scan_copy_i  (scan_copy),
-      .scan_stream_i(stats_stream),
-      .scan_stats_o (scan_stats),
-      .scan_clear_i (stats_clear)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .init_i        (!init_done_q),
+      .sweep_stream_i(StreamW'(sweep_q)),
+      .op_i          (op),
+      .count_o       (count_after),
+      .live_valid_o  (live_rsp_valid_o),
+      .live_o        (live_rsp_o),
+      .scan_copy_i   (scan_copy),
+      .scan_read_i   (stats_read),
+      .scan_stream_i (stats_stream),
+      .scan_stats_o  (scan_stats),
+      .scan_clear_i  (stats_clear)
   );
 
-  // tracker feed in issue order
+  // tracker feed in issue order, probe answers in free record slots
   logic record_valid_q;
   klt_hupd_t record_q;
 
@@ -363,21 +466,21 @@ module klt_hist_engine
       record_valid_q <= 1'b0;
       hupd_valid_o   <= 1'b0;
     end else begin
-      record_valid_q <= p2_q.upd || p2_q.swap || p2_q.probe;
+      record_valid_q <= record_busy || probe_emit;
       hupd_valid_o   <= record_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    record_q.kind <= p2_q.swap ? HupdSwap : (p2_q.probe ? HupdProbe : HupdUpdate);
+    record_q.kind <= p2_q.swap ? HupdSwap : (p2_q.upd ? HupdUpdate : HupdProbe);
     record_q.apply <= p2_q.swap && p2_q.apply;
     record_q.interval <= p2_q.interval;
-    record_q.stream <= p2_q.stream;
+    record_q.stream <= record_busy ? p2_q.stream : probe_next[0].stream;
     record_q.bin <= p2_q.bin;
     record_q.count <= '0;
-    record_q.word <= p2_q.word;
-    record_q.probe_tag <= p2_q.tag;
-    record_q.word_counts <= p2_q.upd ? new_word : base_word;
+    record_q.word <= record_busy ? p2_q.word : probe_next[0].word;
+    record_q.probe_tag <= probe_next[0].tag;
+    record_q.word_counts <= record_busy ? new_word : probe_next[0].counts;
     record_q.key <= p2_q.key;
     record_q.ts <= p2_q.ts;
     record_q.msg_idx <= p2_q.msg_idx;
@@ -405,6 +508,7 @@ module klt_hist_engine
       .wr_valid_o    (scan_wr_valid),
       .wr_bank_o     (scan_wr_bank),
       .wr_index_o    (scan_wr_index),
+      .stats_read_o  (stats_read),
       .stats_stream_o(stats_stream),
       .stats_i       (scan_stats),
       .stats_clear_o (stats_clear),
@@ -442,8 +546,14 @@ module klt_hist_engine
   // tokens always find room, probes never share a slot with a bin update
   a_token_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) in_valid_i && in_i.token |-> queue_ready);
-  a_probe_free_slot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) probe_take |-> !op.upd && !op.swap);
+  a_probe_free_bank :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      probe_take && op.upd |-> op.probe_word[0] != op.word[0]);
+  a_probe_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      probe_count_q <= ProbeCountW'(ProbeDepth) && !(probe_total > (ProbeCountW + 1)'(ProbeDepth)));
+  a_live_answered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) live_force && init_done_q |-> live_take);
   a_probe_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       probe_valid_i && !probe_ready_o |=> probe_valid_i);

@@ -24,6 +24,8 @@ package klt_hist_pkg;
     logic [StreamW-1:0] stream;
     logic [WordIdxW-1:0] word;
     klt_bin_t bin;
+    logic [StreamW-1:0] probe_stream;
+    logic [WordIdxW-1:0] probe_word;
     logic [PctIdxW-1:0] tag;
     logic [StreamW-1:0] neg_stream;
     logic [StreamW-1:0] live_stream;
@@ -33,6 +35,31 @@ package klt_hist_pkg;
     klt_time_t ts;
     logic [MsgIdxW-1:0] msg_idx;
   } klt_hist_op_t;
+
+  // statistics of one stream and copy as stored, sums in 32-bit slices with the carry
+  // into each upper slice still pending
+  localparam int unsigned SliceW = 32;
+
+  typedef logic [SliceW-1:0] klt_slice_t;
+
+  typedef struct packed {
+    logic [CountW-1:0] count;
+    klt_stime_t min_lat;
+    klt_stime_t max_lat;
+    klt_slice_t lat0;
+    klt_slice_t lat1;
+    klt_slice_t lat2;
+    logic lat1_carry;
+    logic lat2_carry;
+    klt_slice_t log0;
+    klt_slice_t log1;
+    logic log1_carry;
+  } klt_hist_stats_word_t;
+
+  localparam klt_hist_stats_word_t StatsCleared = '{min_lat: '1, default: '0};
+
+  // cycles from a scan's statistics read to its result
+  localparam int unsigned StatsReadDelay = 5;
 
   // what the scan needs to know about the finished copy
   typedef struct packed {

@@ -18,6 +18,7 @@ module klt_hist_scan
     output logic                                                     wr_valid_o,
     output logic                                                     wr_bank_o,
     output logic           [    IndexW-1:0]                          wr_index_o,
+    output logic                                                     stats_read_o,
     output logic           [   StreamW-1:0]                          stats_stream_o,
     input  klt_stats_t                                               stats_i,
     output logic                                                     stats_clear_o,
@@ -43,11 +44,20 @@ module klt_hist_scan
   localparam int unsigned PartialW = HalfCountW + HalfQW;
   localparam int unsigned BeatW = $bits(klt_snap_beat_t);
   localparam int unsigned LastWord = WordsPerStream - 1;
-  localparam int unsigned SearchStages = 5;
+  localparam int unsigned ByteW = 8;
+  localparam int unsigned BytesPerHalf = HalfCountW / ByteW;
+  localparam int unsigned BytePartialW = ByteW + HalfQW;
+  localparam int unsigned SearchStages = 6;
+  localparam int unsigned CumLowW = 17;
+  localparam int unsigned CumHighW = CumW - CumLowW;
+  localparam int unsigned RankStages = 7;
+  localparam int unsigned StatsWait = StatsReadDelay + RankStages - RamLatency - SearchStages - 1;
+  localparam int unsigned StatsWaitW = $clog2(StatsWait + 1);
 
   typedef enum logic [2:0] {
     ScanIdle,
     ScanHeader,
+    ScanStats,
     ScanRead,
     ScanWait,
     ScanTrailer,
@@ -60,6 +70,7 @@ module klt_hist_scan
   logic [StreamW-1:0] stream_q;
   logic [WordIdxW-1:0] word_q;
   logic [2:0] trailer_q;
+  logic [StatsWaitW-1:0] stats_wait_q;
   klt_hist_copy_t copy_q;
   logic truncated_q;
   logic [31:0] stall_q;
@@ -136,8 +147,9 @@ module klt_hist_scan
   assign wr_bank_o  = ret_word[0];
   assign wr_index_o = IndexW'({stream_q, ret_word[WordIdxW-1:1]});
 
-  // rank = N * q from 16 x 12 partial products
+  // rank = N * q from 8 x 12 partial products, summed to 16 x 12 ones a stage later
   logic [CountW-1:0] rank_count_q;
+  logic [NumPctFmt-1:0][1:0][1:0][BytesPerHalf-1:0][BytePartialW-1:0] byte_partial_q;
   logic [NumPctFmt-1:0][1:0][1:0][PartialW-1:0] partial_q;
   logic [NumPctFmt-1:0][ProductW-1:0] product_low_q;
   logic [NumPctFmt-1:0][ProductW-1:0] product_high_q;
@@ -148,14 +160,19 @@ module klt_hist_scan
   cum_t [NumPctFmt-1:0] rank_ceil_q;
 
   assign stats_stream_o = stream_q;
+  assign stats_read_o   = (state_q == ScanStats) && (stats_wait_q == StatsWaitW'(StatsWait));
 
   always_ff @(posedge clk_i) begin
     rank_count_q <= stats_i.count;
     for (int p = 0; p < NumPctFmt; p++) begin
       for (int half = 0; half < 2; half++) begin
         for (int part = 0; part < 2; part++) begin
-          partial_q[p][half][part] <= rank_count_q[half*HalfCountW+:HalfCountW]
-              * copy_q.q[p][part*HalfQW+:HalfQW];
+          for (int b = 0; b < BytesPerHalf; b++) begin
+            byte_partial_q[p][half][part][b] <= rank_count_q[half*HalfCountW+b*ByteW+:ByteW]
+                * copy_q.q[p][part*HalfQW+:HalfQW];
+          end
+          partial_q[p][half][part] <= PartialW'(byte_partial_q[p][half][part][0])
+              + (PartialW'(byte_partial_q[p][half][part][1]) << ByteW);
         end
       end
       product_low_q[p] <= {
@@ -188,11 +205,16 @@ module klt_hist_scan
   cum_t [BinsPerWord/2-1:0] pair_q;
   cum_t [BinsPerWord-1:0] half_prefix_q;
   cum_t [BinsPerWord-1:0] prefix_q;
+  logic [BinsPerWord-1:0][CumLowW:0] low_lane_q;
+  logic [BinsPerWord-1:0][CumHighW-1:0] prefix_high_q;
+  logic [CumLowW-1:0] cum_low_q;
+  logic [CumLowW-1:0] low_before_q;
+  logic low_carry_q;
+  logic [CumHighW-1:0] cum_high_q;
   cum_t [BinsPerWord-1:0] cum_lane_q;
   cum_t cum_before_q;
-  cum_t cum_q;
 
-  // pipeline index: 0 return data, 1 pairs, 2 half prefixes, 3 prefixes, 4 running sums
+  // pipeline index: 0 return data, 1 pairs, 2 half prefixes, 3 prefixes, 4 and 5 running sums
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
@@ -231,12 +253,33 @@ module klt_hist_scan
       prefix_q[lane+BinsPerWord/2] <= half_prefix_q[3] + half_prefix_q[lane+BinsPerWord/2];
     end
 
+    // the running sum is split in a low and a high part, the high part one stage later
     if (valid_q[3]) begin
-      for (int lane = 0; lane < BinsPerWord; lane++) cum_lane_q[lane] <= cum_q + prefix_q[lane];
-      cum_before_q <= cum_q;
-      cum_q <= last_q[3] ? '0 : cum_q + prefix_q[BinsPerWord-1];
+      logic [CumLowW:0] low_total;
+      for (int lane = 0; lane < BinsPerWord; lane++) begin
+        low_lane_q[lane] <= (CumLowW + 1)'(cum_low_q) + (CumLowW + 1)'(prefix_q[lane][CumLowW-1:0]);
+        prefix_high_q[lane] <= prefix_q[lane][CumW-1:CumLowW];
+      end
+      low_total = (CumLowW + 1)'(cum_low_q) + (CumLowW + 1)'(prefix_q[BinsPerWord-1][CumLowW-1:0]);
+      low_before_q <= cum_low_q;
+      low_carry_q <= low_total[CumLowW];
+      cum_low_q <= last_q[3] ? '0 : low_total[CumLowW-1:0];
     end else if (start_i) begin
-      cum_q <= '0;
+      cum_low_q <= '0;
+    end
+
+    if (valid_q[4]) begin
+      for (int lane = 0; lane < BinsPerWord; lane++) begin
+        cum_lane_q[lane] <= {
+          cum_high_q + prefix_high_q[lane] + CumHighW'(low_lane_q[lane][CumLowW]),
+          low_lane_q[lane][CumLowW-1:0]
+        };
+      end
+      cum_before_q <= {cum_high_q, low_before_q};
+      cum_high_q <= last_q[4] ? '0 :
+          cum_high_q + prefix_high_q[BinsPerWord-1] + CumHighW'(low_carry_q);
+    end else if (start_i) begin
+      cum_high_q <= '0;
     end
   end
 
@@ -250,9 +293,9 @@ module klt_hist_scan
   logic search_first;
   logic search_last;
 
-  assign search_valid = valid_q[4];
-  assign search_first = first_q[4];
-  assign search_last  = last_q[4];
+  assign search_valid = valid_q[SearchStages-1];
+  assign search_first = first_q[SearchStages-1];
+  assign search_last  = last_q[SearchStages-1];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -278,10 +321,10 @@ module klt_hist_scan
         if ((search_first || !found_q[p]) && cum_lane_q[BinsPerWord-1] >= rank_ceil_q[p]) begin
           for (int lane = BinsPerWord - 1; lane >= 0; lane--) begin
             if (cum_lane_q[lane] >= rank_ceil_q[p]) begin
-              pct_bin_q[p] <= {word_pipe_q[4], LaneW'(lane)};
+              pct_bin_q[p] <= {word_pipe_q[SearchStages-1], LaneW'(lane)};
               pct_below_q[p] <= (lane == 0) ? CountW'(cum_before_q) :
                   CountW'(cum_lane_q[(lane == 0) ? 0 : lane-1]);
-              pct_count_q[p] <= lanes_q[4][lane];
+              pct_count_q[p] <= lanes_q[SearchStages-1][lane];
             end
           end
         end else if (search_last && (search_first || !found_q[p])) begin
@@ -440,6 +483,7 @@ module klt_hist_scan
       stream_q <= '0;
       word_q <= '0;
       trailer_q <= '0;
+      stats_wait_q <= '0;
       conv_have_q <= 1'b0;
     end else begin
       if (conv_valid_i) conv_have_q <= 1'b1;
@@ -452,7 +496,14 @@ module klt_hist_scan
           end
         end
         ScanHeader: begin
-          if (header_push) state_q <= ScanRead;
+          if (header_push) begin
+            state_q <= ScanStats;
+            stats_wait_q <= StatsWaitW'(StatsWait);
+          end
+        end
+        ScanStats: begin
+          if (stats_wait_q == '0) state_q <= ScanRead;
+          else stats_wait_q <= stats_wait_q - 1'b1;
         end
         ScanRead: begin
           if (read_issue) begin
@@ -474,8 +525,9 @@ module klt_hist_scan
               if (stream_q == StreamW'(NumStreams - 1)) begin
                 state_q <= ScanEnd;
               end else begin
-                state_q  <= ScanRead;
+                state_q <= ScanStats;
                 stream_q <= stream_q + 1'b1;
+                stats_wait_q <= StatsWaitW'(StatsWait);
               end
             end
           end

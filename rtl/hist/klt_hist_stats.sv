@@ -6,123 +6,232 @@ module klt_hist_stats
 ) (
     input  logic                       clk_i,
     input  logic                       rst_ni,
+    input  logic                       init_i,
+    input  logic         [StreamW-1:0] sweep_stream_i,
     input  klt_hist_op_t               op_i,
     output logic         [ CountW-1:0] count_o,
     output logic                       live_valid_o,
     output klt_stats_t                 live_o,
     input  logic                       scan_copy_i,
+    input  logic                       scan_read_i,
     input  logic         [StreamW-1:0] scan_stream_i,
     output klt_stats_t                 scan_stats_o,
     input  logic                       scan_clear_i
 );
 
   localparam int unsigned NumStreams = Cfg.NumStreams;
-  localparam int unsigned SliceW = 32;
-  localparam int unsigned LatHighW = StoredTimeW - SliceW;
   localparam int unsigned StreamIdxW = (NumStreams > 1) ? $clog2(NumStreams) : 1;
+  localparam int unsigned StatsWordW = $bits(klt_hist_stats_word_t);
+  localparam int unsigned MainLatency = klt_ram_latency(NumStreams, StatsWordW);
+  localparam int unsigned NegLatency = klt_ram_latency(NumStreams, CountW);
 
-  typedef logic [SliceW-1:0] slice_t;
-  typedef logic [StreamIdxW-1:0] stream_idx_t;
+  typedef logic [StreamIdxW-1:0] index_t;
+  typedef logic [CountW-1:0] count_t;
 
-  // statistics per copy and stream, sums in 32-bit slices
-  logic [CountW-1:0] count_q[2][NumStreams];
-  logic [CountW-1:0] neg_count_q[2][NumStreams];
-  klt_stime_t min_q[2][NumStreams];
-  klt_stime_t max_q[2][NumStreams];
-  slice_t sum_lat0_q[2][NumStreams];
-  slice_t sum_lat1_q[2][NumStreams];
-  slice_t sum_lat2_q[2][NumStreams];
-  slice_t sum_log0_q[2][NumStreams];
-  slice_t sum_log1_q[2][NumStreams];
+  // slot registers, one stage after the read is issued
+  logic a_upd_q;
+  logic a_neg_q;
+  logic a_live_q;
+  logic a_copy_q;
+  logic [StreamW-1:0] a_stream_q;
+  logic [StreamW-1:0] a_neg_stream_q;
+  klt_stime_t a_latency_q;
+  klt_log2_t a_log2_q;
 
-  // pipeline registers of the read-modify-write stages
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      a_upd_q  <= 1'b0;
+      a_neg_q  <= 1'b0;
+      a_live_q <= 1'b0;
+    end else begin
+      a_upd_q  <= op_i.upd;
+      a_neg_q  <= op_i.neg;
+      a_live_q <= op_i.live;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    a_copy_q <= op_i.copy;
+    a_stream_q <= op_i.stream;
+    a_neg_stream_q <= op_i.neg_stream;
+    a_latency_q <= op_i.latency;
+    a_log2_q <= op_i.log2;
+  end
+
+  // one RAM per copy for the statistics and one for the negative counts, so that the scan
+  // reads and clears the finished copy while updates use the current one
+  klt_hist_stats_word_t main_rdata[2];
+  count_t neg_rdata[2];
+  logic w_valid_q;
+  logic w_copy_q;
+  logic [StreamW-1:0] w_stream_q;
+  klt_hist_stats_word_t w_word_q;
+  logic nw_valid_q;
+  logic nw_copy_q;
+  logic [StreamW-1:0] nw_stream_q;
+  count_t nw_count_q;
+
+  for (genvar copy = 0; copy < 2; copy++) begin : g_copy
+    logic main_we;
+    logic main_re;
+    index_t main_waddr;
+    index_t main_raddr;
+    klt_hist_stats_word_t main_wdata;
+    klt_hist_stats_word_t main_ram_rdata;
+    logic neg_we;
+    logic neg_re;
+    index_t neg_waddr;
+    index_t neg_raddr;
+    count_t neg_wdata;
+    count_t neg_ram_rdata;
+    logic upd_we;
+    logic neg_upd_we;
+    logic clear_we;
+
+    assign upd_we = w_valid_q && (w_copy_q == 1'(copy));
+    assign neg_upd_we = nw_valid_q && (nw_copy_q == 1'(copy));
+    assign clear_we = scan_clear_i && (scan_copy_i == 1'(copy));
+
+    // write priority: init sweep, update, scan clear
+    assign main_we = init_i || upd_we || clear_we;
+    assign main_waddr = init_i ? index_t'(sweep_stream_i) :
+        (upd_we ? index_t'(w_stream_q) : index_t'(scan_stream_i));
+    assign main_wdata = (!init_i && upd_we) ? w_word_q : StatsCleared;
+    assign main_re = ((op_i.upd || op_i.live) && (op_i.copy == 1'(copy)))
+        || (scan_read_i && (scan_copy_i == 1'(copy)));
+    assign main_raddr = (op_i.copy == 1'(copy)) ? index_t'(op_i.stream) : index_t'(scan_stream_i);
+
+    assign neg_we = init_i || neg_upd_we || clear_we;
+    assign neg_waddr = init_i ? index_t'(sweep_stream_i) :
+        (neg_upd_we ? index_t'(nw_stream_q) : index_t'(scan_stream_i));
+    assign neg_wdata = (!init_i && neg_upd_we) ? nw_count_q : '0;
+    assign neg_re = ((op_i.neg || op_i.live) && (op_i.copy == 1'(copy)))
+        || (scan_read_i && (scan_copy_i == 1'(copy)));
+    assign neg_raddr = (op_i.copy == 1'(copy)) ? index_t'(op_i.neg_stream) :
+        index_t'(scan_stream_i);
+
+    klt_ram_1r1w #(
+        .Depth(NumStreams),
+        .Width(StatsWordW)
+    ) u_main_ram (
+        .clk_i  (clk_i),
+        .we_i   (main_we),
+        .waddr_i(main_waddr),
+        .wdata_i(main_wdata),
+        .re_i   (main_re),
+        .raddr_i(main_raddr),
+        .rdata_o(main_ram_rdata)
+    );
+
+    klt_ram_1r1w #(
+        .Depth(NumStreams),
+        .Width(CountW)
+    ) u_neg_ram (
+        .clk_i  (clk_i),
+        .we_i   (neg_we),
+        .waddr_i(neg_waddr),
+        .wdata_i(neg_wdata),
+        .re_i   (neg_re),
+        .raddr_i(neg_raddr),
+        .rdata_o(neg_ram_rdata)
+    );
+
+    // a one-cycle RAM gets a register so that every read returns two cycles after issue
+    if (MainLatency == 1) begin : g_main_pad
+      always_ff @(posedge clk_i) main_rdata[copy] <= main_ram_rdata;
+    end else begin : g_main_direct
+      assign main_rdata[copy] = main_ram_rdata;
+    end
+
+    if (NegLatency == 1) begin : g_neg_pad
+      always_ff @(posedge clk_i) neg_rdata[copy] <= neg_ram_rdata;
+    end else begin : g_neg_direct
+      assign neg_rdata[copy] = neg_ram_rdata;
+    end
+
+`ifndef SYNTHESIS
+    a_clear_not_updated :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        clear_we |-> !upd_we && !neg_upd_we && !init_i);
+`endif
+  end
+
+  // forwarding: a read misses the writes of the three slots ahead of it. The match is found
+  // one stage early, and the two older entries are merged then, so the update stage picks
+  // from three registered words.
   logic b_upd_q;
   logic b_neg_q;
+  logic b_live_q;
   logic b_copy_q;
   logic [StreamW-1:0] b_stream_q;
   logic [StreamW-1:0] b_neg_stream_q;
   klt_stime_t b_latency_q;
   klt_log2_t b_log2_q;
-  logic b_forward_q;
-  logic b_forward_neg_q;
-  logic [CountW-1:0] b_count_q;
-  logic [CountW-1:0] b_neg_count_q;
-  klt_stime_t b_min_q;
-  klt_stime_t b_max_q;
-  slice_t b_lat0_q;
-  slice_t b_log0_q;
-  logic [CountW-1:0] w_count_q;
-  logic [CountW-1:0] w_neg_count_q;
-  klt_stime_t w_min_q;
-  klt_stime_t w_max_q;
-  slice_t w_lat0_q;
-  slice_t w_log0_q;
-  logic c_upd_q;
-  logic c_copy_q;
-  logic [StreamW-1:0] c_stream_q;
-  logic c_lat_carry_q;
-  logic c_log_carry_q;
-  logic [LatHighW-1:0] c_lat_high_q;
-  logic c_forward_q;
-  slice_t c_lat1_q;
-  slice_t c_log1_q;
-  slice_t w_lat1_q;
-  slice_t w_log1_q;
-  logic d_upd_q;
-  logic d_copy_q;
-  logic [StreamW-1:0] d_stream_q;
-  logic d_carry_q;
-  logic d_forward_q;
-  slice_t d_lat2_q;
-  slice_t w_lat2_q;
+  logic x_valid_q;
+  logic x_copy_q;
+  logic [StreamW-1:0] x_stream_q;
+  klt_hist_stats_word_t x_word_q;
+  logic nx_valid_q;
+  logic nx_copy_q;
+  logic [StreamW-1:0] nx_stream_q;
+  count_t nx_count_q;
 
-  // every slice is read one stage ahead of its update, and the write of the slot just
-  // ahead is forwarded, so the update stage sees no wide read mux
   logic same_b;
+  logic same_w;
+  logic same_x;
   logic same_b_neg;
+  logic same_w_neg;
+  logic same_x_neg;
+  logic forward_new_q;
+  logic forward_old_q;
+  klt_hist_stats_word_t old_word_q;
+  logic forward_new_neg_q;
+  logic forward_old_neg_q;
+  count_t old_neg_q;
 
-  assign same_b = b_upd_q && op_i.upd && (b_copy_q == op_i.copy) && (b_stream_q == op_i.stream);
-  assign same_b_neg = b_neg_q && op_i.neg && (b_copy_q == op_i.copy)
-      && (b_neg_stream_q == op_i.neg_stream);
+  assign same_b = b_upd_q && (b_copy_q == a_copy_q) && (b_stream_q == a_stream_q);
+  assign same_w = w_valid_q && (w_copy_q == a_copy_q) && (w_stream_q == a_stream_q);
+  assign same_x = x_valid_q && (x_copy_q == a_copy_q) && (x_stream_q == a_stream_q);
+  assign same_b_neg = b_neg_q && (b_copy_q == a_copy_q) && (b_neg_stream_q == a_neg_stream_q);
+  assign same_w_neg = nw_valid_q && (nw_copy_q == a_copy_q) && (nw_stream_q == a_neg_stream_q);
+  assign same_x_neg = nx_valid_q && (nx_copy_q == a_copy_q) && (nx_stream_q == a_neg_stream_q);
+
+  always_ff @(posedge clk_i) begin
+    forward_new_q <= same_b;
+    forward_old_q <= same_w || same_x;
+    old_word_q <= same_w ? w_word_q : x_word_q;
+    forward_new_neg_q <= same_b_neg;
+    forward_old_neg_q <= same_w_neg || same_x_neg;
+    old_neg_q <= same_w_neg ? nw_count_q : nx_count_q;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      b_upd_q <= 1'b0;
-      b_neg_q <= 1'b0;
+      b_upd_q  <= 1'b0;
+      b_neg_q  <= 1'b0;
+      b_live_q <= 1'b0;
     end else begin
-      b_upd_q <= op_i.upd;
-      b_neg_q <= op_i.neg;
+      b_upd_q  <= a_upd_q;
+      b_neg_q  <= a_neg_q;
+      b_live_q <= a_live_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    b_copy_q <= op_i.copy;
-    b_stream_q <= op_i.stream;
-    b_neg_stream_q <= op_i.neg_stream;
-    b_latency_q <= op_i.latency;
-    b_log2_q <= op_i.log2;
-    b_forward_q <= same_b;
-    b_forward_neg_q <= same_b_neg;
-    b_count_q <= count_q[op_i.copy][stream_idx_t'(op_i.stream)];
-    b_neg_count_q <= neg_count_q[op_i.copy][stream_idx_t'(op_i.neg_stream)];
-    b_min_q <= min_q[op_i.copy][stream_idx_t'(op_i.stream)];
-    b_max_q <= max_q[op_i.copy][stream_idx_t'(op_i.stream)];
-    b_lat0_q <= sum_lat0_q[op_i.copy][stream_idx_t'(op_i.stream)];
-    b_log0_q <= sum_log0_q[op_i.copy][stream_idx_t'(op_i.stream)];
+    b_copy_q <= a_copy_q;
+    b_stream_q <= a_stream_q;
+    b_neg_stream_q <= a_neg_stream_q;
+    b_latency_q <= a_latency_q;
+    b_log2_q <= a_log2_q;
   end
 
-  // stage b: counts, extremes, low slices
-  logic [CountW-1:0] count_now;
-  logic [CountW-1:0] neg_now;
-  klt_stime_t min_now;
-  klt_stime_t max_now;
-  slice_t lat0_now;
-  slice_t log0_now;
-  logic [CountW-1:0] count_new;
-  logic [CountW-1:0] neg_new;
-  klt_stime_t min_new;
-  klt_stime_t max_new;
+  // update stage
+  klt_hist_stats_word_t base;
+  klt_hist_stats_word_t updated;
+  count_t neg_base;
+  count_t neg_updated;
   logic [SliceW:0] lat0_sum;
+  logic [SliceW:0] lat1_sum;
   logic [SliceW:0] log0_sum;
   logic min_hi_lt;
   logic min_hi_eq;
@@ -131,205 +240,162 @@ module klt_hist_stats
   logic max_hi_eq;
   logic max_lo_gt;
 
-  assign count_now = b_forward_q ? w_count_q : b_count_q;
-  assign neg_now   = b_forward_neg_q ? w_neg_count_q : b_neg_count_q;
-  assign min_now   = b_forward_q ? w_min_q : b_min_q;
-  assign max_now   = b_forward_q ? w_max_q : b_max_q;
-  assign lat0_now  = b_forward_q ? w_lat0_q : b_lat0_q;
-  assign log0_now  = b_forward_q ? w_log0_q : b_log0_q;
+  assign base = forward_new_q ? w_word_q : (forward_old_q ? old_word_q : main_rdata[b_copy_q]);
+  assign neg_base = forward_new_neg_q ? nw_count_q :
+      (forward_old_neg_q ? old_neg_q : neg_rdata[b_copy_q]);
 
   // 56-bit compares as two halves side by side
-  assign min_hi_lt = b_latency_q[StoredTimeW-1:SliceW] < min_now[StoredTimeW-1:SliceW];
-  assign min_hi_eq = b_latency_q[StoredTimeW-1:SliceW] == min_now[StoredTimeW-1:SliceW];
-  assign min_lo_lt = b_latency_q[SliceW-1:0] < min_now[SliceW-1:0];
-  assign max_hi_gt = b_latency_q[StoredTimeW-1:SliceW] > max_now[StoredTimeW-1:SliceW];
-  assign max_hi_eq = b_latency_q[StoredTimeW-1:SliceW] == max_now[StoredTimeW-1:SliceW];
-  assign max_lo_gt = b_latency_q[SliceW-1:0] > max_now[SliceW-1:0];
+  assign min_hi_lt = b_latency_q[StoredTimeW-1:SliceW] < base.min_lat[StoredTimeW-1:SliceW];
+  assign min_hi_eq = b_latency_q[StoredTimeW-1:SliceW] == base.min_lat[StoredTimeW-1:SliceW];
+  assign min_lo_lt = b_latency_q[SliceW-1:0] < base.min_lat[SliceW-1:0];
+  assign max_hi_gt = b_latency_q[StoredTimeW-1:SliceW] > base.max_lat[StoredTimeW-1:SliceW];
+  assign max_hi_eq = b_latency_q[StoredTimeW-1:SliceW] == base.max_lat[StoredTimeW-1:SliceW];
+  assign max_lo_gt = b_latency_q[SliceW-1:0] > base.max_lat[SliceW-1:0];
 
-  assign count_new = (count_now == '1) ? count_now : count_now + 1'b1;
-  assign neg_new   = (neg_now == '1) ? neg_now : neg_now + 1'b1;
-  assign min_new   = (min_hi_lt || (min_hi_eq && min_lo_lt)) ? b_latency_q : min_now;
-  assign max_new   = (max_hi_gt || (max_hi_eq && max_lo_gt)) ? b_latency_q : max_now;
-  assign lat0_sum  = {1'b0, lat0_now} + {1'b0, b_latency_q[SliceW-1:0]};
-  assign log0_sum  = {1'b0, log0_now} + (SliceW + 1)'(b_log2_q);
+  // each slice takes the carry left pending by the previous update, so no chain crosses slices
+  assign lat0_sum = {1'b0, base.lat0} + (SliceW + 1)'(b_latency_q[SliceW-1:0]);
+  assign lat1_sum = {1'b0, base.lat1} + (SliceW + 1)'(b_latency_q[StoredTimeW-1:SliceW])
+      + (SliceW + 1)'(base.lat1_carry);
+  assign log0_sum = {1'b0, base.log0} + (SliceW + 1)'(b_log2_q);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      c_upd_q <= 1'b0;
-      count_o <= '0;
-    end else begin
-      c_upd_q <= b_upd_q;
-      count_o <= count_new;
-    end
-  end
-
-  // read ahead for stage c
-  logic same_c;
-
-  assign same_c = c_upd_q && b_upd_q && (c_copy_q == b_copy_q) && (c_stream_q == b_stream_q);
-
-  always_ff @(posedge clk_i) begin
-    w_count_q <= count_new;
-    w_neg_count_q <= neg_new;
-    w_min_q <= min_new;
-    w_max_q <= max_new;
-    w_lat0_q <= lat0_sum[SliceW-1:0];
-    w_log0_q <= log0_sum[SliceW-1:0];
-    c_copy_q <= b_copy_q;
-    c_stream_q <= b_stream_q;
-    c_lat_carry_q <= lat0_sum[SliceW];
-    c_log_carry_q <= log0_sum[SliceW];
-    c_lat_high_q <= b_latency_q[StoredTimeW-1:SliceW];
-    c_forward_q <= same_c;
-    c_lat1_q <= sum_lat1_q[b_copy_q][stream_idx_t'(b_stream_q)];
-    c_log1_q <= sum_log1_q[b_copy_q][stream_idx_t'(b_stream_q)];
-  end
-
-  // stage c: middle slices
-  logic [SliceW:0] lat1_sum;
-  logic [SliceW:0] log1_sum;
-
-  assign lat1_sum = {1'b0, c_forward_q ? w_lat1_q : c_lat1_q} + (SliceW + 1)'(c_lat_high_q)
-      + (SliceW + 1)'(c_lat_carry_q);
-  assign log1_sum = {1'b0, c_forward_q ? w_log1_q : c_log1_q} + (SliceW + 1)'(c_log_carry_q);
-
-  logic same_d;
-
-  assign same_d = d_upd_q && c_upd_q && (d_copy_q == c_copy_q) && (d_stream_q == c_stream_q);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) d_upd_q <= 1'b0;
-    else d_upd_q <= c_upd_q;
-  end
-
-  always_ff @(posedge clk_i) begin
-    w_lat1_q <= lat1_sum[SliceW-1:0];
-    w_log1_q <= log1_sum[SliceW-1:0];
-    d_copy_q <= c_copy_q;
-    d_stream_q <= c_stream_q;
-    d_carry_q <= lat1_sum[SliceW];
-    d_forward_q <= same_d;
-    d_lat2_q <= sum_lat2_q[c_copy_q][stream_idx_t'(c_stream_q)];
-  end
-
-  // stage d: top slice
-  slice_t lat2_new;
-
-  assign lat2_new = (d_forward_q ? w_lat2_q : d_lat2_q) + slice_t'(d_carry_q);
-
-  always_ff @(posedge clk_i) begin
-    w_lat2_q <= lat2_new;
-  end
-
-  // storage: the scan clears only the finished copy, updates only touch the current one
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int copy = 0; copy < 2; copy++) begin
-        for (int stream = 0; stream < NumStreams; stream++) begin
-          count_q[copy][stream] <= '0;
-          neg_count_q[copy][stream] <= '0;
-          min_q[copy][stream] <= '1;
-          max_q[copy][stream] <= '0;
-          sum_lat0_q[copy][stream] <= '0;
-          sum_lat1_q[copy][stream] <= '0;
-          sum_lat2_q[copy][stream] <= '0;
-          sum_log0_q[copy][stream] <= '0;
-          sum_log1_q[copy][stream] <= '0;
-        end
-      end
-    end else begin
-      if (b_upd_q) begin
-        count_q[b_copy_q][stream_idx_t'(b_stream_q)] <= count_new;
-        min_q[b_copy_q][stream_idx_t'(b_stream_q)] <= min_new;
-        max_q[b_copy_q][stream_idx_t'(b_stream_q)] <= max_new;
-        sum_lat0_q[b_copy_q][stream_idx_t'(b_stream_q)] <= lat0_sum[SliceW-1:0];
-        sum_log0_q[b_copy_q][stream_idx_t'(b_stream_q)] <= log0_sum[SliceW-1:0];
-      end
-      if (b_neg_q) neg_count_q[b_copy_q][stream_idx_t'(b_neg_stream_q)] <= neg_new;
-      if (c_upd_q) begin
-        sum_lat1_q[c_copy_q][stream_idx_t'(c_stream_q)] <= lat1_sum[SliceW-1:0];
-        sum_log1_q[c_copy_q][stream_idx_t'(c_stream_q)] <= log1_sum[SliceW-1:0];
-      end
-      if (d_upd_q) sum_lat2_q[d_copy_q][stream_idx_t'(d_stream_q)] <= lat2_new;
-      if (scan_clear_i) begin
-        count_q[scan_copy_i][stream_idx_t'(scan_stream_i)] <= '0;
-        neg_count_q[scan_copy_i][stream_idx_t'(scan_stream_i)] <= '0;
-        min_q[scan_copy_i][stream_idx_t'(scan_stream_i)] <= '1;
-        max_q[scan_copy_i][stream_idx_t'(scan_stream_i)] <= '0;
-        sum_lat0_q[scan_copy_i][stream_idx_t'(scan_stream_i)] <= '0;
-        sum_lat1_q[scan_copy_i][stream_idx_t'(scan_stream_i)] <= '0;
-        sum_lat2_q[scan_copy_i][stream_idx_t'(scan_stream_i)] <= '0;
-        sum_log0_q[scan_copy_i][stream_idx_t'(scan_stream_i)] <= '0;
-        sum_log1_q[scan_copy_i][stream_idx_t'(scan_stream_i)] <= '0;
-      end
-    end
-  end
-
-  // live read: each slice is taken one stage after its own update
-  logic [3:0] live_q;
-  logic live_copy_q[4];
-  logic [StreamW-1:0] live_stream_q[4];
-  klt_stats_t live_acc_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      live_q <= '0;
-      live_valid_o <= 1'b0;
-    end else begin
-      live_q <= {live_q[2:0], op_i.live};
-      live_valid_o <= live_q[3];
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    live_copy_q[0]   <= op_i.copy;
-    live_stream_q[0] <= op_i.live_stream;
-    for (int stage = 1; stage < 4; stage++) begin
-      live_copy_q[stage]   <= live_copy_q[stage-1];
-      live_stream_q[stage] <= live_stream_q[stage-1];
-    end
-    if (live_q[1]) begin
-      live_acc_q.count <= count_q[live_copy_q[1]][stream_idx_t'(live_stream_q[1])];
-      live_acc_q.neg_count <= neg_count_q[live_copy_q[1]][stream_idx_t'(live_stream_q[1])];
-      live_acc_q.min_lat <= min_q[live_copy_q[1]][stream_idx_t'(live_stream_q[1])];
-      live_acc_q.max_lat <= max_q[live_copy_q[1]][stream_idx_t'(live_stream_q[1])];
-      live_acc_q.sum_lat[SliceW-1:0] <= sum_lat0_q[live_copy_q[1]][stream_idx_t'(live_stream_q[1])];
-      live_acc_q.sum_log2[SliceW-1:0] <= sum_log0_q[live_copy_q[1]][stream_idx_t'(live_stream_q[1])];
-    end
-    if (live_q[2]) begin
-      live_acc_q.sum_lat[2*SliceW-1:SliceW]  <= sum_lat1_q[live_copy_q[2]][stream_idx_t'(live_stream_q[2])];
-      live_acc_q.sum_log2[2*SliceW-1:SliceW] <= sum_log1_q[live_copy_q[2]][stream_idx_t'(live_stream_q[2])];
-    end
-    if (live_q[3]) begin
-      live_acc_q.sum_lat[3*SliceW-1:2*SliceW] <= sum_lat2_q[live_copy_q[3]][stream_idx_t'(live_stream_q[3])];
-    end
-  end
-
-  assign live_o = live_acc_q;
-
-  // scan read of the finished copy
   always_comb begin
-    scan_stats_o.count = count_q[scan_copy_i][stream_idx_t'(scan_stream_i)];
-    scan_stats_o.neg_count = neg_count_q[scan_copy_i][stream_idx_t'(scan_stream_i)];
-    scan_stats_o.min_lat = min_q[scan_copy_i][stream_idx_t'(scan_stream_i)];
-    scan_stats_o.max_lat = max_q[scan_copy_i][stream_idx_t'(scan_stream_i)];
-    scan_stats_o.sum_lat = {
-      sum_lat2_q[scan_copy_i][stream_idx_t'(scan_stream_i)],
-      sum_lat1_q[scan_copy_i][stream_idx_t'(scan_stream_i)],
-      sum_lat0_q[scan_copy_i][stream_idx_t'(scan_stream_i)]
-    };
-    scan_stats_o.sum_log2 = {
-      sum_log1_q[scan_copy_i][stream_idx_t'(scan_stream_i)],
-      sum_log0_q[scan_copy_i][stream_idx_t'(scan_stream_i)]
-    };
+    updated = base;
+    updated.count = (base.count == '1) ? base.count : base.count + 1'b1;
+    if (min_hi_lt || (min_hi_eq && min_lo_lt)) updated.min_lat = b_latency_q;
+    if (max_hi_gt || (max_hi_eq && max_lo_gt)) updated.max_lat = b_latency_q;
+    updated.lat0 = lat0_sum[SliceW-1:0];
+    updated.lat1_carry = lat0_sum[SliceW];
+    updated.lat1 = lat1_sum[SliceW-1:0];
+    updated.lat2_carry = lat1_sum[SliceW];
+    updated.lat2 = base.lat2 + klt_slice_t'(base.lat2_carry);
+    updated.log0 = log0_sum[SliceW-1:0];
+    updated.log1_carry = log0_sum[SliceW];
+    updated.log1 = base.log1 + klt_slice_t'(base.log1_carry);
   end
+
+  assign neg_updated = (neg_base == '1) ? neg_base : neg_base + 1'b1;
+
+  // write stage, then one more stage kept for forwarding
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_valid_q  <= 1'b0;
+      x_valid_q  <= 1'b0;
+      nw_valid_q <= 1'b0;
+      nx_valid_q <= 1'b0;
+    end else begin
+      w_valid_q  <= b_upd_q;
+      x_valid_q  <= w_valid_q;
+      nw_valid_q <= b_neg_q;
+      nx_valid_q <= nw_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    w_copy_q <= b_copy_q;
+    w_stream_q <= b_stream_q;
+    w_word_q <= updated;
+    x_copy_q <= w_copy_q;
+    x_stream_q <= w_stream_q;
+    x_word_q <= w_word_q;
+    nw_copy_q <= b_copy_q;
+    nw_stream_q <= b_neg_stream_q;
+    nw_count_q <= neg_updated;
+    nx_copy_q <= nw_copy_q;
+    nx_stream_q <= nw_stream_q;
+    nx_count_q <= nw_count_q;
+  end
+
+  assign count_o = w_word_q.count;
+
+  // pending carries are resolved in two steps on the way out: the middle slices first, then the
+  // top slice with the carries left for it
+  typedef struct packed {
+    klt_stats_t stats;
+    logic [1:0] top_carry;
+  } resolved_t;
+
+  function automatic resolved_t resolve_low(klt_hist_stats_word_t word, count_t neg_count);
+    resolved_t result;
+    logic [SliceW:0] middle;
+    klt_slice_t log_high;
+    middle = {1'b0, word.lat1} + (SliceW + 1)'(word.lat1_carry);
+    log_high = word.log1 + klt_slice_t'(word.log1_carry);
+    result.stats.count = word.count;
+    result.stats.neg_count = neg_count;
+    result.stats.min_lat = word.min_lat;
+    result.stats.max_lat = word.max_lat;
+    result.stats.sum_lat = {word.lat2, middle[SliceW-1:0], word.lat0};
+    result.stats.sum_log2 = {log_high, word.log0};
+    result.top_carry = 2'(word.lat2_carry) + 2'(middle[SliceW]);
+    return result;
+  endfunction
+
+  function automatic klt_stats_t resolve_top(resolved_t low);
+    klt_stats_t stats;
+    stats = low.stats;
+    stats.sum_lat[3*SliceW-1:2*SliceW] = low.stats.sum_lat[3*SliceW-1:2*SliceW]
+        + klt_slice_t'(low.top_carry);
+    return stats;
+  endfunction
+
+  // live read, taken at the update stage with the same forwarding
+  logic [3:0] live_q;
+  klt_hist_stats_word_t live_word_q;
+  count_t live_neg_q;
+  resolved_t live_low_q;
+  klt_stats_t live_full_q;
+  klt_stats_t live_out_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) live_q <= '0;
+    else live_q <= {live_q[2:0], b_live_q};
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (b_live_q) begin
+      live_word_q <= base;
+      live_neg_q  <= neg_base;
+    end
+    if (live_q[0]) live_low_q <= resolve_low(live_word_q, live_neg_q);
+    if (live_q[1]) live_full_q <= resolve_top(live_low_q);
+    if (live_q[2]) live_out_q <= live_full_q;
+  end
+
+  assign live_valid_o = live_q[3];
+  assign live_o = live_out_q;
+
+  // scan read of the finished copy, to which no update is in flight
+  logic [3:0] scan_pipe_q;
+  klt_hist_stats_word_t scan_word_q;
+  count_t scan_neg_q;
+  resolved_t scan_low_q;
+  klt_stats_t scan_stats_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) scan_pipe_q <= '0;
+    else scan_pipe_q <= {scan_pipe_q[2:0], scan_read_i};
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (scan_pipe_q[1]) begin
+      scan_word_q <= main_rdata[scan_copy_i];
+      scan_neg_q  <= neg_rdata[scan_copy_i];
+    end
+    if (scan_pipe_q[2]) scan_low_q <= resolve_low(scan_word_q, scan_neg_q);
+    if (scan_pipe_q[3]) scan_stats_q <= resolve_top(scan_low_q);
+  end
+
+  assign scan_stats_o = scan_stats_q;
 
 `ifndef SYNTHESIS
-  // the scan never clears the copy that is being updated
-  a_clear_other_copy :
+  // updates and live reads use the current copy, which the scan never reads
+  a_scan_other_copy :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      scan_clear_i |-> !(b_upd_q && b_copy_q == scan_copy_i) && !(c_upd_q && c_copy_q == scan_copy_i)
-      && !(d_upd_q && d_copy_q == scan_copy_i));
+      scan_read_i && (op_i.upd || op_i.neg || op_i.live) |-> op_i.copy != scan_copy_i);
+  a_live_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) op_i.live |-> !op_i.upd && !op_i.neg);
+  a_no_update_in_sweep :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) init_i |-> !op_i.upd && !op_i.neg);
 `endif
 
 endmodule

@@ -121,6 +121,7 @@ module tb_klt_hist_engine #(
   int unsigned drops;
   int unsigned drops_per_stream[Streams];
   int unsigned probes_taken;
+  int unsigned probes_with_update;
   int unsigned probe_records;
   int unsigned updates_seen;
   int unsigned swaps_seen;
@@ -338,6 +339,7 @@ module tb_klt_hist_engine #(
           && (pending_input.token || pending_input.bin_en || pending_input.neg_en);
       pending_sent_at = now;
       if (probe_valid && probe_ready) begin
+        if (dut.op.upd) probes_with_update++;
         probes_pending.push_back(probe);
         probe_times.push_back(now);
         probes_taken++;
@@ -397,8 +399,7 @@ module tb_klt_hist_engine #(
             check(1'b0, "probe record without a probe");
           end else begin
             request = probes_pending.pop_front();
-            check(now - probe_times.pop_front() == 4,
-                  "probe answer not four cycles after acceptance");
+            check(now - probe_times.pop_front() >= 4, "probe answer before four cycles");
             check(
                 hupd.stream == request.stream && hupd.word == request.word
                   && hupd.probe_tag == request.tag,
@@ -788,6 +789,39 @@ module tb_klt_hist_engine #(
     live_check = 1'b0;
   endtask
 
+  // a live read of stream 0 while the other streams update every cycle, so it must hold a slot
+  task automatic test_live_busy();
+    klt_binned_t entry;
+    int unsigned waited;
+    idle(12);
+    model_flush_quiet();
+    fork
+      begin
+        for (int unsigned n = 0; n < 120; n++) begin
+          entry = make_update(1 + n % (Streams - 1), $urandom_range(0, Bins - 1));
+          entry.neg_en = 1'b0;
+          send(entry);
+        end
+      end
+      begin
+        idle(30);
+        live_req_valid  <= 1'b1;
+        live_req_stream <= '0;
+        @(posedge clk);
+        live_req_valid <= 1'b0;
+        waited = 0;
+        while (!live_rsp_valid && waited < 100) begin
+          @(posedge clk);
+          waited++;
+        end
+        check(live_rsp_valid && waited <= 30, $sformatf(
+              "live response under load after %0d cycles", waited));
+        check(live_rsp == model_stats[model_copy][0], "live stats under load");
+      end
+    join
+    idle(12);
+  endtask
+
   // back-to-back updates of one word at every distance, same and other lanes
   task automatic test_forwarding();
     for (int unsigned distance = 1; distance <= 5; distance++) begin
@@ -877,11 +911,34 @@ module tb_klt_hist_engine #(
     idle(200);
   endtask
 
+  // preloads one stream's statistics in the current copy, with no carry pending
+  task automatic poke_stats(int unsigned stream, klt_stats_t stats);
+    klt_hist_pkg::klt_hist_stats_word_t word;
+    word = '0;
+    word.count = stats.count;
+    word.min_lat = stats.min_lat;
+    word.max_lat = stats.max_lat;
+    word.lat0 = stats.sum_lat[31:0];
+    word.lat1 = stats.sum_lat[63:32];
+    word.lat2 = stats.sum_lat[95:64];
+    word.log0 = stats.sum_log2[31:0];
+    word.log1 = stats.sum_log2[63:32];
+    if (model_copy) begin
+      dut.u_stats.g_copy[1].u_main_ram.g_flops.mem_q[stream] = word;
+      dut.u_stats.g_copy[1].u_neg_ram.g_flops.mem_q[stream]  = stats.neg_count;
+    end else begin
+      dut.u_stats.g_copy[0].u_main_ram.g_flops.mem_q[stream] = word;
+      dut.u_stats.g_copy[0].u_neg_ram.g_flops.mem_q[stream]  = stats.neg_count;
+    end
+    model_stats[model_copy][stream] = stats;
+  endtask
+
   // bin and count saturation through preloaded state
   task automatic test_saturation();
     int unsigned stream;
     int unsigned bin;
     int unsigned index;
+    klt_stats_t  stats;
     stream = 3 % Streams;
     bin = 517;
     idle(10);
@@ -896,8 +953,10 @@ module tb_klt_hist_engine #(
       else dut.g_copy[0].g_bank[1].u_ram.g_flops.mem_q[index][(bin%8)*32+:32] = 32'hffff_fffd;
     end
     model_bins[model_copy][stream][bin] = 32'hffff_fffd;
-    dut.u_stats.count_q[model_copy][stream] = 32'hffff_fffe;
-    model_stats[model_copy][stream].count = 32'hffff_fffe;
+    model_flush_quiet();
+    stats = model_stats[model_copy][stream];
+    stats.count = 32'hffff_fffe;
+    poke_stats(stream, stats);
     for (int unsigned n = 0; n < 6; n++) send(make_update(stream, bin));
     send(make_update(stream, bin + 1));
     check_live(stream);
@@ -906,13 +965,10 @@ module tb_klt_hist_engine #(
     for (int unsigned round = 0; round < 6; round++) begin
       idle(12);
       model_flush_quiet();
-      dut.u_stats.sum_lat0_q[model_copy][stream] = 32'hffff_fff0;
-      dut.u_stats.sum_lat1_q[model_copy][stream] = 32'hffff_ffff;
-      dut.u_stats.sum_log0_q[model_copy][stream] = 32'hffff_fff0;
-      model_stats[model_copy][stream].sum_lat[63:0] = {
-        32'hffff_ffff, dut.u_stats.sum_lat0_q[model_copy][stream]
-      };
-      model_stats[model_copy][stream].sum_log2[31:0] = 32'hffff_fff0;
+      stats = model_stats[model_copy][stream];
+      stats.sum_lat[63:0] = {32'hffff_ffff, 32'hffff_fff0};
+      stats.sum_log2[31:0] = 32'hffff_fff0;
+      poke_stats(stream, stats);
       for (int unsigned n = 0; n < 2 + round; n++) send(make_update(stream, 400 + n));
     end
     check_live(stream);
@@ -958,6 +1014,7 @@ module tb_klt_hist_engine #(
     join
     idle(10);
     latency_fixed = 1'b0;
+    check(probes_with_update > 0, "no probe taken beside a bin update");
     wait_scan_done();
   endtask
 
@@ -1056,11 +1113,13 @@ module tb_klt_hist_engine #(
   task automatic test_neg_saturation();
     int unsigned stream;
     klt_binned_t entry;
+    klt_stats_t  stats;
     stream = 2 % Streams;
     idle(12);
     model_flush_quiet();
-    dut.u_stats.neg_count_q[model_copy][stream] = 32'hffff_fffd;
-    model_stats[model_copy][stream].neg_count   = 32'hffff_fffd;
+    stats = model_stats[model_copy][stream];
+    stats.neg_count = 32'hffff_fffd;
+    poke_stats(stream, stats);
     for (int unsigned n = 0; n < 5; n++) begin
       entry = make_update(stream, 0);
       entry.bin_en = 1'b0;
@@ -1147,6 +1206,7 @@ module tb_klt_hist_engine #(
     errors = 0;
     drops = 0;
     probes_taken = 0;
+    probes_with_update = 0;
     probe_records = 0;
     updates_seen = 0;
     swaps_seen = 0;
@@ -1225,6 +1285,7 @@ module tb_klt_hist_engine #(
     if (test == "basic" || test == "live") begin
       send_random(400, 90);
       for (int s = 0; s < Streams; s++) check_live(s);
+      test_live_busy();
     end
     if (test == "basic" || test == "reset") test_reset();
     if (test == "reset_pulse") test_reset_pulse();
