@@ -196,23 +196,38 @@ probes were taken. The tracker's section describes their use.
      - ``stream``, ``word``, ``probe_tag`` of the probe and ``word_counts``,
        the word's eight counts including every update before this record
 
-Fields not listed are undefined. A probe is accepted (``probe_ready_o``) only
-in a cycle in which the engine takes no bin update or token from the queue:
-the queue is empty, its head is a measurement without ``bin_en``, or its head
-is a token waiting for a scan. ``probe_ready_o`` is low during reset and the
-initialization sweep and does not depend on ``probe_valid_i``. A probe
-accepted in cycle c is answered in cycle c + 4. Probes read the current copy.
-The count of accepted probes goes to ``cnt_o.probes``.
+Fields not listed are undefined.
+
+A probe is accepted (``probe_ready_o``) in every cycle in which the engine
+takes no bin update from the queue, and in a cycle in which it takes one whose
+word lies in the other bank, that is when ``probe_i.word[0]`` differs from bit 3
+of the update's ``bin``. A probe therefore never delays an update. At most four
+accepted probes may be unanswered, and ``probe_ready_o`` is low while four
+are. It is also low during reset and the initialization sweep. It depends on
+``probe_i.word`` but not on ``probe_valid_i``.
+
+A probe accepted in cycle c reads the current copy in cycle c. Its answer is
+sent in cycle c + 4 when no earlier answer waits and that cycle carries no
+``HupdUpdate`` or ``HupdSwap``. Otherwise it waits for the first such cycle,
+and answers leave in the order the probes were accepted. The answer's
+``word_counts`` include every update sent before it, so a waiting answer
+takes the increments of later updates of its word, and a swap sent before it
+leaves it with the new copy's counts, which are zero. The count of accepted
+probes goes to ``cnt_o.probes``.
 
 Live statistics
 ---------------
 
-A request (``live_req_valid_i`` with ``live_req_stream_i``) in cycle c rides
-the issue slot of cycle c + 1, after any entry taken in that slot, and its
-response appears on ``live_rsp_valid_o`` in cycle c + 7. The response holds
-the stream's statistics in the current copy including every entry taken from
-the queue up to cycle c + 1 and none after. A request during the
-initialization sweep waits for its end, and a later request replaces it.
+A request (``live_req_valid_i`` with ``live_req_stream_i``) in cycle c takes
+the first issue slot from cycle c + 1 on in which the engine takes no entry
+with ``bin_en`` or ``neg_en`` from the queue. Its response appears on
+``live_rsp_valid_o`` six cycles after that slot, so in cycle c + 7 when the
+queue is idle. The response holds the stream's statistics in the current copy
+including every entry taken from the queue before the slot and none after. A
+request that has found no such slot in 16 cycles holds the queue for one slot,
+which delays the entries behind it by one cycle. A request during the
+initialization sweep waits for its end, and a later request replaces a waiting
+one.
 
 Interval swap
 -------------
@@ -238,9 +253,9 @@ Exact scan
 ----------
 
 Five cycles after taking a token the engine scans the old copy. For each
-stream 0 to ``Cfg.NumStreams``-1 in turn it reads the 128 words, writes each
-word back as zero, and computes for each percentile p with the copy's own
-q[p] and N = ``count``:
+stream 0 to ``Cfg.NumStreams``-1 in turn it reads the stream's statistics and
+then the 128 words, writes each word back as zero, and computes for each
+percentile p with the copy's own q[p] and N = ``count``:
 
 * rank = q[p] * N, exact in 32.24 (``klt_rank_t``);
 * ``bin``, the lowest m with cum(m) >= rank, where cum(m) counts bins 0 to m,
@@ -257,7 +272,7 @@ stream's statistics are cleared when its result is formed. The scan moves to
 the next stream only after the conversion result of this one has arrived.
 
 The next copy is therefore clear when the next token is taken. A scan takes
-about 128 + 15 cycles plus the conversion turnaround per stream, plus the
+about 128 + 20 cycles plus the conversion turnaround per stream, plus the
 export's wait, so boundaries must be further apart than that (about 12,000
 cycles at full size plus the timeout).
 
@@ -402,8 +417,10 @@ Reset and initialization
 
 After reset the engine clears every word of both copies, one word of each bank
 per cycle, in ``Cfg.NumStreams`` * 64 cycles (4,096 at full size, 256 at the
-reduced size), and then sets ``init_done_o``. The statistics, the queue, the
-scan and the snapshot queue are reset directly. Measurements presented during
+reduced size), and then sets ``init_done_o``. The same sweep clears the
+statistics of every stream in both copies. The queue, the scan and the
+snapshot queue are reset directly, and no update in flight at a reset is
+written after it, whatever the length of the reset. Measurements presented during
 the sweep are queued, up to 63, and later ones are dropped and counted.
 A reset in mid-traffic abandons every queued entry, the scan and any partly
 sent snapshot.
