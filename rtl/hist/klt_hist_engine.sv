@@ -41,6 +41,7 @@ module klt_hist_engine
   localparam int unsigned QueueCountW = $clog2(QueueDepth + 1);
   localparam int unsigned EntryW = $bits(klt_binned_t);
   localparam int unsigned WriteDepth = RamLatency + 1;
+  localparam int unsigned StatsIdxW = (NumStreams > 1) ? $clog2(NumStreams) : 1;
   localparam int unsigned ProbeDepth = 4;
   localparam int unsigned ProbeCountW = $clog2(ProbeDepth + 1);
   localparam int unsigned LiveWait = 16;
@@ -192,7 +193,6 @@ module klt_hist_engine
     op.probe_word = probe_i.word;
     op.tag = probe_i.tag;
     op.neg_stream = live_take ? live_stream_q : head.neg_stream;
-    op.live_stream = live_stream_q;
     op.latency = head.latency[StoredTimeW-1:0];
     op.log2 = head.log2;
     op.key = head.key;
@@ -327,13 +327,13 @@ module klt_hist_engine
   logic [WriteDepth-1:0] match;
   logic [WriteDepth-1:0] probe_match;
   klt_hist_word_t base_word;
-  klt_hist_word_t probe_word;
+  klt_hist_word_t probe_counts;
   logic [LaneW-1:0] lane;
   logic [CountW-1:0] lane_count;
 
   always_comb begin
-    base_word  = bank_rdata[p2_q.copy][p2_q.word[0]];
-    probe_word = bank_rdata[p2_q.copy][p2_q.probe_word[0]];
+    base_word = bank_rdata[p2_q.copy][p2_q.word[0]];
+    probe_counts = bank_rdata[p2_q.copy][p2_q.probe_word[0]];
     for (int entry = WriteDepth - 1; entry >= 0; entry--) begin
       match[entry] = write_valid_q[entry] && (write_copy_q[entry] == p2_q.copy)
           && (write_bank_q[entry] == p2_q.word[0]) && (write_index_q[entry] == p2_index);
@@ -341,7 +341,7 @@ module klt_hist_engine
           && (write_bank_q[entry] == p2_q.probe_word[0])
           && (write_index_q[entry] == p2_probe_index);
       if (match[entry]) base_word = write_data_q[entry];
-      if (probe_match[entry]) probe_word = write_data_q[entry];
+      if (probe_match[entry]) probe_counts = write_data_q[entry];
     end
   end
 
@@ -401,7 +401,7 @@ module klt_hist_engine
     probe_entering.stream = p2_q.probe_stream;
     probe_entering.word = p2_q.probe_word;
     probe_entering.tag = p2_q.tag;
-    probe_entering.counts = probe_word;
+    probe_entering.counts = probe_counts;
     for (int entry = 0; entry <= ProbeDepth; entry++) probe_next[entry] = probe_entering;
     for (int entry = 0; entry < ProbeDepth; entry++) begin
       if (ProbeCountW'(entry) < probe_count_q) probe_next[entry] = probe_q[entry];
@@ -445,7 +445,7 @@ module klt_hist_engine
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .init_i        (!init_done_q),
-      .sweep_stream_i(StreamW'(sweep_q)),
+      .sweep_stream_i(sweep_q[StatsIdxW-1:0]),
       .op_i          (op),
       .count_o       (count_after),
       .live_valid_o  (live_rsp_valid_o),
@@ -551,7 +551,7 @@ module klt_hist_engine
       probe_take && op.upd |-> op.probe_word[0] != op.word[0]);
   a_probe_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      probe_count_q <= ProbeCountW'(ProbeDepth) && !(probe_total > (ProbeCountW + 1)'(ProbeDepth)));
+      probe_total <= (ProbeCountW + 1)'(ProbeDepth));
   a_live_answered :
   assert property (@(posedge clk_i) disable iff (!rst_ni) live_force && init_done_q |-> live_take);
   a_probe_stable :

@@ -28,7 +28,6 @@ package klt_hist_pkg;
     logic [WordIdxW-1:0] probe_word;
     logic [PctIdxW-1:0] tag;
     logic [StreamW-1:0] neg_stream;
-    logic [StreamW-1:0] live_stream;
     klt_stime_t latency;
     klt_log2_t log2;
     klt_key_t key;

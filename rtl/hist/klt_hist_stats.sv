@@ -2,25 +2,25 @@ module klt_hist_stats
   import klt_pkg::*;
   import klt_hist_pkg::*;
 #(
-    parameter klt_cfg_t Cfg = KltCfgFull
+    parameter  klt_cfg_t    Cfg        = KltCfgFull,
+    localparam int unsigned StreamIdxW = (Cfg.NumStreams > 1) ? $clog2(Cfg.NumStreams) : 1
 ) (
-    input  logic                       clk_i,
-    input  logic                       rst_ni,
-    input  logic                       init_i,
-    input  logic         [StreamW-1:0] sweep_stream_i,
-    input  klt_hist_op_t               op_i,
-    output logic         [ CountW-1:0] count_o,
-    output logic                       live_valid_o,
-    output klt_stats_t                 live_o,
-    input  logic                       scan_copy_i,
-    input  logic                       scan_read_i,
-    input  logic         [StreamW-1:0] scan_stream_i,
-    output klt_stats_t                 scan_stats_o,
-    input  logic                       scan_clear_i
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  logic                          init_i,
+    input  logic         [StreamIdxW-1:0] sweep_stream_i,
+    input  klt_hist_op_t                  op_i,
+    output logic         [    CountW-1:0] count_o,
+    output logic                          live_valid_o,
+    output klt_stats_t                    live_o,
+    input  logic                          scan_copy_i,
+    input  logic                          scan_read_i,
+    input  logic         [   StreamW-1:0] scan_stream_i,
+    output klt_stats_t                    scan_stats_o,
+    input  logic                          scan_clear_i
 );
 
   localparam int unsigned NumStreams = Cfg.NumStreams;
-  localparam int unsigned StreamIdxW = (NumStreams > 1) ? $clog2(NumStreams) : 1;
   localparam int unsigned StatsWordW = $bits(klt_hist_stats_word_t);
   localparam int unsigned MainLatency = klt_ram_latency(NumStreams, StatsWordW);
   localparam int unsigned NegLatency = klt_ram_latency(NumStreams, CountW);
@@ -94,7 +94,7 @@ module klt_hist_stats
 
     // write priority: init sweep, update, scan clear
     assign main_we = init_i || upd_we || clear_we;
-    assign main_waddr = init_i ? index_t'(sweep_stream_i) :
+    assign main_waddr = init_i ? sweep_stream_i :
         (upd_we ? index_t'(w_stream_q) : index_t'(scan_stream_i));
     assign main_wdata = (!init_i && upd_we) ? w_word_q : StatsCleared;
     assign main_re = ((op_i.upd || op_i.live) && (op_i.copy == 1'(copy)))
@@ -102,7 +102,7 @@ module klt_hist_stats
     assign main_raddr = (op_i.copy == 1'(copy)) ? index_t'(op_i.stream) : index_t'(scan_stream_i);
 
     assign neg_we = init_i || neg_upd_we || clear_we;
-    assign neg_waddr = init_i ? index_t'(sweep_stream_i) :
+    assign neg_waddr = init_i ? sweep_stream_i :
         (neg_upd_we ? index_t'(nw_stream_q) : index_t'(scan_stream_i));
     assign neg_wdata = (!init_i && neg_upd_we) ? nw_count_q : '0;
     assign neg_re = ((op_i.neg || op_i.live) && (op_i.copy == 1'(copy)))
