@@ -1296,8 +1296,10 @@ module tb_klt_hist_engine #(
     check(accepted.size() == 0, "entries never counted");
     check(probes_pending.size() == 0, "probes never answered");
 
-    $display("updates %0d, swaps %0d, scan results %0d, snapshots %0d (%0d truncated), probes %0d",
-             updates_seen, swaps_seen, scans_seen, snapshots_seen, truncated_ends, probe_records);
+    $display(
+        "updates %0d, swaps %0d, scan results %0d, snapshots %0d (%0d truncated), probes %0d (%0d beside a bin update)",
+        updates_seen, swaps_seen, scans_seen, snapshots_seen, truncated_ends, probe_records,
+        probes_with_update);
     $display("drops %0d, live responses %0d, marker misses %0d, update latency %0d cycles", drops,
              live_seen, misses_seen, update_latency);
     $display("%0d checks, %0d errors", checks, errors);
