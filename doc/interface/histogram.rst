@@ -201,9 +201,10 @@ Fields not listed are undefined.
 A probe is accepted (``probe_ready_o``) in every cycle in which the engine
 takes no bin update from the queue, and in a cycle in which it takes one whose
 word lies in the other bank, that is when ``probe_i.word[0]`` differs from bit 3
-of the update's ``bin``. A probe therefore never delays an update. At most four
-accepted probes may be unanswered, and ``probe_ready_o`` is low while four
-are. It is also low during reset and the initialization sweep. It depends on
+of the update's ``bin``. A probe therefore never delays an update. Probes
+accepted in the two previous cycles and answers waiting for a record slot
+count against a limit of four, and ``probe_ready_o`` is low while the limit is
+reached. It is also low during reset and the initialization sweep. It depends on
 ``probe_i.word`` but not on ``probe_valid_i``.
 
 A probe accepted in cycle c reads the current copy in cycle c. Its answer is
