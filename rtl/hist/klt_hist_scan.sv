@@ -148,7 +148,7 @@ module klt_hist_scan
   assign wr_index_o = IndexW'({stream_q, ret_word[WordIdxW-1:1]});
 
   // rank = N * q from 8 x 12 partial products, summed to 16 x 12 ones a stage later
-  logic [CountW-1:0] rank_count_q;
+  logic [NumPctFmt-1:0][1:0][CountW-1:0] rank_count_q;
   logic [NumPctFmt-1:0][1:0][1:0][BytesPerHalf-1:0][BytePartialW-1:0] byte_partial_q;
   logic [NumPctFmt-1:0][1:0][1:0][PartialW-1:0] partial_q;
   logic [NumPctFmt-1:0][ProductW-1:0] product_low_q;
@@ -163,12 +163,19 @@ module klt_hist_scan
   assign stats_read_o   = (state_q == ScanStats) && (stats_wait_q == StatsWaitW'(StatsWait));
 
   always_ff @(posedge clk_i) begin
-    rank_count_q <= stats_i.count;
+    // each multiplier gets its own copy of the count, zeroed where its part of q is zero. The
+    // product is the same, and the copies differ, so synthesis cannot merge them back into one
+    // register whose fanout slows every multiplier.
+    for (int p = 0; p < NumPctFmt; p++) begin
+      for (int part = 0; part < 2; part++) begin
+        rank_count_q[p][part] <= (copy_q.q[p][part*HalfQW+:HalfQW] != '0) ? stats_i.count : '0;
+      end
+    end
     for (int p = 0; p < NumPctFmt; p++) begin
       for (int half = 0; half < 2; half++) begin
         for (int part = 0; part < 2; part++) begin
           for (int b = 0; b < BytesPerHalf; b++) begin
-            byte_partial_q[p][half][part][b] <= rank_count_q[half*HalfCountW+b*ByteW+:ByteW]
+            byte_partial_q[p][half][part][b] <= rank_count_q[p][part][half*HalfCountW+b*ByteW+:ByteW]
                 * copy_q.q[p][part*HalfQW+:HalfQW];
           end
           partial_q[p][half][part] <= PartialW'(byte_partial_q[p][half][part][0])
