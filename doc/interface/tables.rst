@@ -47,7 +47,7 @@ measurements around it, and produces no record.
      - counter increments, valid in one cycle each (feed store per channel)
    * - ``tb_i``
      - in
-     - only the tap time is used
+     - tap time, used by the scrub only
    * - ``cfg_i``
      - in
      - applied ``FEED_AGE_LIMIT``, ``ORDER_AGE_LIMIT`` and ``ORDER_SALT``
@@ -258,32 +258,63 @@ reported as negative, never as expired, because ages are measured in tap time.
 Aging
 -----
 
-The age of an entry is (T >> 10) - stamp modulo 2^22, where T is ``tb_i.tap``
-in the cycle in which the event is presented to that unit (cycle c for the feed
-store, c + 4 for the order table). An entry is dead when its age is above the
-limit. The limits are in age-stamp units of 1,310.72 ns and must not exceed
-2^21.
+An age is taken from the key of the event that finds the entry, never from the
+cycle in which the event reaches the unit. With K the event's key and s the
+entry's age stamp (key bits 31..10 of the event that wrote the entry), the age
+is (K >> 10) - s modulo 2^22, read as a signed number. An entry is dead when
+its age is greater than the limit. An age of exactly the limit is live, and a
+negative age, which an event released late can see, is live as well. The
+limits are in age-stamp units of 1,310.72 ns and must not exceed 2^20.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 21 21 21 21
+
+   * - Age
+     - Order lookup in the feed store
+     - Copy on the other line
+     - Acknowledgment or fill
+     - Order with the same key
+   * - limit - 1
+     - measured
+     - measured
+     - measured
+     - duplicate
+   * - limit
+     - measured
+     - measured
+     - measured
+     - duplicate
+   * - limit + 1
+     - expired
+     - stored
+     - expired
+     - inserted
+
+The table assumes an update entry with the same tag and an order entry whose
+flags are clear.
 
 In every idle slot the unit reads one entry and marks it expired when it is
-valid, unmarked and dead, keeping its tag or key. The feed store walks index by
-index and, within an index, channel 0 to 3. The order table walks set by set
-and, within a set, way 0 to 3. Both walks start at entry 0 when the unit's own
-sweep ends. When the first event after reset is presented in the first cycle
-of the feed store's ``init_done_o``, the order table has used 12,292 idle slots
-(196 in the reduced configuration) by the time that event reaches it.
+valid, unmarked and dead by the scrub's own age, keeping its tag or key. The
+scrub has no key, so its age is ((T >> 10) - 32) - s, where T is ``tb_i.tap``
+in the cycle in which the idle slot reaches the unit (cycle c for the feed
+store, c + 4 for the order table). An event must reach the order table no more
+than 32,768 columns after its key. Any event behind the scrub then has a key
+K >= T - 32,768, so its own age of a marked entry is also above the limit, and
+no outcome depends on the scrub. The longest frame (16,383 bytes, about 4,100
+columns), full event FIFOs on all eight ports (2,048 events, about 4,100
+columns) and the merger's skew (768 columns) together stay under 10,000
+columns.
 
-The scrub is handled in the pipeline like an event at the place of the idle
-slot. Because a marked entry was already dead when it was marked and its age
-only grows, an event finds the same outcome with or without the mark, so no
-outcome depends on the scrub's position. The walk visits every entry within 64K
-idle slots in the feed store and 16K in the order table (43 ms and 11 ms at one
-idle slot in 256 cycles), far inside the 5.5 s wrap of the age stamp. A marked
-entry is free for the next first arrival or insert.
-
-At the block level the model knows an event's key but not the cycle in which it
-reaches the tables. The delay is under 1,024 columns (512 cycles), except for
-events the merger releases late, so an entry whose age computed from the event's key
-equals the limit exactly can be found either live or dead.
+The feed store walks index by index and, within an index, channel 0 to 3. The
+order table walks set by set and, within a set, way 0 to 3. Both walks start at
+entry 0 when the unit's own sweep ends. When the first event after reset is
+presented in the first cycle of the feed store's ``init_done_o``, the order
+table has used 12,292 idle slots (196 in the reduced configuration) by the time
+that event reaches it. The walk visits every entry within 64K idle slots in the
+feed store and 16K in the order table (43 ms and 11 ms at one idle slot in 256
+cycles), so an entry is marked long before its age reaches 2^21 and would read
+as negative. A marked entry is free for the next first arrival or insert.
 
 Measurements
 ------------

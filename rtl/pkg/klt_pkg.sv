@@ -132,6 +132,9 @@ package klt_pkg;
   localparam int unsigned KeyW = 32;
   localparam int unsigned AgeStampW = 22;
   localparam int unsigned AgeStampLsb = 10;
+  // The scrub judges an entry against the tap time less this many stamp units, because an event
+  // can reach the tables up to that long after its key and is aged by its key.
+  localparam int unsigned ScrubMargin = 32;
   localparam int unsigned IncrW = 40;
   localparam int unsigned LatW = 57;
   localparam int unsigned Log2W = 23;
@@ -144,6 +147,21 @@ package klt_pkg;
   typedef logic [StoredTimeW-1:0] klt_stime_t;
   typedef logic [KeyW-1:0] klt_key_t;
   typedef logic [AgeStampW-1:0] klt_age_t;
+
+  // An age of base - stamp, read as signed, is over a limit of at most 2^21 - 1 when both the age
+  // and the age less the limit less one are positive. The second difference is taken from a
+  // carry-save sum, so that the two carry chains run side by side.
+  function automatic logic klt_age_over(klt_age_t base, klt_age_t stamp, klt_age_t limit);
+    klt_age_t age;
+    klt_age_t save_sum;
+    klt_age_t save_carry;
+    logic [AgeStampW:0] excess;
+    age = base - stamp;
+    save_sum = base ^ ~stamp ^ ~limit;
+    save_carry = ((base & ~stamp) | (base & ~limit) | (~stamp & ~limit)) << 1;
+    excess = {save_sum, 1'b1} + {save_carry, 1'b1};
+    return !age[AgeStampW-1] && !excess[AgeStampW];
+  endfunction
   typedef logic signed [LatW-1:0] klt_lat_t;
   typedef logic [Log2W-1:0] klt_log2_t;
   typedef logic [BinW-1:0] klt_bin_t;

@@ -50,7 +50,7 @@ module klt_feed_store
     logic [ChannelW-1:0] channel;
     logic [IndexW-1:0] index;
     logic [TagW-1:0] tag;
-    klt_age_t tap;
+    klt_age_t age_base;
     klt_merged_t merged;
   } slot_t;
 
@@ -116,6 +116,9 @@ module klt_feed_store
   // classify the incoming slot
   slot_t slot_in;
   logic [TrackW-1:0] in_seq;
+  klt_age_t scrub_age_base;
+
+  assign scrub_age_base = tb_i.tap[KeyW-1:AgeStampLsb] - AgeStampW'(ScrubMargin);
 
   assign in_seq = in_i.event_data.seq[TrackW-1:0];
 
@@ -123,7 +126,7 @@ module klt_feed_store
     slot_in = '0;
     slot_in.valid = in_valid_i;
     slot_in.merged = in_i;
-    slot_in.tap = tb_i.tap[KeyW-1:AgeStampLsb];
+    slot_in.age_base = in_i.event_data.key[KeyW-1:AgeStampLsb];
     slot_in.channel = in_i.event_data.channel;
     slot_in.index = in_seq[IndexW-1:0];
     slot_in.tag = in_seq[TrackW-1:IndexW];
@@ -139,12 +142,14 @@ module klt_feed_store
       slot_in.op = OpScrub;
       slot_in.channel = scrub_channel;
       slot_in.index = scrub_index;
+      slot_in.age_base = scrub_age_base;
     end
   end
 
   // rings
   logic [NumChannels-1:0][EntryW-1:0] ring_rdata;
   write_t write_q;
+  write_t write_d;
 
   for (genvar c = 0; c < NumChannels; c++) begin : g_ring
     logic read;
@@ -188,16 +193,17 @@ module klt_feed_store
   logic [NumChannels-1:0] tracking_q;
   logic raised_q;
   logic [ChannelW-1:0] raised_channel_q;
-  logic [TrackW-1:0] delta_highest_q;
+  logic [NumChannels-1:0][TrackW-1:0] delta_highest_q;
   logic [TrackW-1:0] delta_previous_q;
   logic [TrackW-1:0] early_seq;
 
-  // the subtract is taken one cycle early, against both the stored highest and the event ahead,
-  // to keep it out of the decision loop
+  // The subtract is taken one cycle early, against both the stored highest and the event ahead,
+  // to keep it out of the decision loop. Every channel has its own register, so that synthesis
+  // cannot share one subtractor behind the channel select.
   assign early_seq = slot[Decide-1].merged.event_data.seq[TrackW-1:0];
 
   always_ff @(posedge clk_i) begin
-    delta_highest_q  <= early_seq - highest_q[slot[Decide-1].channel];
+    for (int c = 0; c < NumChannels; c++) delta_highest_q[c] <= early_seq - highest_q[c];
     delta_previous_q <= early_seq - slot[Decide].merged.event_data.seq[TrackW-1:0];
   end
 
@@ -213,18 +219,17 @@ module klt_feed_store
     end
   end
 
-  function automatic assess_t assess(entry_t stored, logic [TagW-1:0] tag, klt_age_t tap,
+  // ages are signed, so an event keyed before the stamp finds the entry live
+  function automatic assess_t assess(entry_t stored, logic [TagW-1:0] tag, klt_age_t age_base,
                                      klt_stime_t arrival, klt_age_t limit);
     assess_t result;
     logic [TagW-1:0] tag_delta;
-    klt_age_t age;
     klt_stime_t time_delta;
     tag_delta = stored.tag - tag;
-    age = tap - stored.stamp;
     time_delta = arrival - stored.time_stored;
     result.eq = (tag_delta == '0);
     result.newer = !tag_delta[TagW-1] && (tag_delta != '0);
-    result.aged = stored.valid && !stored.expired && (age > limit);
+    result.aged = stored.valid && !stored.expired && klt_age_over(age_base, stored.stamp, limit);
     result.live = stored.valid && !stored.expired && !result.aged;
     result.earlier = time_delta[StoredTimeW-1];
     return result;
@@ -242,17 +247,73 @@ module klt_feed_store
   assign current   = slot[Decide];
   assign this_time = current.merged.event_data.ts[StoredTimeW-1:0];
 
+  // The address compares are made a cycle ahead from the writes in flight and the entry of the
+  // next slot, because the compare and the wide select do not fit in the decision cycle.
+  logic [NumForward-1:0] same_entry_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      same_entry_q <= '0;
+    end else begin
+      same_entry_q[0] <= (current.channel == slot[Decide-1].channel) &&
+          (current.index == slot[Decide-1].index);
+      for (int k = 1; k < NumForward; k++) begin
+        same_entry_q[k] <= (forward[k-1].channel == slot[Decide-1].channel) &&
+            (forward[k-1].index == slot[Decide-1].index);
+      end
+    end
+  end
+
+  // The time and tag order against a pending write are also taken a cycle ahead. The tag only
+  // matters on a live entry, and the time only on a live entry with one line seen, so a write
+  // just ahead that matters carries that event's own tag and, for the time, its timestamp.
+  logic [NumForward-1:0] earlier_q;
+  logic [NumForward-1:0] tag_eq_q;
+  logic [NumForward-1:0] tag_newer_q;
+  klt_stime_t next_time;
+
+  assign next_time = slot[Decide-1].merged.event_data.ts[StoredTimeW-1:0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      earlier_q <= '0;
+      tag_eq_q <= '0;
+      tag_newer_q <= '0;
+    end else begin
+      klt_stime_t ahead_delta;
+      logic [TagW-1:0] ahead_tag_delta;
+      ahead_delta = next_time - current.merged.event_data.ts[StoredTimeW-1:0];
+      ahead_tag_delta = current.tag - slot[Decide-1].tag;
+      earlier_q[0] <= ahead_delta[StoredTimeW-1];
+      tag_eq_q[0] <= (ahead_tag_delta == '0);
+      tag_newer_q[0] <= !ahead_tag_delta[TagW-1] && (ahead_tag_delta != '0);
+      for (int k = 1; k < NumForward; k++) begin
+        klt_stime_t forward_delta;
+        logic [TagW-1:0] forward_tag_delta;
+        forward_delta = next_time - forward[k-1].entry.time_stored;
+        forward_tag_delta = forward[k-1].entry.tag - slot[Decide-1].tag;
+        earlier_q[k] <= forward_delta[StoredTimeW-1];
+        tag_eq_q[k] <= (forward_tag_delta == '0);
+        tag_newer_q[k] <= !forward_tag_delta[TagW-1] && (forward_tag_delta != '0);
+      end
+    end
+  end
+
   always_comb begin
     candidate[NumForward] = entry_t'(ring_rdata[current.channel]);
     candidate_match[NumForward] = 1'b1;
     for (int k = 0; k < NumForward; k++) begin
       candidate[k] = forward[k].entry;
-      candidate_match[k] = forward[k].write && (forward[k].channel == current.channel) &&
-          (forward[k].index == current.index);
+      candidate_match[k] = forward[k].write && same_entry_q[k];
     end
     for (int k = 0; k <= NumForward; k++) begin
       candidate_assess[k] =
-          assess(candidate[k], current.tag, current.tap, this_time, cfg_i.feed_age_limit);
+          assess(candidate[k], current.tag, current.age_base, this_time, cfg_i.feed_age_limit);
+      if (k < NumForward) begin
+        candidate_assess[k].earlier = earlier_q[k];
+        candidate_assess[k].eq = tag_eq_q[k];
+        candidate_assess[k].newer = tag_newer_q[k];
+      end
     end
     entry = candidate[NumForward];
     view  = candidate_assess[NumForward];
@@ -266,13 +327,12 @@ module klt_feed_store
 
   // decide
   decision_t decision;
-  write_t write_d;
   logic [TrackW-1:0] seq_delta;
   logic line;
   logic raise;
 
   assign seq_delta = (raised_q && (raised_channel_q == current.channel)) ?
-      delta_previous_q : delta_highest_q;
+      delta_previous_q : delta_highest_q[current.channel];
   assign line = current.merged.event_data.line_b;
 
   always_comb begin
@@ -283,6 +343,10 @@ module klt_feed_store
     decision.merged = current.merged;
     decision.outcome = OutNone;
     decision.cited = entry.time_stored;
+
+    // the operands do not wait for the decision, to keep the age compare off the subtract
+    decision.minuend = (current.op == OpArrive && !line) ? entry.time_stored : this_time;
+    decision.subtrahend = (current.op == OpArrive && !line) ? this_time : entry.time_stored;
     write_d = '0;
     write_d.channel = current.channel;
     write_d.index = current.index;
@@ -304,8 +368,6 @@ module klt_feed_store
             end
             if (!entry.seq_only && (current.merged.event_data.kind == KindUpdate)) begin
               decision.close_ab = 1'b1;
-              decision.minuend = line ? this_time : entry.time_stored;
-              decision.subtrahend = line ? entry.time_stored : this_time;
             end
           end
         end else if (view.live && view.newer) begin
@@ -341,8 +403,6 @@ module klt_feed_store
           decision.outcome = OutMissing;
         end else if (view.live && view.eq) begin
           decision.hit = 1'b1;
-          decision.minuend = this_time;
-          decision.subtrahend = entry.time_stored;
         end else begin
           decision.expired = 1'b1;
           decision.outcome = OutExpired;
@@ -377,9 +437,8 @@ module klt_feed_store
     if (raise) highest_q[current.channel] <= current.merged.event_data.seq[TrackW-1:0];
   end
 
-  // latency, low half
+  // latency and outcome, a cycle after the decision
   decision_t low_q;
-  logic [HalfW:0] low_diff_q;
   logic [TrackW-1:0] missing_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -388,23 +447,26 @@ module klt_feed_store
   end
 
   always_ff @(posedge clk_i) begin
-    low_diff_q <= {1'b0, decision.minuend[HalfW-1:0]} - {1'b0, decision.subtrahend[HalfW-1:0]};
-    missing_q  <= seq_delta - 1'b1;
+    missing_q <= seq_delta - 1'b1;
   end
 
-  // latency, high half and outcome
+  logic [HalfW:0] low_diff;
   logic [StoredTimeW-HalfW-1:0] high_diff;
+  logic [StoredTimeW-HalfW-1:0] high_diff_borrow;
   klt_stime_t difference;
   logic negative;
   logic zero;
   logic [15:0] missing_sat;
   klt_outcome_e outcome;
 
-  assign high_diff = low_q.minuend[StoredTimeW-1:HalfW] - low_q.subtrahend[StoredTimeW-1:HalfW] -
-      (StoredTimeW - HalfW)'(low_diff_q[HalfW]);
-  assign difference = {high_diff, low_diff_q[HalfW-1:0]};
+  // both halves at once, the upper one chosen by the borrow of the lower
+  assign low_diff = {1'b0, low_q.minuend[HalfW-1:0]} - {1'b0, low_q.subtrahend[HalfW-1:0]};
+  assign high_diff = low_q.minuend[StoredTimeW-1:HalfW] - low_q.subtrahend[StoredTimeW-1:HalfW];
+  assign high_diff_borrow =
+      low_q.minuend[StoredTimeW-1:HalfW] + ~low_q.subtrahend[StoredTimeW-1:HalfW];
+  assign difference = {low_diff[HalfW] ? high_diff_borrow : high_diff, low_diff[HalfW-1:0]};
   assign negative = difference[StoredTimeW-1];
-  assign zero = (difference == '0);
+  assign zero = (low_q.minuend == low_q.subtrahend);
   assign missing_sat = (missing_q[TrackW-1:16] != '0) ? 16'hffff : missing_q[15:0];
 
   always_comb begin
@@ -443,7 +505,7 @@ module klt_feed_store
     out_o.merged <= low_q.merged;
     out_o.outcome <= outcome;
     out_o.meas_valid <= low_q.close_ab || low_q.hit;
-    out_o.latency <= LatW'($signed(difference));
+    out_o.latency <= (low_q.close_ab || low_q.hit) ? LatW'($signed(difference)) : '0;
     out_o.cited_ts <= low_q.cited;
     out_o.cited_hit <= low_q.hit;
   end
@@ -465,6 +527,34 @@ module klt_feed_store
       out_o.merged.event_data.kind inside {KindUpdate, KindOrder});
   a_write_after_init :
   assert property (@(posedge clk_i) disable iff (!rst_ni) write_q.write |-> init_done);
+
+  // the time order taken a cycle ahead is right wherever the decision uses it
+  klt_stime_t earlier_delta;
+
+  assign earlier_delta = this_time - entry.time_stored;
+
+  a_earlier :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      current.op == OpArrive && view.live && view.eq && !entry.seen[line] |->
+      view.earlier == earlier_delta[StoredTimeW-1]);
+
+  logic [TagW-1:0] tag_check_delta;
+
+  assign tag_check_delta = entry.tag - current.tag;
+
+  a_tag_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      current.op inside {OpArrive, OpLookup} && view.live |->
+      view.eq == (tag_check_delta == '0) &&
+      view.newer == (!tag_check_delta[TagW-1] && tag_check_delta != '0));
+
+  // the address compares taken a cycle ahead equal those of the writes in flight
+  for (genvar k = 0; k < NumForward; k++) begin : g_same_entry_sva
+    a_same_entry :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        forward[k].write |->
+        same_entry_q[k] == (forward[k].channel == current.channel && forward[k].index == current.index));
+  end
 `endif
 
 endmodule

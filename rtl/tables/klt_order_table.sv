@@ -24,7 +24,8 @@ module klt_order_table
   localparam int unsigned OrderIdW = 64;
   localparam int unsigned KeyBitsW = SessionW + OrderIdW;
   localparam int unsigned HashChunks = (KeyBitsW + SetW - 1) / SetW;
-  localparam int unsigned HalfW = StoredTimeW / 2;
+  localparam int unsigned PartW = 19;
+  localparam int unsigned TopW = StoredTimeW - 2 * PartW;
   localparam int unsigned LatHalfW = LatW / 2;
   localparam int unsigned RecLatW = 48;
   localparam int unsigned EntryW = 4 + AgeStampW + StoredTimeW + KeyBitsW;
@@ -56,7 +57,7 @@ module klt_order_table
     op_e op;
     logic [SetW-1:0] set;
     logic [WayW-1:0] way;
-    klt_age_t tap;
+    klt_age_t age_base;
     klt_feed_out_t feed;
   } slot_t;
 
@@ -81,8 +82,6 @@ module klt_order_table
     klt_outcome_e outcome;
     logic close;
     logic scrubbed;
-    klt_stime_t minuend;
-    klt_stime_t subtrahend;
   } decision_t;
 
   // set hash by xor folding of the salted key
@@ -122,12 +121,15 @@ module klt_order_table
 
   // classify the incoming slot
   slot_t slot_in;
+  klt_age_t scrub_age_base;
+
+  assign scrub_age_base = tb_i.tap[KeyW-1:AgeStampLsb] - AgeStampW'(ScrubMargin);
 
   always_comb begin
     slot_in = '0;
     slot_in.valid = in_valid_i;
     slot_in.feed = in_i;
-    slot_in.tap = tb_i.tap[KeyW-1:AgeStampLsb];
+    slot_in.age_base = in_i.merged.event_data.key[KeyW-1:AgeStampLsb];
     slot_in.set =
         set_hash(in_i.merged.event_data.session, in_i.merged.event_data.order_id, cfg_i.order_salt);
     slot_in.op = OpPass;
@@ -140,15 +142,17 @@ module klt_order_table
       endcase
     end
     if (scrub_slot) begin
-      slot_in.op  = OpScrub;
+      slot_in.op = OpScrub;
       slot_in.set = scrub_set;
       slot_in.way = scrub_way;
+      slot_in.age_base = scrub_age_base;
     end
   end
 
   // ways
   logic [Ways-1:0][EntryW-1:0] way_rdata;
   write_t write_q;
+  write_t write_d;
 
   for (genvar w = 0; w < Ways; w++) begin : g_way
     logic write;
@@ -197,14 +201,13 @@ module klt_order_table
     end
   end
 
+  // ages are signed, so an event keyed before the stamp finds the entry live
   function automatic assess_t assess(entry_t stored, logic [SessionW-1:0] key_session,
-                                     logic [OrderIdW-1:0] key_order_id, klt_age_t tap,
+                                     logic [OrderIdW-1:0] key_order_id, klt_age_t age_base,
                                      klt_age_t limit);
-    assess_t  result;
-    klt_age_t age;
-    age = tap - stored.stamp;
-    result.eq = (stored.session == key_session) && (stored.order_id == key_order_id);
-    result.aged = stored.valid && !stored.expired && (age > limit);
+    assess_t result;
+    result.eq   = (stored.session == key_session) && (stored.order_id == key_order_id);
+    result.aged = stored.valid && !stored.expired && klt_age_over(age_base, stored.stamp, limit);
     result.live = stored.valid && !stored.expired && !result.aged;
     return result;
   endfunction
@@ -219,15 +222,49 @@ module klt_order_table
   assign session  = current.feed.merged.event_data.session;
   assign order_id = current.feed.merged.event_data.order_id;
 
+  // The set compares are made a cycle ahead from the writes in flight and the set of the next
+  // slot, because the compare and the wide select do not fit in the decision cycle.
+  logic [NumForward-1:0] same_set_q;
+  logic [NumForward-1:0][Ways-1:0] take;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      same_set_q <= '0;
+    end else begin
+      same_set_q[0] <= (current.set == slot[Decide-1].set);
+      for (int k = 1; k < NumForward; k++) begin
+        same_set_q[k] <= (forward[k-1].set == slot[Decide-1].set);
+      end
+    end
+  end
+
   always_comb begin
     for (int w = 0; w < Ways; w++) begin
+      logic taken;
+      taken = 1'b0;
+      for (int k = 0; k < NumForward; k++) begin
+        logic match;
+        match = forward[k].write && same_set_q[k] && (forward[k].way == WayW'(w));
+        take[k][w] = match && !taken;
+        taken = taken || match;
+      end
+    end
+  end
+
+  assess_t [NumForward-1:0] forward_view;
+
+  always_comb begin
+    for (int k = 0; k < NumForward; k++) begin
+      forward_view[k] =
+          assess(forward[k].entry, session, order_id, current.age_base, cfg_i.order_age_limit);
+    end
+    for (int w = 0; w < Ways; w++) begin
       entry[w] = entry_t'(way_rdata[w]);
-      view[w]  = assess(entry[w], session, order_id, current.tap, cfg_i.order_age_limit);
-      for (int k = NumForward - 1; k >= 0; k--) begin
-        if (forward[k].write && (forward[k].set == current.set) &&
-            (forward[k].way == WayW'(w))) begin
+      view[w]  = assess(entry[w], session, order_id, current.age_base, cfg_i.order_age_limit);
+      for (int k = 0; k < NumForward; k++) begin
+        if (take[k][w]) begin
           entry[w] = forward[k].entry;
-          view[w] = assess(forward[k].entry, session, order_id, current.tap, cfg_i.order_age_limit);
+          view[w]  = forward_view[k];
         end
       end
     end
@@ -240,8 +277,8 @@ module klt_order_table
   logic [WayW-1:0] hit_way;
   logic [WayW-1:0] free_way;
   entry_t hit_entry;
+  entry_t new_entry;
   decision_t decision;
-  write_t write_d;
   klt_stime_t this_time;
 
   assign this_time = current.feed.merged.event_data.ts[StoredTimeW-1:0];
@@ -256,7 +293,19 @@ module klt_order_table
       if (hit_live[w]) hit_way = WayW'(w);
       if (free[w]) free_way = WayW'(w);
     end
-    hit_entry = entry[hit_way];
+
+    // at most one way hits, so the hit entry is an and-or of the ways
+    hit_entry = '0;
+    for (int w = 0; w < Ways; w++) begin
+      if (hit_live[w]) hit_entry = hit_entry | entry[w];
+    end
+
+    new_entry = '0;
+    new_entry.valid = 1'b1;
+    new_entry.stamp = current.feed.merged.event_data.key[KeyW-1:AgeStampLsb];
+    new_entry.time_stored = this_time;
+    new_entry.session = current.feed.merged.event_data.session;
+    new_entry.order_id = current.feed.merged.event_data.order_id;
   end
 
   always_comb begin
@@ -266,27 +315,34 @@ module klt_order_table
     decision.feed = current.feed;
     decision.outcome = current.feed.outcome;
     decision.ins = InsNone;
-    decision.minuend = this_time;
-    decision.subtrahend = hit_entry.time_stored;
+    // the written entry and way follow from the operation alone, and the decision only enables
+    // the write, to keep the wide select off the age compare
     write_d = '0;
     write_d.set = current.set;
     write_d.way = hit_way;
     write_d.entry = hit_entry;
+    case (current.op)
+      OpInsert: begin
+        write_d.way   = free_way;
+        write_d.entry = new_entry;
+      end
+      OpAck:   write_d.entry.acked = 1'b1;
+      OpFill:  write_d.entry.filled = 1'b1;
+      OpScrub: begin
+        write_d.way = current.way;
+        write_d.entry = entry[current.way];
+        write_d.entry.expired = 1'b1;
+      end
+      default: ;
+    endcase
 
     case (current.op)
       OpInsert: begin
         if (|hit_live) begin
           decision.ins = InsDuplicate;
         end else if (|free) begin
-          decision.ins = InsInserted;
+          decision.ins  = InsInserted;
           write_d.write = 1'b1;
-          write_d.way = free_way;
-          write_d.entry = '0;
-          write_d.entry.valid = 1'b1;
-          write_d.entry.stamp = current.feed.merged.event_data.key[KeyW-1:AgeStampLsb];
-          write_d.entry.time_stored = this_time;
-          write_d.entry.session = current.feed.merged.event_data.session;
-          write_d.entry.order_id = current.feed.merged.event_data.order_id;
         end else begin
           decision.ins = InsOverflow;
         end
@@ -298,8 +354,6 @@ module klt_order_table
           end else begin
             decision.close = 1'b1;
             write_d.write  = 1'b1;
-            if (current.op == OpAck) write_d.entry.acked = 1'b1;
-            else write_d.entry.filled = 1'b1;
           end
         end else if (|hit_dead) begin
           decision.outcome = OutExpired;
@@ -308,12 +362,9 @@ module klt_order_table
         end
       end
       OpScrub: begin
-        write_d.way   = current.way;
-        write_d.entry = entry[current.way];
         if (view[current.way].aged) begin
           decision.scrubbed = 1'b1;
           write_d.write = 1'b1;
-          write_d.entry.expired = 1'b1;
         end
       end
       default: ;
@@ -329,9 +380,8 @@ module klt_order_table
     end
   end
 
-  // low halves of the latencies
+  // latencies, a cycle after the decision
   decision_t low_q;
-  logic [HalfW:0] low_diff_q;
   logic [LatHalfW:0] low_negate_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -339,14 +389,41 @@ module klt_order_table
     else low_q <= decision;
   end
 
+  // The latency is taken for every way in the decision cycle, in three parts whose upper two
+  // are taken with and without a borrow, and the hit way and the borrows are chosen a cycle
+  // later. Separate registers keep synthesis from folding the ways into one subtractor behind
+  // the way select.
+  logic [Ways-1:0][PartW:0] way_low_q;
+  logic [Ways-1:0][PartW:0] way_mid_q;
+  logic [Ways-1:0][PartW:0] way_mid_borrow_q;
+  logic [Ways-1:0][TopW-1:0] way_top_q;
+  logic [Ways-1:0][TopW-1:0] way_top_borrow_q;
+  logic [Ways-1:0] hit_q;
+
   always_ff @(posedge clk_i) begin
-    low_diff_q   <= {1'b0, decision.minuend[HalfW-1:0]} - {1'b0, decision.subtrahend[HalfW-1:0]};
+    for (int w = 0; w < Ways; w++) begin
+      logic [PartW-1:0] this_mid;
+      logic [PartW-1:0] stored_mid;
+      logic [  PartW:0] mid_sum;
+      this_mid   = this_time[2*PartW-1:PartW];
+      stored_mid = entry[w].time_stored[2*PartW-1:PartW];
+      way_low_q[w] <= {1'b0, this_time[PartW-1:0]} - {1'b0, entry[w].time_stored[PartW-1:0]};
+      way_mid_q[w] <= {1'b0, this_mid} - {1'b0, stored_mid};
+      mid_sum = {1'b0, this_mid} + {1'b0, ~stored_mid};
+      way_mid_borrow_q[w] <= {!mid_sum[PartW], mid_sum[PartW-1:0]};
+      way_top_q[w] <= this_time[StoredTimeW-1:2*PartW] - entry[w].time_stored[StoredTimeW-1:2*PartW];
+      way_top_borrow_q[w] <=
+          this_time[StoredTimeW-1:2*PartW] + ~entry[w].time_stored[StoredTimeW-1:2*PartW];
+    end
+    hit_q <= hit_live;
+  end
+
+  always_ff @(posedge clk_i) begin
     low_negate_q <= {(LatHalfW + 1) {1'b0}} - {1'b0, decision.feed.latency[LatHalfW-1:0]};
   end
 
   // high halves, measurement and record
   klt_event_t event_data;
-  logic [StoredTimeW-HalfW-1:0] high_diff;
   logic [LatW-LatHalfW-1:0] high_negate;
   klt_stime_t difference;
   klt_lat_t order_latency;
@@ -359,9 +436,17 @@ module klt_order_table
   logic order_negative;
 
   assign event_data = low_q.feed.merged.event_data;
-  assign high_diff = low_q.minuend[StoredTimeW-1:HalfW] - low_q.subtrahend[StoredTimeW-1:HalfW] -
-      (StoredTimeW - HalfW)'(low_diff_q[HalfW]);
-  assign difference = {high_diff, low_diff_q[HalfW-1:0]};
+  always_comb begin
+    difference = '0;
+    for (int w = 0; w < Ways; w++) begin
+      logic [ PartW:0] mid;
+      logic [TopW-1:0] top;
+      mid = way_low_q[w][PartW] ? way_mid_borrow_q[w] : way_mid_q[w];
+      top = mid[PartW] ? way_top_borrow_q[w] : way_top_q[w];
+      if (hit_q[w]) difference = difference | {top, mid[PartW-1:0], way_low_q[w][PartW-1:0]};
+    end
+  end
+
   assign order_latency = LatW'($signed(difference));
   assign order_negative = difference[StoredTimeW-1];
   assign high_negate = (LatW - LatHalfW)'(0) - low_q.feed.latency[LatW-1:LatHalfW] -
@@ -485,6 +570,13 @@ module klt_order_table
   ));
   a_write_after_init :
   assert property (@(posedge clk_i) disable iff (!rst_ni) write_q.write |-> init_done);
+
+  // the set compares taken a cycle ahead equal those of the writes in flight
+  for (genvar k = 0; k < NumForward; k++) begin : g_same_set_sva
+    a_same_set :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        forward[k].write |-> same_set_q[k] == (forward[k].set == current.set));
+  end
 `endif
 
 endmodule

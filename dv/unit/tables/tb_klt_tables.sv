@@ -102,6 +102,11 @@ module tb_klt_tables;
     bit reset;
     int unsigned jump;
     int unsigned key_lag;
+    bit anchor;
+    bit placed;
+    int place_units;
+    int unsigned place_columns;
+    int unsigned place_lag;
     klt_event_t ev;
   } slot_t;
 
@@ -200,7 +205,15 @@ module tb_klt_tables;
     return ev;
   endfunction
 
-  // reference model: feed rings and order sets, aging judged at lookup time
+  // the slot pushed last takes its key from the anchor and moves the tap time to key plus lag
+  function automatic void place_last(int age_units, int unsigned columns, int unsigned lag);
+    slots[$].placed = 1'b1;
+    slots[$].place_units = age_units;
+    slots[$].place_columns = columns;
+    slots[$].place_lag = lag;
+  endfunction
+
+  // reference model: feed rings and order sets, aged by the event's key
   typedef struct {
     bit valid;
     bit seq_only;
@@ -253,10 +266,10 @@ module tb_klt_tables;
   longint exp_order[11];
   longint got_order[11];
 
-  function automatic bit aged(bit [21:0] tap10, bit [21:0] stamp, bit [21:0] limit);
+  function automatic bit aged(bit [21:0] key10, bit [21:0] stamp, bit [21:0] limit);
     bit [21:0] age;
-    age = tap10 - stamp;
-    return age > limit;
+    age = key10 - stamp;
+    return !age[21] && age > limit;
   endfunction
 
   function automatic longint signed time_delta(logic [55:0] a, logic [55:0] b);
@@ -265,7 +278,7 @@ module tb_klt_tables;
     return longint'($signed({{8{d[55]}}, d}));
   endfunction
 
-  function automatic model_mid_t model_feed(klt_merged_t m, bit [21:0] tap10);
+  function automatic model_mid_t model_feed(klt_merged_t m);
     model_mid_t r;
     klt_event_t ev;
     model_feed_t e;
@@ -287,7 +300,7 @@ module tb_klt_tables;
     seq32 = ev.seq[31:0];
     slot_index = ev.channel * Depth + int'(seq32 % Depth);
     e = ring.exists(slot_index) ? ring[slot_index] : '{default: 0};
-    live = e.valid && !aged(tap10, e.stamp, cfg.feed_age_limit);
+    live = e.valid && !aged(ev.key[31:10], e.stamp, cfg.feed_age_limit);
     same_tag = (e.seq >> IndexW) == (seq32 >> IndexW);
     tag_delta = (e.seq >> IndexW) - (seq32 >> IndexW);
     tag_delta = tag_delta & ((32'd1 << (32 - IndexW)) - 1);
@@ -385,7 +398,7 @@ module tb_klt_tables;
     return v[47:0];
   endfunction
 
-  function automatic expect_t model_order(model_mid_t r, bit [21:0] tap10);
+  function automatic expect_t model_order(model_mid_t r);
     expect_t x;
     klt_event_t ev;
     klt_outcome_e outcome;
@@ -425,7 +438,7 @@ module tb_klt_tables;
         model_order_t e;
         bit live;
         e = ways.exists(set * Ways + w) ? ways[set*Ways+w] : '{default: 0};
-        live = e.valid && !aged(tap10, e.stamp, cfg.order_age_limit);
+        live = e.valid && !aged(ev.key[31:10], e.stamp, cfg.order_age_limit);
         if (live && e.session == ev.session && e.order_id == ev.order_id) hit = w;
         if (e.valid && !live && e.session == ev.session && e.order_id == ev.order_id) dead = w;
         if (!live) free = w;
@@ -672,6 +685,7 @@ module tb_klt_tables;
 
   // driver
   int step = 0;
+  logic [31:0] anchor_key = '0;
   int unsigned msg_idx = 0;
   int unsigned interval = 0;
   int outcome_seen[16];
@@ -706,6 +720,15 @@ module tb_klt_tables;
         s.idle = 1'b1;
       end
       tb.tap += 32'(2 + s.jump);
+      if (s.placed) begin
+        logic [31:0] placed_key;
+        logic [31:0] placed_tap;
+        placed_key = {anchor_key[31:10] + 22'(s.place_units), 10'(s.place_columns)};
+        placed_tap = placed_key + s.place_lag;
+        if ($signed(placed_tap - tb.tap) < 0) $fatal(1, "placed slot at step %0d goes back", step);
+        tb.tap = placed_tap;
+        s.key_lag = s.place_lag;
+      end
       if (s.reset) begin
         // a reset in mid-traffic abandons everything in flight
         rst_n = 1'b0;
@@ -728,7 +751,8 @@ module tb_klt_tables;
         if (s.token) interval++;
         in_event.event_data = s.ev;
         if (!s.token) in_event.event_data.key = tb.tap - s.key_lag;
-        r = model_feed(in_event, tb.tap[31:10]);
+        if (s.anchor) anchor_key = in_event.event_data.key;
+        r = model_feed(in_event);
         mid.push_back(r);
         mid_step.push_back(step);
       end
@@ -738,7 +762,7 @@ module tb_klt_tables;
         int in_step;
         r = mid.pop_front();
         in_step = mid_step.pop_front();
-        x = model_order(r, tb.tap[31:10]);
+        x = model_order(r);
         x.step = in_step + TableLatency;
         if (!x.token) outcome_seen[x.rec.outcome]++;
         expected.push_back(x);
@@ -839,7 +863,7 @@ module tb_klt_tables;
     push_event(update_event(3, base + Depth, 1, 10 << 16));
     push_event(order_event(3, base + 2 * Depth, 1, 64'h7b, 600 << 16));
     // once the newer entry has aged, the old copy is a first arrival again
-    push_idle(1, 32'(cfg.feed_age_limit + 2) << 10);
+    push_idle(1, 32'(cfg.feed_age_limit + ScrubMargin + 2) << 10);
     push_idle(urand(4 * Depth));
     push_event(update_event(3, base, 1));
     push_event(order_event(3, base, 1, 64'h7c, 600 << 16));
@@ -906,7 +930,7 @@ module tb_klt_tables;
     push_event(order_event(0, 0, 3, ids[0], 0));
     push_idle(8);
     // the set frees as its entries age
-    push_idle(1, 32'(cfg.order_age_limit + 2) << 10);
+    push_idle(1, 32'(cfg.order_age_limit + ScrubMargin + 2) << 10);
     push_idle(Sets * Ways * 2);
     foreach (ids[i]) push_event(reply_event(KindFill, 3, ids[i], 100 << 16));
     // a new key takes a dead way, so the key it held is no longer found
@@ -916,12 +940,12 @@ module tb_klt_tables;
     foreach (ids[i]) push_event(reply_event(KindFill, 3, ids[i], 100 << 16));
     push_idle(8);
     // a set refilled after aging evicts a dead key
-    push_idle(1, 32'(cfg.order_age_limit + 2) << 10);
+    push_idle(1, 32'(cfg.order_age_limit + ScrubMargin + 2) << 10);
     push_idle(urand(Sets * Ways * 2));
     push_event(order_event(0, 0, 3, ids[0], 0));
     push_event(order_event(0, 0, 3, ids[1], 0));
     push_idle(8);
-    push_idle(1, 32'(cfg.order_age_limit + 2) << 10);
+    push_idle(1, 32'(cfg.order_age_limit + ScrubMargin + 2) << 10);
     push_idle(urand(Sets * Ways * 2));
     push_event(order_event(0, 0, 3, ids[2], 0));
     push_event(reply_event(KindAck, 3, ids[0], 100 << 16));
@@ -940,7 +964,8 @@ module tb_klt_tables;
         push_event(order_event(i % 4, 3000 + r * 100 + i, 7, 64'(r * 1000 + i), 100 << 16));
         if (urand(3) == 0) push_idle(urand(8));
       end
-      push_idle(1 + urand(2 * Depth), 32'(cfg.feed_age_limit - 2 + urand(5)) << 10);
+      push_idle(1 + urand(2 * Depth), 32'(cfg.feed_age_limit - 2 + urand(5) + (urand(2
+                ) ? ScrubMargin : 0)) << 10);
       for (int i = 0; i < count; i++) begin
         push_event(update_event(i % 4, 3000 + r * 100 + i, 1));
         push_event(order_event(i % 4, 3000 + r * 100 + i, 7, 64'(r * 1000 + i + 500), 0));
@@ -975,7 +1000,7 @@ module tb_klt_tables;
     for (int i = 0; i < targets / 4 + 2; i++) begin
       for (int ch = 0; ch < 4; ch++) push_event(update_event(ch, base + i, 0));
     end
-    push_idle(1, 32'(cfg.feed_age_limit + 2) << 10);
+    push_idle(1, 32'(cfg.feed_age_limit + ScrubMargin + 2) << 10);
     for (int t = 0; t < targets; t++) begin
       int ch;
       int index;
@@ -1032,7 +1057,7 @@ module tb_klt_tables;
       new_keys.push_back(key_for_set(sets[t], (64'(t) << 32) + 64'h8000_0000));
       push_event(order_event(0, 0, 5, old_keys[t], 0));
     end
-    push_idle(1, 32'(cfg.order_age_limit + 2) << 10);
+    push_idle(1, 32'(cfg.order_age_limit + ScrubMargin + 2) << 10);
     foreach (sets[t]) begin
       while ((offset + idle_pushed) % Ways != 0) push_idle(1);
       // the insert takes way 0 over the aged key just before the scrub reads that way
@@ -1042,6 +1067,91 @@ module tb_klt_tables;
       filler(urand(4));
       push_event(reply_event(KindAck, 5, new_keys[t], 200 << 16));
       push_event(reply_event(KindAck, 5, old_keys[t], 200 << 16));
+    end
+    push_idle(12);
+  endfunction
+
+  function automatic void case_age_limit();
+    // ages of the limit less one, the limit and one more, with the tap time three units ahead of
+    // the keys so that an age taken from the tap time would differ
+    int feed_limit;
+    int order_limit;
+    feed_limit  = int'(cfg.feed_age_limit);
+    order_limit = int'(cfg.order_age_limit);
+    for (int d = -1; d <= 1; d++) begin
+      longint unsigned seq;
+      logic [63:0] id;
+      seq = 64'(5000 + 10 * (d + 1));
+      id  = 64'h7700 + 64'(16 * (d + 1));
+
+      // feed entry, then a lookup and the other line's copy
+      push_event(update_event(1, seq, 0));
+      slots[$].anchor = 1'b1;
+      push_event(order_event(1, seq, 3, id, 700 << 16));
+      place_last(feed_limit + d, 1000, 2100);
+      push_event(update_event(1, seq, 1, 40 << 16));
+      place_last(feed_limit + d, 1010, 2100);
+      push_event(order_event(1, seq, 3, id + 1, 900 << 16));
+      place_last(feed_limit + d, 1020, 2100);
+
+      // order entry, then its ack and fill and the same order again
+      push_event(order_event(2, 1, 4, id + 2, 0));
+      slots[$].anchor = 1'b1;
+      push_event(reply_event(KindAck, 4, id + 2, 300 << 16));
+      place_last(order_limit + d, 1000, 2100);
+      push_event(reply_event(KindFill, 4, id + 2, 400 << 16));
+      place_last(order_limit + d, 1010, 2100);
+      push_event(order_event(2, 1, 4, id + 2, 500 << 16));
+      place_last(order_limit + d, 1020, 2100);
+      push_idle(4);
+    end
+
+    // events keyed before the stamp, as late releases are, find the entries live
+    push_event(update_event(3, 6000, 0));
+    slots[$].anchor = 1'b1;
+    push_event(order_event(3, 6000, 4, 64'h7800, 500 << 16));
+    place_last(-1, 0, 3000);
+    push_event(reply_event(KindAck, 4, 64'h7800, 800 << 16));
+    place_last(-2, 0, 4100);
+    push_event(update_event(3, 6000, 1, 20 << 16));
+    place_last(-2, 8, 4100);
+    push_idle(12);
+  endfunction
+
+  function automatic void case_scrub_margin();
+    // the scrub reads an entry whose age from the tap time is the limit plus the margin, and an
+    // event that lags its key by the margin then finds the entry live at the limit
+    int offset;
+    offset = Depth + 4 - Sets;
+    for (int t = 0; t < 24; t++) begin
+      int ch;
+      int index;
+      int set;
+      longint unsigned seq;
+      logic [63:0] id;
+
+      ch = idle_pushed % 4;
+      index = (idle_pushed / 4) % Depth;
+      seq = 64'(Depth) * 50 + 64'(index);
+      push_event(update_event(ch, seq, 0));
+      slots[$].anchor = 1'b1;
+      push_idle(1);
+      place_last(int'(cfg.feed_age_limit) + ScrubMargin, 0, 0);
+      push_event(order_event(ch, seq, 6, 64'h9900 + 64'(t), 100 << 16));
+      place_last(int'(cfg.feed_age_limit), 1023, ScrubMargin * 1024 - 1021);
+
+      while ((offset + idle_pushed) % Ways != 0) push_idle(1);
+      set = ((offset + idle_pushed) / Ways) % Sets;
+      id  = key_for_set(set, 64'h5_0000_0000 + (64'(t) << 24));
+      push_event(order_event(0, 0, 5, id, 0));
+      slots[$].anchor = 1'b1;
+      push_idle(1);
+      place_last(int'(cfg.order_age_limit) + ScrubMargin, 0, 0);
+      push_event(reply_event(KindAck, 5, id, 200 << 16));
+      place_last(int'(cfg.order_age_limit), 1023, ScrubMargin * 1024 - 1021);
+
+      // the order table takes its scrub slot four cycles later, before the next jump
+      push_idle(4);
     end
     push_idle(12);
   endfunction
@@ -1164,6 +1274,8 @@ module tb_klt_tables;
       "aging": case_aging(8);
       "seq_only": case_seq_only();
       "fills": case_fills();
+      "age_limit": case_age_limit();
+      "scrub_margin": case_scrub_margin();
       "scrub_hazard": case_scrub_hazard();
       "order_scrub_hazard": case_order_scrub_hazard();
       "random": case_random(60000, 0);
