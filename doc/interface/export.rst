@@ -59,9 +59,9 @@ Ring registers
      - the last error response of the ring, kept until reset
 
 Entry i of a ring lies at ``base + (i mod 2^size_log2) x 32``. The producer
-index advances by the length of a burst when its OKAY response arrives, in the
-order in which the ring's bursts were issued, so every entry below the producer
-index is in memory. The ring is full when ``producer - consumer`` equals the
+index advances by the length of a burst in the cycle after its OKAY response is
+accepted, in the order in which the ring's bursts were issued, so every entry
+below the producer index is in memory. The ring is full when ``producer - consumer`` equals the
 ring size, and the DMA never writes an entry at or beyond ``consumer + size``.
 The consumer index must lie between ``producer - size`` and ``producer``.
 Base and size may change only while the ring is disabled and has no burst
@@ -120,10 +120,10 @@ crosses a 4 KB boundary or the ring's end. A ring issues a burst when:
    bursts are outstanding, or
 3. it has had entries waiting for 64 cycles.
 
-One burst is issued per cycle at most, with the alarm ring first, then records,
-then snapshots. A ring does not issue in the cycle after its own burst. At most
-``Cfg.AxiMaxOutstanding`` (16) bursts are outstanding, counted from issue to
-write response. A burst is issued only when all its entries are queued, so its
+A burst is issued only in a cycle in which no address is presented on AW, so
+at most one burst is issued in two cycles, with the alarm ring first, then
+records, then snapshots. At most ``Cfg.AxiMaxOutstanding`` (16) bursts are
+outstanding, counted from issue to the cycle after the write response. A burst is issued only when all its entries are queued, so its
 data beats, which follow the bursts in issue order, never wait for an entry
 still to come.
 
@@ -169,7 +169,12 @@ is truncated by the histogram engine's export timeout.
    * - ``ar_valid``
      - always low
 
-The data beats of a burst may be presented before its address is accepted.
+Every AXI output is a register, and no AXI input reaches an output or the
+burst logic in the cycle in which it arrives. ``aw_ready`` only clears the
+address register, and ``w_ready`` only moves the data beats through a two-entry
+register slice. Write responses are registered at the edge and take effect one
+cycle after they are accepted. The data beats of a burst may be presented
+before its address is accepted.
 Write responses of different rings may come in any order. Responses of one
 ring must come in issue order, as AXI requires for one ID. Record throughput
 at full load (0.76 beats per cycle) is sustained, also while a snapshot is
@@ -400,8 +405,8 @@ Results with seed 1 over 40,000 cycles:
    * - snap_load
      - 0
      - 0.24
-     - 29
+     - 31
    * - snap_load_slow
      - 0
      - 0.06
-     - 39
+     - 31

@@ -91,6 +91,8 @@ module klt_export
   logic [NumRings-1:0] flushing_q;
   logic [NumRings-1:0][1:0] error_resp_q;
   logic [NumRings-1:0][FillW-1:0] reserved_q;
+  logic [NumRings-1:0] issued_q;
+  logic [BurstW-1:0] issued_len_q;
   logic [NumRings-1:0][WaitW-1:0] wait_q;
 
   // burst limits, one cycle behind the issue index
@@ -126,10 +128,15 @@ module klt_export
   logic [OutstandingW-1:0] wcmd_fill;
   logic [BurstW-1:0] beat_q;
   logic w_load;
+  logic w_out_free;
   logic w_valid_q;
   logic w_last_q;
   logic [RingW-1:0] w_ring_q;
   logic [EntryW-1:0] w_data_q;
+  logic w_skid_valid_q;
+  logic w_skid_last_q;
+  logic [RingW-1:0] w_skid_ring_q;
+  logic [EntryW-1:0] w_skid_data_q;
   logic [EntryW-1:0] load_data;
   logic load_valid;
 
@@ -137,6 +144,7 @@ module klt_export
   logic b_ready_q;
   logic b_fire;
   logic [RingW-1:0] b_ring;
+  logic [1:0] b_resp;
   logic [NumRings-1:0] b_hit;
   logic [NumRings-1:0] len_valid;
   logic [NumRings-1:0] len_ready;
@@ -183,7 +191,7 @@ module klt_export
         push[r] = offer[r] && enable[r] && !stopped_q[r] && !full_q[r] && fifo_ready[r];
         drop[r] = offer[r] && enable[r] && !push[r];
       end
-      fifo_flush[r] = !enable[r] && (reserved_q[r] == '0);
+      fifo_flush[r] = !enable[r] && (reserved_q[r] == '0) && !issued_q[r];
     end
     snap_ready_o = active_q && (!enable[RingSnap] || stopped_q[RingSnap] || fifo_ready[RingSnap]);
   end
@@ -273,7 +281,7 @@ module klt_export
         space_base_q[r] <= '0;
       end else begin
         // a flush rewinds the issue index, so the limit computed from the old index is dropped
-        limit_valid_q[r] <= !issue[r] && !(flushing_q[r] && len_fill[r] == '0);
+        limit_valid_q[r] <= !issue[r] && !issued_q[r] && !(flushing_q[r] && len_fill[r] == '0);
         limit_q[r] <= limit;
         full_q[r] <= (used == size);
         space_base_q[r] <= cfg_i.ring[r].consumer + size;
@@ -293,30 +301,31 @@ module klt_export
         reserved_q[r] <= '0;
         wait_q[r] <= '0;
       end else begin
-        if (issue[r]) issue_q[r] <= issue_q[r] + 32'(issue_len);
+        if (issued_q[r]) issue_q[r] <= issue_q[r] + 32'(issued_len_q);
         else if (flushing_q[r] && len_fill[r] == '0) issue_q[r] <= producer_q[r];
 
-        if (b_hit[r] && !flushing_q[r] && axi_rsp_i.b_resp == RespOkay) begin
+        if (b_hit[r] && !flushing_q[r] && b_resp == RespOkay) begin
           producer_q[r] <= producer_q[r] + 32'(len_data[r]);
         end
 
         if (error_set[r]) begin
           stopped_q[r] <= enable[r];
           flushing_q[r] <= 1'b1;
-          error_resp_q[r] <= axi_rsp_i.b_resp;
+          error_resp_q[r] <= b_resp;
         end else begin
           if (!enable[r]) stopped_q[r] <= 1'b0;
           if (flushing_q[r] && len_fill[r] == '0) flushing_q[r] <= 1'b0;
         end
 
-        reserved_q[r] <= reserved_q[r] + (issue[r] ? FillW'(issue_len) : '0) - FillW'(fifo_pop[r]);
+        reserved_q[r] <= reserved_q[r] + (issued_q[r] ? FillW'(issued_len_q) : '0) -
+            FillW'(fifo_pop[r]);
 
         if (issue[r] || avail[r] == '0) wait_q[r] <= '0;
         else if (wait_q[r] != WaitW'(LongWait)) wait_q[r] <= wait_q[r] + 1'b1;
       end
     end
 
-    assign error_set[r] = b_hit[r] && !flushing_q[r] && (axi_rsp_i.b_resp != RespOkay);
+    assign error_set[r] = b_hit[r] && !flushing_q[r] && (b_resp != RespOkay);
     assign b_hit[r] = b_fire && (b_ring == RingW'(r));
   end
 
@@ -340,8 +349,7 @@ module klt_export
     end
 
     issue = '0;
-    if (active_q && (!aw_valid_q || axi_rsp_i.aw_ready) &&
-        outstanding_q < OutstandingW'(MaxOutstanding)) begin
+    if (active_q && !aw_valid_q && outstanding_q < OutstandingW'(MaxOutstanding)) begin
       if (want[RingAlarm]) issue[RingAlarm] = 1'b1;
       else if (want[RingRecord]) issue[RingRecord] = 1'b1;
       else if (want[RingSnap] && snap_gate) issue[RingSnap] = 1'b1;
@@ -357,6 +365,18 @@ module klt_export
         issue_addr = addr_q[r];
         issue_len  = (avail[r] < FillW'(limit_q[r])) ? BurstW'(avail[r]) : limit_q[r];
       end
+    end
+  end
+
+  // The issue index and the reservation take a burst in the cycle after its issue, which is
+  // free of bursts because the address register is still full.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issued_q <= '0;
+      issued_len_q <= '0;
+    end else begin
+      issued_q <= issue;
+      issued_len_q <= issue_len;
     end
   end
 
@@ -413,41 +433,71 @@ module klt_export
   end
 
   // a queue of several segments may still be moving the burst's next entry to its head
-  assign w_load   = wcmd_valid && (!w_valid_q || axi_rsp_i.w_ready) && load_valid;
+  assign w_load = wcmd_valid && load_valid && !w_skid_valid_q;
   assign wcmd_pop = w_load && (beat_q == wcmd_len - 1'b1);
+  assign w_out_free = !w_valid_q || axi_rsp_i.w_ready;
 
   always_comb begin
     for (int r = 0; r < NumRings; r++) fifo_pop[r] = w_load && (wcmd_ring == RingW'(r));
   end
 
+  // w register slice: w_ready only enables the slice, and a beat loaded while the output
+  // waits goes to the skid register
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       w_valid_q <= 1'b0;
       w_last_q <= 1'b0;
       w_ring_q <= '0;
+      w_skid_valid_q <= 1'b0;
+      w_skid_last_q <= 1'b0;
+      w_skid_ring_q <= '0;
       beat_q <= '0;
-    end else if (w_load) begin
-      w_valid_q <= 1'b1;
-      w_last_q <= wcmd_pop;
-      w_ring_q <= wcmd_ring;
-      beat_q <= wcmd_pop ? '0 : beat_q + 1'b1;
-    end else if (axi_rsp_i.w_ready) begin
-      w_valid_q <= 1'b0;
+    end else begin
+      if (w_load) beat_q <= wcmd_pop ? '0 : beat_q + 1'b1;
+
+      if (w_out_free) begin
+        w_valid_q <= w_skid_valid_q || w_load;
+        w_last_q <= w_skid_valid_q ? w_skid_last_q : wcmd_pop;
+        w_ring_q <= w_skid_valid_q ? w_skid_ring_q : wcmd_ring;
+        w_skid_valid_q <= 1'b0;
+      end else if (w_load) begin
+        w_skid_valid_q <= 1'b1;
+        w_skid_last_q  <= wcmd_pop;
+        w_skid_ring_q  <= wcmd_ring;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (w_load) w_data_q <= load_data;
+    if (w_out_free && (w_skid_valid_q || w_load)) begin
+      w_data_q <= w_skid_valid_q ? w_skid_data_q : load_data;
+    end else if (w_load) w_skid_data_q <= load_data;
   end
 
-  // responses: the id names the ring
-  assign b_fire = b_ready_q && axi_rsp_i.b_valid;
-  assign b_ring = axi_rsp_i.b_id[RingW-1:0];
+  // responses are registered at the edge and the id names the ring; b_ready stays high, so
+  // the register needs no skid
+  logic b_valid_q;
+  logic [RingW-1:0] b_ring_q;
+  logic [1:0] b_resp_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) b_ready_q <= 1'b0;
-    else b_ready_q <= 1'b1;
+    if (!rst_ni) begin
+      b_ready_q <= 1'b0;
+      b_valid_q <= 1'b0;
+    end else begin
+      b_ready_q <= 1'b1;
+      b_valid_q <= b_ready_q && axi_rsp_i.b_valid;
+    end
   end
+
+  always_ff @(posedge clk_i) begin
+    b_ring_q <= axi_rsp_i.b_id[RingW-1:0];
+    b_resp_q <= axi_rsp_i.b_resp;
+  end
+
+  assign b_fire = b_valid_q;
+  assign b_ring = b_ring_q;
+  assign b_resp = b_resp_q;
 
   always_comb begin
     axi_req_o = '0;
@@ -509,6 +559,10 @@ module klt_export
       w_valid_q && !axi_rsp_i.w_ready |=> w_valid_q && $stable(
       {w_data_q, w_last_q}
   ));
+  a_w_skid_behind :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) w_skid_valid_q |-> w_valid_q);
+  a_aw_one_ahead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_any |-> !aw_valid_q && !(|issued_q));
   a_wcmd_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue_any |-> wcmd_ready);
   a_wcmd_bounded :
@@ -535,7 +589,8 @@ module klt_export
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) inflight_q <= '0;
       else
-        inflight_q <= inflight_q + (issue[r] ? 32'(issue_len) : '0) - (b_hit[r] ? 32'(len_data[r]) : '0);
+        inflight_q <= inflight_q + (issued_q[r] ? 32'(issued_len_q) : '0) -
+            (b_hit[r] ? 32'(len_data[r]) : '0);
     end
 
     // entries between producer and issue index belong to outstanding bursts

@@ -221,6 +221,21 @@ module klt_export_formal
     assign b_allowed_o[r] = (ready_q[r] != '0);
   end
 
+  // the block registers write responses at its edge, so the ring model takes them a cycle late
+  logic b_fire_q;
+  logic [1:0] b_ring_q;
+  logic [1:0] b_resp_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) b_fire_q <= 1'b0;
+    else b_fire_q <= b_fire;
+  end
+
+  always_ff @(posedge clk_i) begin
+    b_ring_q <= b_ring_i;
+    b_resp_q <= b_resp_i;
+  end
+
   // ring model: next entry to write, producer and the lengths of outstanding bursts
   logic [2:0][31:0] index_q;
   logic [2:0][31:0] producer_q;
@@ -238,8 +253,8 @@ module klt_export_formal
     // a burst counts as outstanding from the cycle its address is presented
     assign drained = (blen_count_q[r] == '0) && !(axi_req_o.aw_valid && aw_ring == 2'(r));
     assign issue = aw_fire && aw_ring == 2'(r);
-    assign respond = b_fire && b_ring_i == 2'(r);
-    assign okay = respond && b_resp_i == RespOkay && !flushing_q[r];
+    assign respond = b_fire_q && b_ring_q == 2'(r);
+    assign okay = respond && b_resp_q == RespOkay && !flushing_q[r];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -251,7 +266,7 @@ module klt_export_formal
         if (issue) index_q[r] <= index_q[r] + 32'(aw_beats);
         else if (flushing_q[r] && drained) index_q[r] <= producer_q[r];
         if (okay) producer_q[r] <= producer_q[r] + 32'(blen_q[r][0]);
-        if (respond && b_resp_i != RespOkay && !flushing_q[r]) flushing_q[r] <= 1'b1;
+        if (respond && b_resp_q != RespOkay && !flushing_q[r]) flushing_q[r] <= 1'b1;
         else if (flushing_q[r] && drained) flushing_q[r] <= 1'b0;
         for (int i = 0; i < LenQueue; i++) begin
           logic [QueueW-1:0] slot;
