@@ -43,8 +43,8 @@ Ports
      - one-cycle boundary pulse and its token (``klt_token_t``)
    * - ``status_o``
      - out
-     - PPS capture, pending and active flags, interval number and skipped
-       boundaries (``klt_tb_status_t``)
+     - PPS capture, pending and active flags, interval number, skipped
+       boundaries and clamped increments (``klt_tb_status_t``)
 
 Counting
 --------
@@ -60,15 +60,17 @@ E(m) = I(m - 1) + s(m),
 
 where I(m - 1) is ``cfg_i.incr`` (8.32 ns) in the cycle before, taken as 2.56 ns
 (0x2_8F5C_28F6) for m = 0, and s(m) is the slew offset while a slew is active in
-cycle m and 0 otherwise. The internal value is A(n) = 0 for n <= 4 and
+cycle m and 0 otherwise. When I(m - 1) + s(m) is zero or negative, E(m) is 1
+(2^-32 ns) instead, so the time never stands still or runs back. Each such
+cycle m is counted in ``status_o.incr_clamped`` from cycle m + 1, saturating at
+2^32 - 1. The internal value is A(n) = 0 for n <= 4 and
 
 A(n + 1) = A(n) + E(n - 4) + P(n - 4) for n >= 4,
 
 where P(m) is the step offset shifted into 2^-32 ns units when a step fires in
 cycle m and 0 otherwise. All arithmetic is modulo 2^96. ``half_incr`` in cycle n
 is floor(E(n - 4) / 2^17) for n >= 4 and 0 before. It is half of
-``now(n + 1) - now(n)`` when no step is involved. E must stay positive, so the
-slew offset must not exceed the increment in magnitude.
+``now(n + 1) - now(n)`` when no step is involved.
 
 With the reset increment the published time drifts from an ideal 2.56 ns per
 cycle by 5.6e-11 ns per cycle, which is below one unit of ``now`` over the first
@@ -122,6 +124,21 @@ as 0), and the cycle f + 5 in which a step becomes visible. The computation is
 a serial remainder, so B is not compared before cycle t + 133. Another such
 cycle during the computation starts it again.
 
+A step that is armed early enough has its B computed before it becomes
+visible. From its arm in cycle a, the time base finds the smallest multiple of
+L above the integer nanoseconds of ``step_at + step_offset`` (B_s), which takes
+137 cycles. Let p be the later of a and the last cycle in which
+``interval_len`` changed. When the step becomes visible in cycle t = f + 5 with
+t >= p + 137, ``interval_len`` does not change in cycle t, and B_s or B_s + L
+lies above the integer nanoseconds of ``now(t)``, B is compared from cycle
+t + 2 instead of t + 133. B has the same value as after a serial computation.
+Because the step fires within one increment of ``step_at`` and the time never
+decreases, ``now(t)`` is at least ``step_at + step_offset``, and the first of
+B_s and B_s + L above it is the smallest multiple above it. A boundary that
+falls in the 133 cycles after such a step is therefore reached in the first
+cycle n >= t + 2 with ``now(n)`` >= B. A step armed with a time already reached
+fires in cycle a + 2 and keeps the serial computation.
+
 The time reaches B in the first cycle n, no earlier than that, with
 ``now(n)`` >= B. B then advances by L, and the next boundary can be reached no
 earlier than cycle n + 4. Because a step keeps the old B until its own
@@ -161,7 +178,7 @@ Reset
 -----
 
 ``rst_ni`` sets the time, the tap time, the step count, the interval number, the
-skipped count and the PPS capture to zero, drops pending and active steps and
+skipped and clamped counts and the PPS capture to zero, drops pending and active steps and
 slews, and clears the boundary schedule. The interval length and increment are
 taken from ``cfg_i`` from cycle 0 on, so a nonzero interval length starts a new
 computation of B in cycle 0.

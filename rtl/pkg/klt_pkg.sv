@@ -591,6 +591,7 @@ package klt_pkg;
     logic slew_active;
     logic [IntervalW-1:0] interval;
     logic [31:0] boundaries_skipped;
+    logic [31:0] incr_clamped;
   } klt_tb_status_t;
 
   typedef struct packed {

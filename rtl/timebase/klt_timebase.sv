@@ -48,9 +48,18 @@ module klt_timebase
   acc_t increment;
   acc_t step_addend;
 
+  // An increment that would not advance the time is replaced by one unit and counted. Each
+  // candidate is checked as it is registered, so the choice below stays a plain select.
+  logic incr_clamp_q;
+  logic slewed_clamp_q;
+  logic armed_clamp_q;
+  logic clamped;
+  logic [31:0] clamp_count_q;
+
   // the first slewed cycle takes the armed offset, later ones the captured copy
   assign increment = !slew_active_q ? AccW'(incr_q) :
       (slew_first_q ? unsigned'(AccW'(armed_incr_q)) : unsigned'(AccW'(slewed_incr_q)));
+  assign clamped = !slew_active_q ? incr_clamp_q : (slew_first_q ? armed_clamp_q : slewed_clamp_q);
 
   // scheduled step and slew
   logic step_pending_q;
@@ -78,6 +87,29 @@ module klt_timebase
     high = (SlewSumW - 32)'(incr[IncrW-1:32]) - (SlewSumW - 32)'(offset[31]);
     return signed'({low[32] ? high + 1'b1 : high, low[31:0]});
   endfunction
+
+  // increment plus offset is zero or negative when the sum less one is negative; the sum less
+  // one is a carry-save add beside the sum itself, so the clamp select is ready with the sum
+  function automatic logic stalls(logic [IncrW-1:0] incr, logic signed [31:0] offset);
+    logic [SlewSumW-1:0] incr_wide;
+    logic [SlewSumW-1:0] offset_wide;
+    logic [SlewSumW-1:0] less_one;
+    incr_wide = SlewSumW'(incr);
+    offset_wide = unsigned'(SlewSumW'(offset));
+    less_one = ~(incr_wide ^ offset_wide) + ((incr_wide | offset_wide) << 1);
+    return less_one[SlewSumW-1];
+  endfunction
+
+  logic signed [SlewSumW-1:0] slewed_next;
+  logic signed [SlewSumW-1:0] armed_next;
+
+  logic slewed_stalls;
+  logic armed_stalls;
+
+  assign slewed_next = slewed_sum(cfg_i.incr, slew_offset_q);
+  assign armed_next = slewed_sum(cfg_i.incr, slew_armed_offset_q);
+  assign slewed_stalls = stalls(cfg_i.incr, slew_offset_q);
+  assign armed_stalls = stalls(cfg_i.incr, slew_armed_offset_q);
 
   assign step_addend = step_go_q ? {step_offset_q, {(AccW - TimeW) {1'b0}}} : '0;
 
@@ -187,6 +219,10 @@ module klt_timebase
       incr_q <= IncrReset;
       slewed_incr_q <= SlewSumW'(IncrReset);
       armed_incr_q <= SlewSumW'(IncrReset);
+      incr_clamp_q <= 1'b0;
+      slewed_clamp_q <= 1'b0;
+      armed_clamp_q <= 1'b0;
+      clamp_count_q <= '0;
       slew_first_q <= 1'b0;
       step_pending_q <= 1'b0;
       step_offset_q <= '0;
@@ -202,9 +238,13 @@ module klt_timebase
       slew_at_q <= '0;
       slew_active_q <= 1'b0;
     end else begin
-      incr_q <= cfg_i.incr;
-      slewed_incr_q <= slewed_sum(cfg_i.incr, slew_offset_q);
-      armed_incr_q <= slewed_sum(cfg_i.incr, slew_armed_offset_q);
+      incr_q <= (cfg_i.incr == '0) ? IncrW'(1) : cfg_i.incr;
+      incr_clamp_q <= (cfg_i.incr == '0);
+      slewed_incr_q <= slewed_stalls ? SlewSumW'(1) : slewed_next;
+      slewed_clamp_q <= slewed_stalls;
+      armed_incr_q <= armed_stalls ? SlewSumW'(1) : armed_next;
+      armed_clamp_q <= armed_stalls;
+      if (clamped && clamp_count_q != '1) clamp_count_q <= clamp_count_q + 1'b1;
       slew_first_q <= slew_fire;
 
       if (cfg_i.step_arm) begin
@@ -285,14 +325,143 @@ module klt_timebase
   logic reached;
   logic reached_q;
 
+  // The schedule after a pending step is computed ahead, from the step's own time plus its
+  // offset. The step fires within an increment of that time and lands a few increments above it,
+  // so the next boundary is the first multiple above that sum or the one after it.
+  typedef enum logic [3:0] {
+    PredIdle,
+    PredSumLow,
+    PredSumMid,
+    PredSumHigh,
+    PredDivide,
+    PredSubtract,
+    PredAddLow,
+    PredAddHigh,
+    PredNextLow,
+    PredNextHigh,
+    PredReady
+  } pred_state_e;
+
+  pred_state_e pred_state_q;
+  ns_t pred_base_q;
+  logic pred_carry_q;
+  ns_t pred_dividend_q;
+  logic [LenW-1:0] pred_remainder_q;
+  logic [LenW-1:0] pred_gap_q;
+  logic [DivCountW-1:0] pred_count_q;
+  logic pred_phase_q;
+  logic [SplitW:0] pred_low_q;
+  ns_t pred_boundary_q;
+  ns_t pred_after_q;
+  logic [LenW:0] pred_partial;
+  logic [LenW-SplitW:0] pred_high;
+  logic pred_first;
+  logic pred_second;
+  logic pred_take;
+  logic fresh_q;
+
   assign partial = {remainder_q, dividend_q[NsW-1]};
   assign div_high = partial[LenW:SplitW] - (LenW - SplitW + 1)'(len_q[LenW-1:SplitW]) -
       (LenW - SplitW + 1)'(div_low_q[SplitW]);
   assign gap_diff = LenW'(split_sub({1'b0, len_q}, remainder_q));
   assign restart = step_delay_q[StepPublishDelay-1] || (cfg_i.interval_len != len_q);
-  // the schedule acts on the registered compare, one cycle after the boundary
-  assign reached = next_valid_q && !reached_q &&
+  // the schedule acts on the registered compare, one cycle after the boundary, except right
+  // after a predicted schedule is loaded, whose boundary is a new one
+  assign reached = next_valid_q && (!reached_q || fresh_q) &&
       (coherent_time[TimeW-1:TimeFracW] >= next_boundary_q);
+
+  assign pred_partial = {pred_remainder_q, pred_dividend_q[NsW-1]};
+  assign pred_high = pred_partial[LenW:SplitW] - (LenW - SplitW + 1)'(len_q[LenW-1:SplitW]) -
+      (LenW - SplitW + 1)'(pred_low_q[SplitW]);
+  assign pred_first = pred_boundary_q > now_q[TimeW-1:TimeFracW];
+  assign pred_second = pred_after_q > now_q[TimeW-1:TimeFracW];
+  assign pred_take = step_delay_q[StepPublishDelay-1] && (cfg_i.interval_len == len_q) &&
+      (len_q != '0) && (pred_state_q == PredReady) && (pred_first || pred_second);
+
+  // a new arm or length restarts the prediction, and a step restart ends it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pred_state_q <= PredIdle;
+      pred_base_q <= '0;
+      pred_carry_q <= 1'b0;
+      pred_dividend_q <= '0;
+      pred_remainder_q <= '0;
+      pred_gap_q <= '0;
+      pred_count_q <= '0;
+      pred_phase_q <= 1'b0;
+      pred_low_q <= '0;
+      pred_boundary_q <= '0;
+      pred_after_q <= '0;
+    end else if (cfg_i.step_arm || (cfg_i.interval_len != len_q)) begin
+      pred_state_q <= PredSumLow;
+    end else if (step_delay_q[StepPublishDelay-1]) begin
+      pred_state_q <= PredIdle;
+    end else begin
+      case (pred_state_q)
+        PredSumLow: begin
+          // only the carry of the fraction is needed
+          logic fraction_carry;
+          fraction_carry = step_at_q[TimeFracW-1:0] > ~step_offset_q[TimeFracW-1:0];
+          {pred_carry_q, pred_base_q[15:0]} <= {1'b0, step_at_q[31:16]} +
+              {1'b0, step_offset_q[31:16]} + 17'(fraction_carry);
+          pred_state_q <= PredSumMid;
+        end
+        PredSumMid: begin
+          {pred_carry_q, pred_base_q[47:16]} <= {1'b0, step_at_q[63:32]} +
+              {1'b0, step_offset_q[63:32]} + 33'(pred_carry_q);
+          pred_state_q <= PredSumHigh;
+        end
+        PredSumHigh: begin
+          logic [NsW-49:0] high_sum;
+          high_sum = step_at_q[TimeW-1:64] + step_offset_q[TimeW-1:64] +
+              (TimeW - 64)'(pred_carry_q);
+          pred_base_q[NsW-1:48] <= high_sum;
+          pred_dividend_q <= {high_sum, pred_base_q[47:0]};
+          pred_remainder_q <= '0;
+          pred_count_q <= '0;
+          pred_phase_q <= 1'b0;
+          pred_state_q <= PredDivide;
+        end
+        // one quotient bit in two cycles, as in the schedule's own remainder
+        PredDivide: begin
+          if (!pred_phase_q) begin
+            pred_low_q <= {1'b0, pred_partial[SplitW-1:0]} - {1'b0, len_q[SplitW-1:0]};
+          end else begin
+            pred_remainder_q <= pred_high[LenW-SplitW] ? pred_partial[LenW-1:0] :
+                {pred_high[LenW-SplitW-1:0], pred_low_q[SplitW-1:0]};
+            pred_dividend_q <= pred_dividend_q << 1;
+            pred_count_q <= pred_count_q + 1'b1;
+            if (pred_count_q == DivCountW'(NsW - 1)) pred_state_q <= PredSubtract;
+          end
+          pred_phase_q <= !pred_phase_q;
+        end
+        PredSubtract: begin
+          pred_gap_q   <= LenW'(split_sub({1'b0, len_q}, pred_remainder_q));
+          pred_state_q <= PredAddLow;
+        end
+        PredAddLow: begin
+          {pred_carry_q, pred_boundary_q[31:0]} <= {1'b0, pred_base_q[31:0]} +
+              {1'b0, pred_gap_q[31:0]};
+          pred_state_q <= PredAddHigh;
+        end
+        PredAddHigh: begin
+          pred_boundary_q[NsW-1:32] <= pred_base_q[NsW-1:32] + (NsW - 32)'(pred_gap_q[LenW-1:32]) +
+              (NsW - 32)'(pred_carry_q);
+          pred_state_q <= PredNextLow;
+        end
+        PredNextLow: begin
+          {pred_carry_q, pred_after_q[31:0]} <= {1'b0, pred_boundary_q[31:0]} + {1'b0, len_q[31:0]};
+          pred_state_q <= PredNextHigh;
+        end
+        PredNextHigh: begin
+          pred_after_q[NsW-1:32] <= pred_boundary_q[NsW-1:32] + (NsW - 32)'(len_q[LenW-1:32]) +
+              (NsW - 32)'(pred_carry_q);
+          pred_state_q <= PredReady;
+        end
+        default: ;
+      endcase
+    end
+  end
 
   // a - b over LenW + 1 bits, the upper half chosen by the borrow of the lower
   function automatic logic [LenW:0] split_sub(logic [LenW:0] a, logic [LenW-1:0] b);
@@ -330,9 +499,15 @@ module klt_timebase
       add_carry_q <= 1'b0;
       next_boundary_q <= '0;
       next_valid_q <= 1'b0;
+      fresh_q <= 1'b0;
     end else begin
-      len_q <= cfg_i.interval_len;
-      if (restart) begin
+      len_q   <= cfg_i.interval_len;
+      fresh_q <= pred_take;
+      if (pred_take) begin
+        next_boundary_q <= pred_first ? pred_boundary_q : pred_after_q;
+        next_valid_q <= 1'b1;
+        sched_state_q <= SchedIdle;
+      end else if (restart) begin
         next_valid_q <= 1'b0;
         dividend_q <= now_q[TimeW-1:TimeFracW];
         base_q <= now_q[TimeW-1:TimeFracW];
@@ -340,7 +515,7 @@ module klt_timebase
         div_count_q <= '0;
         div_phase_q <= 1'b0;
         sched_state_q <= (cfg_i.interval_len != '0) ? SchedDivide : SchedIdle;
-      end else if (reached_q && sched_state_q == SchedIdle) begin
+      end else if (reached_q && !fresh_q && sched_state_q == SchedIdle) begin
         next_valid_q <= 1'b0;
         base_q <= next_boundary_q;
         gap_q <= len_q;
@@ -458,6 +633,7 @@ module klt_timebase
   assign status_o.slew_active = slew_active_q;
   assign status_o.interval = interval_q;
   assign status_o.boundaries_skipped = skipped_q;
+  assign status_o.incr_clamped = clamp_count_q;
 
 `ifndef SYNTHESIS
   a_tap_advances :
@@ -478,6 +654,8 @@ module klt_timebase
   a_remainder_below_length :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       sched_state_q == SchedDivide |-> remainder_q < len_q);
+  a_time_advances :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) increment != '0 && !increment[AccW-1]);
   a_slew_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       slew_active_q && !slew_first_q |-> slew_left_q != '0);

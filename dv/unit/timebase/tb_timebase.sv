@@ -11,6 +11,8 @@ module tb_timebase;
   localparam int unsigned ChangeLag = 4;
   localparam int unsigned StepCntLag = 5;
   localparam int unsigned ScheduleCycles = 132;
+  localparam int unsigned PredictLag = 137;
+  localparam int unsigned PredictCycles = 1;
   localparam int unsigned NextCycles = 4;
   localparam int unsigned PpsLag = 3;
   localparam int unsigned HistDepth = 16;
@@ -88,7 +90,11 @@ module tb_timebase;
   logic expect_boundary;
   logic [IntervalW-1:0] interval;
   logic [31:0] skipped;
+  logic [31:0] clamp_count;
+  int unsigned clamps_seen;
   longint unsigned next_multiple_prev;
+  longint pred_start;
+  int unsigned predicted_seen;
 
   longint pps_capture_at;
   klt_time_t pps_expect;
@@ -130,6 +136,8 @@ module tb_timebase;
     expect_boundary = 1'b0;
     interval = '0;
     skipped = '0;
+    clamp_count = '0;
+    pred_start = -100000;
     pps_capture_at = -1;
     pps_expect = '0;
     pps_count = '0;
@@ -147,6 +155,7 @@ module tb_timebase;
     logic step_go;
     logic slew_go;
     logic restart;
+    logic step_restart;
     logic reached;
     logic accept;
     longint unsigned now_ns;
@@ -177,6 +186,8 @@ module tb_timebase;
       check(tb_out.now[79:16] >= next_multiple_prev, "boundary before its multiple");
     end
     check(status.interval == interval, "status interval");
+    check(status.incr_clamped == clamp_count, $sformatf("clamped %0d expected %0d",
+                                                        status.incr_clamped, clamp_count));
     check(status.boundaries_skipped == skipped, $sformatf("skipped %0d expected %0d",
                                                           status.boundaries_skipped, skipped));
     if (cycle == pps_capture_at) begin
@@ -220,6 +231,11 @@ module tb_timebase;
     // increment used in this cycle
     inc = {56'h0, prev_incr};
     if (cycle <= slew_end) inc = inc + {{64{slew_offset[31]}}, slew_offset};
+    if ($signed(inc) <= 0) begin
+      inc = 1;
+      if (clamp_count != '1) clamp_count++;
+      clamps_seen++;
+    end
     incr_hist[slot(cycle)] = inc;
     step_hist[slot(cycle)] = step_go ? sext_time(step_offset) : '0;
     go_hist[slot(cycle)] = step_go;
@@ -231,7 +247,8 @@ module tb_timebase;
     // boundary schedule
     now_ns = now[79:16];
     next_ns = next_acc[95:32];
-    restart = (cycle >= StepCntLag && go_hist[slot(cycle-StepCntLag)]) || (cfg.interval_len != prev_len);
+    step_restart = cycle >= StepCntLag && go_hist[slot(cycle-StepCntLag)];
+    restart = step_restart || (cfg.interval_len != prev_len);
     reached = sched_on && (cycle >= valid_from) && (next_ns >= next_boundary);
     accept = reached && (last_pulse < 0 || (cycle + 1 - last_pulse) >= MinCycles);
     expect_boundary = accept;
@@ -251,6 +268,17 @@ module tb_timebase;
       if (sched_on) begin
         next_boundary = next_multiple(now_ns, sched_len);
         valid_from = cycle + ScheduleCycles;
+        // a step whose schedule was computed ahead from its own time plus its offset
+        if (step_restart && cfg.interval_len == prev_len && cycle - pred_start >= PredictLag) begin
+          acc_t landing;
+          longint unsigned first;
+          landing = {step_at, 16'h0} + sext_time(step_offset);
+          first = next_multiple(landing[95:32], sched_len);
+          if (first > now_ns || first + 64'(sched_len) > now_ns) begin
+            valid_from = cycle + PredictCycles;
+            predicted_seen++;
+          end
+        end
       end
     end else if (reached) begin
       next_boundary = next_boundary + 64'(sched_len);
@@ -263,6 +291,7 @@ module tb_timebase;
       pps_expect = now;
     end
 
+    if (cfg.step_arm || cfg.interval_len != prev_len) pred_start = cycle;
     prev_pps = pps;
     prev_incr = cfg.incr;
     prev_step_arm = cfg.step_arm;
@@ -403,6 +432,32 @@ module tb_timebase;
     wait_cycles(100);
   endtask
 
+  // increments that would stop or reverse the time: a slew that cancels the increment exactly,
+  // one larger than the increment, and an increment of zero
+  task automatic test_clamp();
+    wait_cycles(100);
+    cfg.incr = 40'd3_000_000_000;
+    wait_cycles(20);
+    arm_slew(-32'sd2_000_000_000, 32'd50, tb_out.now + ns(64'd20));
+    wait_cycles(150);
+    check(clamps_seen == 0, $sformatf("clamped cycles %0d, expected none", clamps_seen));
+    cfg.incr = 40'd2_147_483_648;
+    wait_cycles(20);
+    arm_slew(-32'sd2_147_483_648, 32'd40, tb_out.now + ns(64'd20));
+    wait_cycles(150);
+    check(clamps_seen == 40, $sformatf("clamped cycles %0d, expected 40", clamps_seen));
+    cfg.incr = 40'd1_000_000_000;
+    wait_cycles(20);
+    arm_slew(-32'sd2_000_000_000, 32'd10, tb_out.now + ns(64'd20));
+    wait_cycles(200);
+    check(clamps_seen == 50, $sformatf("clamped cycles %0d, expected 50", clamps_seen));
+    cfg.incr = '0;
+    wait_cycles(25);
+    cfg.incr = IncrReset;
+    wait_cycles(200);
+    check(clamps_seen == 75, $sformatf("clamped cycles %0d, expected 75", clamps_seen));
+  endtask
+
   task automatic test_pps();
     for (int i = 0; i < 12; i++) begin
       wait_cycles(100 + 37 * i);
@@ -485,6 +540,25 @@ module tb_timebase;
     check(boundaries_seen == 5, $sformatf("boundaries %0d", boundaries_seen));
   endtask
 
+  // steps armed 2,000 ns ahead that land 30 to 320 ns below a multiple, inside the time that a
+  // serial remainder takes, so that only a schedule computed ahead makes the boundary on time
+  task automatic test_step_predicted();
+    longint unsigned before_ns[4] = '{30, 100, 200, 320};
+    cfg.interval_len = 34'(10 * NsPerMs);
+    wait_cycles(10);
+    foreach (before_ns[i]) begin
+      longint unsigned at_ns;
+      longint unsigned multiple;
+      wait_spacing();
+      at_ns = tb_out.now[79:16] + 2000;
+      multiple = (at_ns / (10 * NsPerMs) + 1) * (10 * NsPerMs);
+      arm_step(signed'(ns(multiple - before_ns[i] - at_ns)), ns(at_ns));
+      wait_cycles(1200);
+    end
+    check(predicted_seen == 4, $sformatf("steps with a schedule computed ahead %0d", predicted_seen));
+    check(boundaries_seen == 4, $sformatf("boundaries %0d", boundaries_seen));
+  endtask
+
   // interval lengths of about MinBoundaryCycles cycles put consecutive
   // boundaries exactly at and one below the minimum spacing
   task automatic test_spacing();
@@ -554,6 +628,8 @@ module tb_timebase;
     boundaries_seen = 0;
     skips_seen = 0;
     steps_seen = 0;
+    clamps_seen = 0;
+    predicted_seen = 0;
     pps_seen = 0;
     wait_cycles(5);
     rst_n = 1'b1;
@@ -565,9 +641,11 @@ module tb_timebase;
       "step": test_step();
       "slew": test_slew();
       "pps": test_pps();
+      "clamp": test_clamp();
       "boundary": test_boundary();
       "step_boundary": test_step_boundary();
       "spacing": test_spacing();
+      "step_predicted": test_step_predicted();
       "reset": test_reset();
       "random": test_random();
       default: begin
