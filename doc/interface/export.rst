@@ -388,7 +388,7 @@ may be outstanding.
        record in the first cycle after reset, then the quiesce sequence and a
        reset
 
-Results with seed 1 over 40,000 cycles:
+Results of ``make test`` with seed 1 over 40,000 cycles:
 
 .. list-table::
    :header-rows: 1
@@ -401,11 +401,11 @@ Results with seed 1 over 40,000 cycles:
    * - bandwidth
      - 0
      - none offered
-     - 31
+     - 30
    * - snap_load
      - 0
      - 0.24
-     - 31
+     - 30
    * - snap_load_slow
      - 0
      - 0.06
