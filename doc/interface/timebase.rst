@@ -131,12 +131,13 @@ L above the integer nanoseconds of ``step_at + step_offset`` (B_s), which takes
 ``interval_len`` changed. When the step becomes visible in cycle t = f + 5 with
 t >= p + 137, ``interval_len`` does not change in cycle t, and B_s or B_s + L
 lies above the integer nanoseconds of ``now(t)``, B is compared from cycle
-t + 2 instead of t + 133. B has the same value as after a serial computation.
+t + 2 instead of t + 133, or from t + 3 when a boundary was reached in cycle t.
+B has the same value as after a serial computation.
 Because the step fires within one increment of ``step_at`` and the time never
 decreases, ``now(t)`` is at least ``step_at + step_offset``, and the first of
 B_s and B_s + L above it is the smallest multiple above it. A boundary that
-falls in the 133 cycles after such a step is therefore reached in the first
-cycle n >= t + 2 with ``now(n)`` >= B. A step armed with a time already reached
+falls in the 133 cycles after such a step is therefore reached on time. A step
+armed with a time already reached
 fires in cycle a + 2 and keeps the serial computation.
 
 The time reaches B in the first cycle n, no earlier than that, with

@@ -358,6 +358,8 @@ module klt_timebase
   logic pred_first;
   logic pred_second;
   logic pred_take;
+  // set in the cycle after a predicted schedule is loaded, so that a boundary of the old schedule
+  // reached just before does not advance it
   logic fresh_q;
 
   assign partial = {remainder_q, dividend_q[NsW-1]};
@@ -365,9 +367,8 @@ module klt_timebase
       (LenW - SplitW + 1)'(div_low_q[SplitW]);
   assign gap_diff = LenW'(split_sub({1'b0, len_q}, remainder_q));
   assign restart = step_delay_q[StepPublishDelay-1] || (cfg_i.interval_len != len_q);
-  // the schedule acts on the registered compare, one cycle after the boundary, except right
-  // after a predicted schedule is loaded, whose boundary is a new one
-  assign reached = next_valid_q && (!reached_q || fresh_q) &&
+  // the schedule acts on the registered compare, one cycle after the boundary
+  assign reached = next_valid_q && !reached_q &&
       (coherent_time[TimeW-1:TimeFracW] >= next_boundary_q);
 
   assign pred_partial = {pred_remainder_q, pred_dividend_q[NsW-1]};
@@ -576,7 +577,7 @@ module klt_timebase
       end
       if (reached && !accept && (skipped_q != '1)) skipped_q <= skipped_next_q;
 
-      // incremented copies ready for the next boundary, which is at least four cycles away
+      // incremented copies ready for the next boundary, which is at least two cycles away
       interval_next_q <= interval_q + 1'b1;
       skipped_next_q  <= skipped_q + 1'b1;
     end

@@ -275,7 +275,7 @@ module tb_timebase;
           landing = {step_at, 16'h0} + sext_time(step_offset);
           first = next_multiple(landing[95:32], sched_len);
           if (first > now_ns || first + 64'(sched_len) > now_ns) begin
-            valid_from = cycle + PredictCycles;
+            valid_from = cycle + PredictCycles + (reached ? 1 : 0);
             predicted_seen++;
           end
         end
@@ -559,6 +559,38 @@ module tb_timebase;
     check(boundaries_seen == 4, $sformatf("boundaries %0d", boundaries_seen));
   endtask
 
+  // steps armed 0 to 3,000 ns ahead that land near the next multiple, among slews, length
+  // changes and resets, so that schedules computed ahead meet the serial ones
+  task automatic test_step_random();
+    int unsigned r;
+    for (int i = 0; i < 300; i++) begin
+      wait_cycles($urandom_range(100, 3000));
+      r = $urandom_range(0, 99);
+      if (r < 60) begin
+        longint unsigned lead;
+        longint unsigned at_ns;
+        longint unsigned landing;
+        lead = $urandom_range(0, 3000);
+        at_ns = tb_out.now[79:16] + lead;
+        landing = next_multiple(at_ns, sched_len) + 64'($urandom_range(0, 700)) - 64'd500;
+        if (sched_len == 0) landing = at_ns + 1000;
+        arm_step(signed'(ns(landing)) - signed'(ns(at_ns)) + 80'($urandom_range(0, 65535)), ns(at_ns));
+      end else if (r < 70) begin
+        arm_slew(signed'(32'($urandom_range(0, 200000)) - 32'd100000),
+                 32'($urandom_range(0, 3000)), tb_out.now + ns(64'($urandom_range(0, 400))));
+      end else if (r < 85) begin
+        cfg.interval_len = 34'(64'($urandom_range(1, 4)) * 64'd250_000 + 64'($urandom_range(0, 999)));
+      end else if (r < 88) begin
+        apply_reset($urandom_range(1, 4));
+      end else begin
+        pps_pulse($urandom_range(1, 5));
+      end
+    end
+    $display("step random: %0d boundaries, %0d skipped, %0d steps, %0d computed ahead",
+             boundaries_seen, skips_seen, steps_seen, predicted_seen);
+    check(predicted_seen > 20, $sformatf("steps with a schedule computed ahead %0d", predicted_seen));
+  endtask
+
   // interval lengths of about MinBoundaryCycles cycles put consecutive
   // boundaries exactly at and one below the minimum spacing
   task automatic test_spacing();
@@ -646,6 +678,7 @@ module tb_timebase;
       "step_boundary": test_step_boundary();
       "spacing": test_spacing();
       "step_predicted": test_step_predicted();
+      "step_random": test_step_random();
       "reset": test_reset();
       "random": test_random();
       default: begin
