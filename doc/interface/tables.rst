@@ -287,7 +287,7 @@ limits are in age-stamp units of 1,310.72 ns and must not exceed 2^20.
      - duplicate
    * - limit + 1
      - expired
-     - stored
+     - first arrival
      - expired
      - inserted
 
@@ -301,10 +301,10 @@ in the cycle in which the idle slot reaches the unit (cycle c for the feed
 store, c + 4 for the order table). An event must reach the order table no more
 than 32,768 columns after its key. Any event behind the scrub then has a key
 K >= T - 32,768, so its own age of a marked entry is also above the limit, and
-no outcome depends on the scrub. The longest frame (16,383 bytes, about 4,100
-columns), full event FIFOs on all eight ports (2,048 events, about 4,100
-columns) and the merger's skew (768 columns) together stay under 10,000
-columns.
+no outcome depends on the scrub. The delay is bounded by the longest frame
+(16,383 bytes, about 4,100 columns), full event FIFOs on all eight ports (2,048
+events, about 4,100 columns) and the merger's skew (768 columns), which add up
+to under 10,000 columns.
 
 The feed store walks index by index and, within an index, channel 0 to 3. The
 order table walks set by set and, within a set, way 0 to 3. Both walks start at
