@@ -29,7 +29,8 @@ module klt_convert
 
   // divider widths
   localparam int unsigned QuotW = 24;
-  localparam int unsigned RemW = CountW + 2;
+  localparam int unsigned RemW = CountW + 1;
+  localparam int unsigned LowW = RemW / 2;
   localparam int unsigned DividendW = 64;
 
   // rotation widths and schedule
@@ -290,6 +291,23 @@ module klt_convert
   end
 
   // linear vectoring divider, one quotient bit per stage
+  //
+  // A remainder lies in [-divisor, divisor), so a stage adds modulo 2^RemW and drops the bit
+  // shifted out. The upper half is summed for both carries and picked by the lower half's carry
+  // out, which keeps the stage's one add or subtract well inside the clock.
+  function automatic logic [RemW-1:0] div_step(logic [RemW-1:0] shifted, logic [CountW-1:0] divisor,
+                                               logic subtract);
+    logic [RemW-1:0] operand;
+    logic [LowW:0] low;
+    logic [RemW-LowW-1:0] high_plain;
+    logic [RemW-LowW-1:0] high_carry;
+    operand = {1'b0, divisor} ^ {RemW{subtract}};
+    low = {1'b0, shifted[LowW-1:0]} + {1'b0, operand[LowW-1:0]} + (LowW + 1)'(subtract);
+    high_plain = shifted[RemW-1:LowW] + operand[RemW-1:LowW];
+    high_carry = shifted[RemW-1:LowW] + operand[RemW-1:LowW] + 1'b1;
+    return {low[LowW] ? high_carry : high_plain, low[LowW-1:0]};
+  endfunction
+
   logic [QuotW:0] div_valid_q;
   tag_t [QuotW:0] div_tag_q;
   logic signed [RemW-1:0] div_rem_q[QuotW+1];
@@ -309,13 +327,13 @@ module klt_convert
     div_divisor_q[0] <= div_in_divisor;
     div_digits_q[0] <= '0;
     for (int k = 1; k <= QuotW; k++) begin
-      logic signed [RemW-1:0] shifted;
-      logic signed [RemW-1:0] divisor;
       logic subtract;
       subtract = !div_rem_q[k-1][RemW-1];
-      shifted  = {div_rem_q[k-1][RemW-2:0], div_low_q[k-1][QuotW-1]};
-      divisor  = $signed({2'b00, div_divisor_q[k-1]});
-      div_rem_q[k] <= subtract ? shifted - divisor : shifted + divisor;
+      div_rem_q[k] <= $signed(
+          div_step(
+              {div_rem_q[k-1][RemW-2:0], div_low_q[k-1][QuotW-1]}, div_divisor_q[k-1], subtract
+          )
+      );
       div_low_q[k] <= {div_low_q[k-1][QuotW-2:0], 1'b0};
       div_digits_q[k] <= {div_digits_q[k-1][QuotW-2:0], subtract};
       div_tag_q[k] <= div_tag_q[k-1];
