@@ -641,6 +641,13 @@ the R response until the word returns and then increments ``RES_ADDR`` (modulo
 belongs to the conversion unit. When no word returns within 64 cycles the read
 ends with SLVERR and zero data and ``RES_ADDR`` is not incremented.
 
+Every read sent to the conversion unit carries a 4-bit tag, one more (modulo
+16) than the tag of the read before it, and the word is taken only when it
+returns with the tag of the read that waits. A word that returns after its read
+has timed out is therefore dropped, and none of the next 15 reads takes it. The
+conversion unit answers every read after exactly three cycles, so inside the
+block no word returns later than that.
+
 Alarm status
 ------------
 

@@ -254,7 +254,8 @@ Every scan result of a stream below ``Cfg.NumStreams`` is written, in the cycle
 of ``res_valid_o``, into that stream's row of the results RAM, which therefore
 holds the last interval's results. A read on ``res_rd_valid_i`` with
 ``res_rd_addr_i`` = stream * 16 + word answers on ``res_rd_rvalid_o`` and
-``res_rd_data_o`` exactly three cycles later. One read can start every cycle.
+``res_rd_data_o`` exactly three cycles later, with ``res_rd_tag_i`` of the
+read returned unchanged on ``res_rd_rtag_o``. One read can start every cycle.
 A read in the cycle of a row's write returns the new row. A row that has not
 been written since reset, and an address whose stream is not below
 ``Cfg.NumStreams``, reads as zero.

@@ -3,22 +3,24 @@ module klt_convert
 #(
     parameter klt_cfg_t Cfg = KltCfgFull
 ) (
-    input  logic                 clk_i,
-    input  logic                 rst_ni,
-    input  logic                 scan_valid_i,
-    output logic                 scan_ready_o,
-    input  klt_scan_res_t        scan_i,
-    output logic                 res_valid_o,
-    output klt_conv_res_t        res_o,
-    input  logic                 host_valid_i,
-    output logic                 host_ready_o,
-    input  klt_conv_req_t        host_i,
-    output logic                 host_rsp_valid_o,
-    output klt_conv_val_t        host_rsp_o,
-    input  logic                 res_rd_valid_i,
-    input  logic          [11:0] res_rd_addr_i,
-    output logic                 res_rd_rvalid_o,
-    output logic          [31:0] res_rd_data_o
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic                        scan_valid_i,
+    output logic                        scan_ready_o,
+    input  klt_scan_res_t               scan_i,
+    output logic                        res_valid_o,
+    output klt_conv_res_t               res_o,
+    input  logic                        host_valid_i,
+    output logic                        host_ready_o,
+    input  klt_conv_req_t               host_i,
+    output logic                        host_rsp_valid_o,
+    output klt_conv_val_t               host_rsp_o,
+    input  logic                        res_rd_valid_i,
+    input  logic          [       11:0] res_rd_addr_i,
+    input  logic          [ResTagW-1:0] res_rd_tag_i,
+    output logic                        res_rd_rvalid_o,
+    output logic          [ResTagW-1:0] res_rd_rtag_o,
+    output logic          [       31:0] res_rd_data_o
 );
 
   localparam int unsigned NumStreams = Cfg.NumStreams;
@@ -556,6 +558,7 @@ module klt_convert
   logic [RamLatency:1] rd_hit_q;
   logic [RamLatency:1] rd_bypass_q;
   logic [RamLatency:1][3:0] rd_word_q;
+  logic [RamLatency:1][ResTagW-1:0] rd_tag_q;
   logic [RowW-1:0] bypass_row_q;
   logic [31:0] rd_data;
 
@@ -579,7 +582,11 @@ module klt_convert
 
   always_ff @(posedge clk_i) begin
     rd_word_q[1] <= res_rd_addr_i[3:0];
-    for (int k = 2; k <= RamLatency; k++) rd_word_q[k] <= rd_word_q[k-1];
+    rd_tag_q[1]  <= res_rd_tag_i;
+    for (int k = 2; k <= RamLatency; k++) begin
+      rd_word_q[k] <= rd_word_q[k-1];
+      rd_tag_q[k]  <= rd_tag_q[k-1];
+    end
     if (res_rd_valid_i && row_we && rd_index == row_index) bypass_row_q <= row;
   end
 
@@ -592,22 +599,27 @@ module klt_convert
   // pad to a fixed read latency whatever the ram takes
   logic [ReadLatency-RamLatency:1] out_rvalid_q;
   logic [ReadLatency-RamLatency:1][31:0] out_rdata_q;
+  logic [ReadLatency-RamLatency:1][ResTagW-1:0] out_rtag_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_rvalid_q <= '0;
       out_rdata_q  <= '0;
+      out_rtag_q   <= '0;
     end else begin
       out_rvalid_q[1] <= rd_valid_q[RamLatency];
       out_rdata_q[1]  <= rd_data;
+      out_rtag_q[1]   <= rd_tag_q[RamLatency];
       for (int k = 2; k <= ReadLatency - RamLatency; k++) begin
         out_rvalid_q[k] <= out_rvalid_q[k-1];
         out_rdata_q[k]  <= out_rdata_q[k-1];
+        out_rtag_q[k]   <= out_rtag_q[k-1];
       end
     end
   end
 
   assign res_rd_rvalid_o = out_rvalid_q[ReadLatency-RamLatency];
+  assign res_rd_rtag_o   = out_rtag_q[ReadLatency-RamLatency];
   assign res_rd_data_o   = out_rdata_q[ReadLatency-RamLatency];
 
 `ifndef SYNTHESIS

@@ -470,6 +470,9 @@ package klt_pkg;
     klt_conv_val_t [NumPctFmt-1:0] pct_value;
   } klt_conv_res_t;
 
+  // results window reads carry a tag so a late answer can be told apart
+  localparam int unsigned ResTagW = 4;
+
   // host conversion of a live marker, tracker to conversion unit
   typedef struct packed {
     logic [StreamW-1:0] stream;

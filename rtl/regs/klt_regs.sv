@@ -46,7 +46,9 @@ module klt_regs
     input  klt_conv_val_t                                      host_conv_i,
     output logic                                               res_rd_valid_o,
     output logic             [            11:0]                res_rd_addr_o,
+    output logic             [     ResTagW-1:0]                res_rd_tag_o,
     input  logic                                               res_rd_rvalid_i,
+    input  logic             [     ResTagW-1:0]                res_rd_rtag_i,
     input  logic             [            31:0]                res_rd_data_i,
     output logic                                               irq_o
 );
@@ -111,6 +113,8 @@ module klt_regs
   klt_conv_val_t conv_value_q;
   logic [11:0] res_addr_q;
   logic res_issue_q;
+  logic [ResTagW-1:0] res_tag_q;
+  logic res_match;
   logic [NumPctFmt-1:0][MaxStreams-1:0] alarm_q;
   logic irq_q;
 
@@ -203,6 +207,7 @@ module klt_regs
   // read channel
   assign rd_addr = rd_addr_q[WordAddrW+1:2];
   assign rd_sample = (rd_state_q == RdSample);
+  assign res_match = res_rd_rvalid_i && (res_rd_rtag_i == res_tag_q);
   assign rd_hit    = rd_in_range_q && (local_rd_hit_q || shadow_rd_hit || (cnt_rd_region_q && cnt_rd_hit));
   assign rd_data   = (local_rd_hit_q ? local_rd_data_q : '0) | (shadow_rd_hit ? shadow_rd_data : '0) |
       ((cnt_rd_region_q && cnt_rd_hit) ? cnt_rd_data : '0);
@@ -218,6 +223,7 @@ module klt_regs
       r_resp_q <= RespOkay;
       res_wait_q <= '0;
       res_issue_q <= 1'b0;
+      res_tag_q <= '0;
     end else begin
       res_issue_q <= 1'b0;
       unique case (rd_state_q)
@@ -232,6 +238,7 @@ module klt_regs
           cnt_rd_region_q <= (rd_addr[13:9] == CounterBase[13:9]);
           if (rd_addr_q[31:WordAddrW+2] == '0 && rd_addr == AddrResData) begin
             res_issue_q <= 1'b1;
+            res_tag_q   <= res_tag_q + 1'b1;
             res_wait_q  <= '0;
             rd_state_q  <= RdResWait;
           end else begin
@@ -246,7 +253,7 @@ module klt_regs
         end
         RdResWait: begin
           res_wait_q <= res_wait_q + 1'b1;
-          if (res_rd_rvalid_i) begin
+          if (res_match) begin
             r_valid_q  <= 1'b1;
             r_data_q   <= res_rd_data_i;
             r_resp_q   <= RespOkay;
@@ -434,7 +441,7 @@ module klt_regs
         end
         if (rd_addr == AddrTbPpsTime) pps_high_q <= tb_status_i.pps_time[79:32];
       end
-      if (rd_state_q == RdResWait && res_rd_rvalid_i) res_addr_q <= res_addr_q + 1'b1;
+      if (rd_state_q == RdResWait && res_match) res_addr_q <= res_addr_q + 1'b1;
 
       // unit responses
       if (live_rsp_valid_i) begin
@@ -771,6 +778,7 @@ module klt_regs
   assign host_marker_pct_o = conv_pct_q;
   assign res_rd_valid_o = res_issue_q;
   assign res_rd_addr_o = res_addr_q;
+  assign res_rd_tag_o = res_tag_q;
   assign irq_o = irq_q;
 
   always_comb begin

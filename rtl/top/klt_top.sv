@@ -114,7 +114,9 @@ module klt_top
   klt_conv_val_t host_conv_rsp;
   logic res_rd_valid;
   logic [11:0] res_rd_addr;
+  logic [ResTagW-1:0] res_rd_tag;
   logic res_rd_rvalid;
+  logic [ResTagW-1:0] res_rd_rtag;
   logic [31:0] res_rd_data;
 
   // export
@@ -349,7 +351,9 @@ module klt_top
       .host_rsp_o      (host_conv_rsp),
       .res_rd_valid_i  (res_rd_valid),
       .res_rd_addr_i   (res_rd_addr),
+      .res_rd_tag_i    (res_rd_tag),
       .res_rd_rvalid_o (res_rd_rvalid),
+      .res_rd_rtag_o   (res_rd_rtag),
       .res_rd_data_o   (res_rd_data)
   );
 
@@ -421,7 +425,9 @@ module klt_top
       .host_conv_i         (host_conv_rsp),
       .res_rd_valid_o      (res_rd_valid),
       .res_rd_addr_o       (res_rd_addr),
+      .res_rd_tag_o        (res_rd_tag),
       .res_rd_rvalid_i     (res_rd_rvalid),
+      .res_rd_rtag_i       (res_rd_rtag),
       .res_rd_data_i       (res_rd_data),
       .irq_o               (irq_o)
   );

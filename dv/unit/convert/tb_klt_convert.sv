@@ -25,7 +25,9 @@ module tb_klt_convert;
   klt_conv_val_t host_rsp;
   logic rd_valid;
   logic [11:0] rd_addr;
+  logic [ResTagW-1:0] rd_tag;
   logic rd_rvalid;
+  logic [ResTagW-1:0] rd_rtag;
   logic [31:0] rd_data;
 
   klt_convert #(
@@ -45,7 +47,9 @@ module tb_klt_convert;
       .host_rsp_o      (host_rsp),
       .res_rd_valid_i  (rd_valid),
       .res_rd_addr_i   (rd_addr),
+      .res_rd_tag_i    (rd_tag),
       .res_rd_rvalid_o (rd_rvalid),
+      .res_rd_rtag_o   (rd_rtag),
       .res_rd_data_o   (rd_data)
   );
 
@@ -232,6 +236,7 @@ module tb_klt_convert;
   bit row_valid[NumStreams];
   typedef struct {
     longint unsigned due;
+    logic [ResTagW-1:0] tag;
     logic [31:0] data;
   } read_t;
   read_t reads[$];
@@ -321,6 +326,7 @@ module tb_klt_convert;
       if (reads.size() > 0) begin
         read_t r = reads.pop_front();
         check(rd_data == r.data, $sformatf("read data %h expected %h", rd_data, r.data));
+        check(rd_rtag == r.tag, $sformatf("read tag %0d expected %0d", rd_rtag, r.tag));
         reads_done++;
       end
     end
@@ -361,10 +367,12 @@ module tb_klt_convert;
     host_valid = host_pending;
     rd_valid = int'($urandom % 100) < read_pct;
     rd_addr = 12'($urandom % ((NumStreams + 4) * 16));
+    rd_tag = ResTagW'($urandom);
     if (rd_valid) begin
       read_t r;
       int s = int'(rd_addr[11:4]);
       r.due  = cycle + ReadLatency;
+      r.tag  = rd_tag;
       r.data = (s < NumStreams && row_valid[s]) ? rows[s][rd_addr[3:0]] : '0;
       reads.push_back(r);
     end
@@ -420,6 +428,7 @@ module tb_klt_convert;
     scan = '0;
     host = '0;
     rd_addr = '0;
+    rd_tag = '0;
     do_reset();
 
     case (test_name)
@@ -476,9 +485,11 @@ module tb_klt_convert;
         // the first access after reset finds no results
         rd_valid = 1'b1;
         rd_addr  = 12'h010;
+        rd_tag   = ResTagW'(5);
         begin
           read_t r;
           r.due  = cycle + ReadLatency;
+          r.tag  = rd_tag;
           r.data = '0;
           reads.push_back(r);
         end

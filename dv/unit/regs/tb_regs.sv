@@ -55,7 +55,9 @@ module tb_regs;
   klt_conv_val_t host_conv;
   logic res_rd_valid;
   logic [11:0] res_rd_addr;
+  logic [ResTagW-1:0] res_rd_tag;
   logic res_rd_rvalid;
+  logic [ResTagW-1:0] res_rd_rtag;
   logic [31:0] res_rd_data;
   logic irq;
 
@@ -104,7 +106,9 @@ module tb_regs;
       .host_conv_i         (host_conv),
       .res_rd_valid_o      (res_rd_valid),
       .res_rd_addr_o       (res_rd_addr),
+      .res_rd_tag_o        (res_rd_tag),
       .res_rd_rvalid_i     (res_rd_rvalid),
+      .res_rd_rtag_i       (res_rd_rtag),
       .res_rd_data_i       (res_rd_data),
       .irq_o               (irq)
   );
@@ -534,6 +538,7 @@ module tb_regs;
     host_conv_valid = 1'b0;
     host_conv = '0;
     res_rd_rvalid = 1'b0;
+    res_rd_rtag = '0;
     res_rd_data = '0;
   endtask
 
@@ -1285,6 +1290,7 @@ module tb_regs;
           repeat ($urandom_range(0, 6)) @(negedge clk);
           @(negedge clk);
           res_rd_rvalid = 1'b1;
+          res_rd_rtag = res_rd_tag;
           res_rd_data = value[word];
           @(negedge clk);
           res_rd_rvalid = 1'b0;
@@ -1327,6 +1333,61 @@ module tb_regs;
       end
     join_any
     disable fork;
+  endtask
+
+  // a word that comes back after the time-out belongs to no later read
+  task automatic test_window();
+    logic [31:0] data;
+    logic [1:0] resp;
+    logic [ResTagW-1:0] late_tag;
+    logic [ResTagW-1:0] second_tag;
+    logic [31:0] late_word;
+    logic [31:0] word;
+    int unsigned late_delay;
+
+    model = model_reset;
+    for (int round = 0; round < 8; round++) begin
+      write_ok(hdr("RES_ADDR"), 32'd100 + 32'(round));
+      late_word = $urandom;
+      word = ~late_word;
+      late_delay = $urandom_range(0, 6);
+      fork
+        begin
+          axil_read(hdr("RES_DATA"), data, resp);
+          check(resp == SlvErr && data == 0, "unanswered read ends with an error");
+          axil_read(hdr("RES_DATA"), data, resp);
+          check(resp == Okay && data == word, $sformatf(
+                "read after a time-out got 0x%08x, expected 0x%08x", data, word));
+        end
+        begin
+          // first read: remember its tag and stay silent past the time-out
+          @(negedge clk);
+          while (!res_rd_valid) @(negedge clk);
+          late_tag = res_rd_tag;
+          check(res_rd_addr == 12'(100 + round), "first results address");
+          @(negedge clk);
+          while (!res_rd_valid) @(negedge clk);
+          check(res_rd_addr == 12'(100 + round), "address kept after the time-out");
+          second_tag = res_rd_tag;
+          check(second_tag != late_tag, "a new read gets a new tag");
+
+          // the late word of the first read, then the answer of the second
+          repeat (late_delay) @(negedge clk);
+          res_rd_rvalid = 1'b1;
+          res_rd_rtag = late_tag;
+          res_rd_data = late_word;
+          @(negedge clk);
+          res_rd_rvalid = 1'b0;
+          repeat ($urandom_range(0, 3)) @(negedge clk);
+          res_rd_rvalid = 1'b1;
+          res_rd_rtag = second_tag;
+          res_rd_data = word;
+          @(negedge clk);
+          res_rd_rvalid = 1'b0;
+        end
+      join
+      read_expect(hdr("RES_ADDR"), 32'd101 + 32'(round), "address advanced by the answered read");
+    end
   endtask
 
   task automatic test_reset();
@@ -1411,6 +1472,7 @@ module tb_regs;
       "corr": test_corr();
       "irq": test_irq();
       "host": test_host();
+      "window": test_window();
       "reset": test_reset();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
