@@ -1,29 +1,67 @@
 module klt_sat_counter #(
-    parameter int unsigned Width = 32,
-    parameter int unsigned IncW  = 1
+    parameter  int unsigned Width = 32,
+    parameter  int unsigned IncW  = 1,
+    localparam int unsigned Bytes = Width / 8
 ) (
     input  logic             clk_i,
     input  logic             rst_ni,
     input  logic [ IncW-1:0] inc_i,
-    input  logic             sub_i,
+    input  logic [Bytes-1:0] sub_i,
     input  logic [Width-1:0] sub_value_i,
     output logic [Width-1:0] count_o
 );
 
-  logic [  Width:0] sum;
-  logic [  Width:0] diff;
-  logic [Width-1:0] count_q;
+  localparam int unsigned SumW = Width + 2;
+  localparam int unsigned LowW = SumW / 2;
 
-  // a host write subtracts, and an increment in the same cycle is kept
-  assign sum  = {1'b0, count_q} + {{(Width + 1 - IncW) {1'b0}}, inc_i};
-  assign diff = sum - {1'b0, (sub_i ? sub_value_i : '0)};
+  logic [SumW-1:0] total_q;
+  logic [Width-1:0] count;
+  logic [SumW-1:0] count_term;
+  logic [SumW-1:0] inc_term;
+  logic [Width-1:0] sub_bytes;
+  logic [SumW-1:0] sub_term;
+  logic [SumW-1:0] save_sum;
+  logic [SumW-1:0] save_carry;
+  logic [LowW:0] low;
+  logic [SumW-LowW-1:0] high_plain;
+  logic [SumW-LowW-1:0] high_carry;
+  logic [SumW-1:0] total;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) count_q <= '0;
-    else if (diff[Width]) count_q <= (sub_i && ({1'b0, sub_value_i} > sum)) ? '0 : '1;
-    else count_q <= diff[Width-1:0];
+  // The register keeps the raw sum and the clamp is applied on the way out. The clamp then runs
+  // beside the write gating at the start of the cycle instead of after the carry chain.
+  assign count = total_q[SumW-1] ? '0 : (total_q[Width] ? '1 : total_q[Width-1:0]);
+
+  // A write subtracts the bytes it enables. The enables are one flop per byte, which keeps their
+  // fanout off the carry chain.
+  always_comb begin
+    for (int byte_index = 0; byte_index < int'(Bytes); byte_index++) begin
+      sub_bytes[8*byte_index+:8] = sub_value_i[8*byte_index+:8] & {8{sub_i[byte_index]}};
+    end
   end
 
-  assign count_o = count_q;
+  // count + inc - sub as one add, the subtrahend inverted with its +1 as the carry in
+  assign count_term = {2'b00, count};
+  assign inc_term = {{(SumW - IncW) {1'b0}}, inc_i};
+  assign sub_term = ~{2'b00, sub_bytes};
+  assign save_sum = count_term ^ inc_term ^ sub_term;
+  assign save_carry = {
+    (count_term[SumW-2:0] & inc_term[SumW-2:0]) | (count_term[SumW-2:0] & sub_term[SumW-2:0]) |
+        (inc_term[SumW-2:0] & sub_term[SumW-2:0]),
+    1'b1
+  };
+
+  // Carry select: the upper half is summed for both carries (a - ~b is a + b + 1) and picked by
+  // the lower half's carry out.
+  assign low = {1'b0, save_sum[LowW-1:0]} + {1'b0, save_carry[LowW-1:0]};
+  assign high_plain = save_sum[SumW-1:LowW] + save_carry[SumW-1:LowW];
+  assign high_carry = save_sum[SumW-1:LowW] - ~save_carry[SumW-1:LowW];
+  assign total = {low[LowW] ? high_carry : high_plain, low[LowW-1:0]};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) total_q <= '0;
+    else total_q <= total;
+  end
+
+  assign count_o = count;
 
 endmodule

@@ -134,6 +134,13 @@ module klt_regs
   logic [3:0] wr_ring_item;
   logic [1:0] wr_alarm_pct;
   logic wr_alarm_half;
+  logic aw_take;
+  logic w_take;
+  logic wr_next;
+  logic [31:0] wr_next_addr;
+  logic [3:0] wr_next_strb;
+  logic [CntRows-1:0] cnt_wr_row;
+  logic [CntCols-1:0] cnt_wr_col;
 
   // read decode
   logic [WordAddrW-1:0] rd_addr;
@@ -202,6 +209,22 @@ module klt_regs
         b_valid_q <= 1'b0;
       end
     end
+  end
+
+  // counter write, decoded in the cycle of the handshake so every counter starts from flops
+  assign aw_take = axil_rsp_o.aw_ready && axil_req_i.aw_valid;
+  assign w_take = axil_rsp_o.w_ready && axil_req_i.w_valid;
+  assign wr_next = (aw_held_q || aw_take) && (w_held_q || w_take) && !wr_valid;
+  assign wr_next_addr = aw_take ? axil_req_i.aw.addr : aw_addr_q;
+  assign wr_next_strb = w_take ? axil_req_i.w.strb : w_strb_q;
+
+  always_comb begin
+    cnt_wr_row = '0;
+    if (wr_next && (wr_next_addr[31:WordAddrW+2] == '0) &&
+        (wr_next_addr[15:11] == CounterBase[13:9])) begin
+      cnt_wr_row[wr_next_addr[CntIdxW+1:CntColW+2]] = 1'b1;
+    end
+    cnt_wr_col = CntCols'(1) << wr_next_addr[CntColW+1:2];
   end
 
   // read channel
@@ -344,7 +367,8 @@ module klt_regs
   endfunction
 
   logic unused_inputs;
-  assign unused_inputs = ^{tb_i.token, tb_i.half_incr, aw_addr_q[1:0], rd_addr_q[1:0], conv_word[7:6]};
+  assign unused_inputs = ^{tb_i.token, tb_i.half_incr, aw_addr_q[1:0], rd_addr_q[1:0], conv_word[7:6],
+      wr_next_addr[1:0]};
 
   assign conv_word = 10'(merge_word({22'd0, conv_pct_q, 2'd0, conv_stream_q}, w_data_q, wr_mask));
 
@@ -757,9 +781,11 @@ module klt_regs
       .hist_cnt_i   (hist_cnt_i),
       .tracker_cnt_i(tracker_cnt_i),
       .export_cnt_i (export_cnt_i),
-      .wr_valid_i   (wr_valid && wr_in_range && cnt_wr_region),
+      .wr_row_i     (cnt_wr_row),
+      .wr_col_i     (cnt_wr_col),
+      .wr_strb_i    (wr_next_strb),
+      .wr_value_i   (w_data_q),
       .wr_index_i   (wr_addr[CntIdxW-1:0]),
-      .wr_value_i   (wr_bits),
       .wr_hit_o     (cnt_wr_hit),
       .rd_index_i   (rd_addr[CntIdxW-1:0]),
       .rd_hit_o     (cnt_rd_hit),
@@ -808,6 +834,19 @@ module klt_regs
       axil_rsp_o.b_valid |-> !axil_rsp_o.aw_ready && !axil_rsp_o.w_ready);
   a_one_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni) axil_rsp_o.r_valid |-> !axil_rsp_o.ar_ready);
+  a_cnt_write_ahead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (cnt_wr_row != '0) |=> wr_valid && wr_in_range && cnt_wr_region &&
+      w_strb_q == $past(
+      wr_next_strb
+  ) && wr_addr[CntIdxW-1:0] == $past(
+      wr_next_addr[CntIdxW+1:2]
+  ));
+  a_cnt_write_seen :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wr_valid && wr_in_range && cnt_wr_region |-> $past(
+      cnt_wr_row != '0
+  ));
   a_res_wait_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rd_state_q == RdResWait |-> res_wait_q < 7'(ResTimeout));

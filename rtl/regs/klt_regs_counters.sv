@@ -14,9 +14,11 @@ module klt_regs_counters
     input  klt_hist_cnt_t                       hist_cnt_i,
     input  klt_tracker_cnt_t                    tracker_cnt_i,
     input  klt_export_cnt_t                     export_cnt_i,
-    input  logic                                wr_valid_i,
-    input  logic             [     CntIdxW-1:0] wr_index_i,
+    input  logic             [     CntRows-1:0] wr_row_i,
+    input  logic             [     CntCols-1:0] wr_col_i,
+    input  logic             [             3:0] wr_strb_i,
     input  logic             [            31:0] wr_value_i,
+    input  logic             [     CntIdxW-1:0] wr_index_i,
     output logic                                wr_hit_o,
     input  logic             [     CntIdxW-1:0] rd_index_i,
     output logic                                rd_hit_o,
@@ -176,9 +178,16 @@ module klt_regs_counters
   logic unused_inc;
   assign unused_inc = ^inc;
 
-  // counter bank
+  // counter bank, each with its own byte enables for a host write in the next cycle
   for (genvar index = 0; index < NumCounters; index++) begin : g_counter
     if (Present[index]) begin : g_present
+      logic [3:0] sub_q;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) sub_q <= '0;
+        else sub_q <= {4{wr_row_i[index/CntCols] && wr_col_i[index%CntCols]}} & wr_strb_i;
+      end
+
       klt_sat_counter #(
           .Width(32),
           .IncW (IncW)
@@ -186,7 +195,7 @@ module klt_regs_counters
           .clk_i      (clk_i),
           .rst_ni     (rst_ni),
           .inc_i      (inc[index]),
-          .sub_i      (wr_valid_i && (wr_index_i == CntIdxW'(index))),
+          .sub_i      (sub_q),
           .sub_value_i(wr_value_i),
           .count_o    (count[index])
       );

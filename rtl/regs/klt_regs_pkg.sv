@@ -5,6 +5,9 @@ package klt_regs_pkg;
   localparam int unsigned WordAddrW = 14;
   localparam int unsigned NumCounters = 512;
   localparam int unsigned CntIdxW = 9;
+  localparam int unsigned CntColW = 4;
+  localparam int unsigned CntCols = 1 << CntColW;
+  localparam int unsigned CntRows = NumCounters / CntCols;
 
   localparam logic [31:0] IdValue = 32'h4b4c_5441;
   localparam logic [31:0] VersionValue = 32'h0001_0000;
