@@ -592,40 +592,51 @@ module klt_regs
         end
 
         // rings
-        if (wr_addr[13:6] == RingBase[13:6] && wr_ring != 2'd3) begin
-          unique case (wr_ring_item)
-            4'd0: begin
-              if (!ring_cfg_q[wr_ring].enable) begin
-                ring_cfg_q[wr_ring].base[31:0] <=
-                    merge_word(ring_cfg_q[wr_ring].base[31:0], w_data_q, wr_mask);
+        for (int ring = 0; ring < int'(NumRings); ring++) begin
+          if (wr_addr[13:6] == RingBase[13:6] && wr_ring == 2'(ring)) begin
+            unique case (wr_ring_item)
+              4'd0: begin
+                if (!ring_cfg_q[ring].enable) begin
+                  ring_cfg_q[ring].base[31:0] <=
+                      merge_word(ring_cfg_q[ring].base[31:0], w_data_q, wr_mask);
+                end
               end
-            end
-            4'd1: begin
-              if (!ring_cfg_q[wr_ring].enable) begin
-                ring_cfg_q[wr_ring].base[63:32] <=
-                    merge_word(ring_cfg_q[wr_ring].base[63:32], w_data_q, wr_mask);
+              4'd1: begin
+                if (!ring_cfg_q[ring].enable) begin
+                  ring_cfg_q[ring].base[63:32] <=
+                      merge_word(ring_cfg_q[ring].base[63:32], w_data_q, wr_mask);
+                end
               end
-            end
-            4'd2: begin
-              if (!ring_cfg_q[wr_ring].enable) begin
-                ring_cfg_q[wr_ring].size_log2 <=
-                    5'(merge_word(32'(ring_cfg_q[wr_ring].size_log2), w_data_q, wr_mask));
+              4'd2: begin
+                if (!ring_cfg_q[ring].enable) begin
+                  ring_cfg_q[ring].size_log2 <=
+                      5'(merge_word(32'(ring_cfg_q[ring].size_log2), w_data_q, wr_mask));
+                end
               end
-            end
-            4'd3: begin
-              ring_cfg_q[wr_ring].enable <=
-                  merge_word({31'd0, ring_cfg_q[wr_ring].enable}, w_data_q, wr_mask) [0];
-            end
-            4'd4: begin
-              ring_cfg_q[wr_ring].consumer <=
-                  merge_word(ring_cfg_q[wr_ring].consumer, w_data_q, wr_mask);
-            end
-            default: ;
-          endcase
+              4'd3: begin
+                ring_cfg_q[ring].enable <=
+                    merge_word({31'd0, ring_cfg_q[ring].enable}, w_data_q, wr_mask) [0];
+              end
+              4'd4: begin
+                ring_cfg_q[ring].consumer <=
+                    merge_word(ring_cfg_q[ring].consumer, w_data_q, wr_mask);
+              end
+              default: ;
+            endcase
+          end
         end
       end
     end
   end
+
+  // read views padded to four entries, so a two-bit index stays in range
+  klt_ring_cfg_t [3:0] ring_cfg_view;
+  klt_ring_status_t [3:0] ring_status_view;
+  logic [3:0][MaxStreams-1:0] alarm_view;
+
+  assign ring_cfg_view = {klt_ring_cfg_t'('0), ring_cfg_q};
+  assign ring_status_view = {klt_ring_status_t'('0), ring_status_i};
+  assign alarm_view = {MaxStreams'(0), alarm_q};
 
   // local read mux
   always_comb begin
@@ -718,22 +729,25 @@ module klt_regs
     end
     if (rd_addr[13:6] == RingBase[13:6] && rd_addr[5:4] != 2'd3) begin
       unique case (rd_addr[3:0])
-        4'd0: local_rd_data = ring_cfg_q[rd_addr[5:4]].base[31:0];
-        4'd1: local_rd_data = ring_cfg_q[rd_addr[5:4]].base[63:32];
-        4'd2: local_rd_data = 32'(ring_cfg_q[rd_addr[5:4]].size_log2);
-        4'd3: local_rd_data = 32'(ring_cfg_q[rd_addr[5:4]].enable);
-        4'd4: local_rd_data = ring_cfg_q[rd_addr[5:4]].consumer;
-        4'd5: local_rd_data = ring_status_i[rd_addr[5:4]].producer;
+        4'd0: local_rd_data = ring_cfg_view[rd_addr[5:4]].base[31:0];
+        4'd1: local_rd_data = ring_cfg_view[rd_addr[5:4]].base[63:32];
+        4'd2: local_rd_data = 32'(ring_cfg_view[rd_addr[5:4]].size_log2);
+        4'd3: local_rd_data = 32'(ring_cfg_view[rd_addr[5:4]].enable);
+        4'd4: local_rd_data = ring_cfg_view[rd_addr[5:4]].consumer;
+        4'd5: local_rd_data = ring_status_view[rd_addr[5:4]].producer;
         4'd6: begin
           local_rd_data = {
-            26'd0, ring_status_i[rd_addr[5:4]].error_resp, 3'd0, ring_status_i[rd_addr[5:4]].stopped
+            26'd0,
+            ring_status_view[rd_addr[5:4]].error_resp,
+            3'd0,
+            ring_status_view[rd_addr[5:4]].stopped
           };
         end
         default: local_rd_data = '0;
       endcase
     end
     if (rd_addr[13:3] == AlarmBase[13:3] && rd_addr[2:1] != 2'd3) begin
-      local_rd_data = alarm_q[rd_addr[2:1]][32*rd_addr[0]+:32];
+      local_rd_data = alarm_view[rd_addr[2:1]][32*rd_addr[0]+:32];
     end
   end
 

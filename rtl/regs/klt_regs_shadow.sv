@@ -123,9 +123,10 @@ module klt_regs_shadow
           default: table_shadow_q.order_salt <= table_merged;
         endcase
       end
-      if (wr_dec.region == RegionPct) begin
-        q_shadow_q[wr_dec.item] <=
-            QFracW'(merge_word(32'(q_shadow_q[wr_dec.item]), wr_data_i, wr_mask_i));
+      for (int pct = 0; pct < int'(NumPctFmt); pct++) begin
+        if (wr_dec.region == RegionPct && wr_dec.item == 2'(pct)) begin
+          q_shadow_q[pct] <= QFracW'(merge_word(32'(q_shadow_q[pct]), wr_data_i, wr_mask_i));
+        end
       end
     end
   end
@@ -227,6 +228,35 @@ module klt_regs_shadow
 
   assign table_cfg_o = table_applied_q;
 
+  // read selection over the mapped entries only
+  logic [QFracW-1:0] rd_q_word;
+  klt_thresh_t rd_thresh;
+  klt_rule_t rd_rule;
+  klt_profile_t rd_profile;
+
+  always_comb begin
+    rd_q_word = '0;
+    rd_thresh = '0;
+    rd_rule = '0;
+    rd_profile = '0;
+    for (int pct = 0; pct < int'(NumPctFmt); pct++) begin
+      if (rd_dec.item == 2'(pct)) rd_q_word = q_shadow_q[pct];
+    end
+    for (int stream = 0; stream < int'(NumStreams); stream++) begin
+      for (int pct = 0; pct < int'(NumPctFmt); pct++) begin
+        if (rd_dec.stream == StreamW'(stream) && rd_dec.pct == 2'(pct)) begin
+          rd_thresh = thresh_shadow_q[stream][pct];
+        end
+      end
+    end
+    for (int rule = 0; rule < int'(NumRules); rule++) begin
+      if (rd_dec.rule == RuleW'(rule)) rd_rule = rule_shadow_q[rule];
+    end
+    for (int profile = 0; profile < int'(NumProfiles); profile++) begin
+      if (rd_dec.profile == ProfileW'(profile)) rd_profile = profile_shadow_q[profile];
+    end
+  end
+
   // read mux, registered
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -236,13 +266,13 @@ module klt_regs_shadow
       rd_hit_o <= (rd_dec.region != RegionNone);
       unique case (rd_dec.region)
         RegionTable: rd_data_o <= table_read(table_shadow_q, rd_dec.item);
-        RegionPct: rd_data_o <= 32'(q_shadow_q[rd_dec.item]);
+        RegionPct: rd_data_o <= 32'(rd_q_word);
         RegionThresh: begin
-          rd_data_o <= thresh_word(thresh_shadow_q[rd_dec.stream][rd_dec.pct], rd_dec.thresh_word);
+          rd_data_o <= thresh_word(rd_thresh, rd_dec.thresh_word);
         end
-        RegionRule: rd_data_o <= rule_word(rule_shadow_q[rd_dec.rule], rd_dec.rule_word);
+        RegionRule: rd_data_o <= rule_word(rd_rule, rd_dec.rule_word);
         RegionProfile: begin
-          rd_data_o <= profile_word(profile_shadow_q[rd_dec.profile], rd_dec.profile_word);
+          rd_data_o <= profile_word(rd_profile, rd_dec.profile_word);
         end
         default: rd_data_o <= '0;
       endcase
