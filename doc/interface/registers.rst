@@ -321,7 +321,7 @@ Register map
      - ``CONV_STATUS``
      - RO
      - 0
-     - bit 0 ``DONE``, bit 1 ``BUSY``
+     - bit 0 ``DONE``, bit 1 ``BUSY``, bit 2 ``REFUSED``
    * - 0x6048, 0x604C
      - ``CONV_VALUE_LO``, ``CONV_VALUE_HI``
      - RO
@@ -626,10 +626,24 @@ interrupt is raised and the holding registers take the values. A write while
      - ``LIVE_SUM_LOG2(0..1)``
      - sum of log2, 64 bits
 
-``CONV_REQ`` works the same way for the conversion of a live tracked marker
-(stream and percentile) to nanoseconds, with ``CONV_STATUS``, the ``CONV_DONE``
-interrupt and the result in ``CONV_VALUE_LO``, ``CONV_VALUE_HI`` and
-``CONV_FLAGS``. A request with percentile 3 is ignored.
+``CONV_REQ`` starts the conversion of a live tracked marker (stream and
+percentile) to nanoseconds. A write while ``CONV_STATUS.BUSY`` is 0 and with a
+percentile below 3 stores the fields, clears ``DONE`` and ``REFUSED``, sets
+``BUSY`` and sends one request to the percentile tracker. When the converted
+value returns, ``BUSY`` clears, ``DONE`` sets, the ``CONV_DONE`` interrupt is
+raised and ``CONV_VALUE_LO``, ``CONV_VALUE_HI`` and ``CONV_FLAGS`` take the
+result. Requests are not queued. A write while ``BUSY`` is 1, or with
+percentile 3, is refused: it sets ``REFUSED`` and changes nothing else, so the
+request in progress and its fields are kept. ``REFUSED`` stays set until the
+next accepted request.
+
+The time to the answer does not depend on the load, because the tracker serves
+the request beside the histogram updates and the conversion unit takes it
+within one cycle of the scan results. Let H be the cycle of the later of the
+write's AW and W handshakes. ``DONE`` and the ``CONV_DONE`` interrupt status
+are set at the end of cycle H + 63 or H + 64, the latter when the request meets
+a scan result in the conversion unit. A read of ``CONV_STATUS`` whose AR
+handshake comes in cycle H + 64 or later therefore returns ``DONE`` = 1.
 
 Results window
 --------------

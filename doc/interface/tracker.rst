@@ -162,9 +162,12 @@ Host marker request
 A pulse on ``host_marker_valid_i`` requests the live marker of
 (``host_marker_stream_i``, ``host_marker_pct_i``). Pulses are ignored until the
 answer of the current request has been taken. The request is served in the
-first cycle without a histogram item, and the answer appears on
-``host_conv_valid_o``/``host_conv_o`` (``klt_conv_req_t``) ten cycles after it,
-holding until ``host_conv_ready_i``. It reflects every item before that cycle.
+cycle after the pulse, in a lane of its own beside any histogram item of that
+cycle, so the load does not delay it. The answer appears on
+``host_conv_valid_o``/``host_conv_o`` (``klt_conv_req_t``) ten cycles after
+that, in cycle c + 11 for a pulse in cycle c, and holds until
+``host_conv_ready_i``. It reflects every item presented up to cycle c and none
+presented later.
 
 .. list-table::
    :header-rows: 1
@@ -239,11 +242,13 @@ is below 1e-4.
 
 Scan results and host requests share the datapath. A scan result uses four
 consecutive slots (mean, percentiles 0, 1, 2) unless a host request waits, in
-which case the two requesters take turns slot by slot. ``scan_ready_o`` is
-high when no scan result is being issued and fewer than four are in flight.
-``host_ready_o`` depends on ``host_valid_i`` in the same cycle. A host answer
-appears on ``host_rsp_valid_o``/``host_rsp_o`` for one cycle, 50 cycles after
-its handshake. The scan's ``klt_conv_res_t`` appears on ``res_valid_o``/``res_o``
+which case the two requesters take turns slot by slot. A host request is
+therefore taken in the cycle in which ``host_valid_i`` rises or in the next
+one, whatever the scan load. ``scan_ready_o`` is high when no scan result is
+being issued and fewer than four are in flight. ``host_ready_o`` depends on
+``host_valid_i`` in the same cycle. A host answer appears on
+``host_rsp_valid_o``/``host_rsp_o`` for one cycle, 50 cycles after its
+handshake. The scan's ``klt_conv_res_t`` appears on ``res_valid_o``/``res_o``
 for one cycle, in scan order, with the scan result copied unchanged into
 ``res_o.scan``. Neither output has backpressure.
 

@@ -111,6 +111,7 @@ module klt_regs
   logic conv_done_q;
   logic conv_req_q;
   klt_conv_val_t conv_value_q;
+  logic conv_refused_q;
   logic [11:0] res_addr_q;
   logic res_issue_q;
   logic [ResTagW-1:0] res_tag_q;
@@ -438,6 +439,7 @@ module klt_regs
       conv_pct_q <= '0;
       conv_busy_q <= 1'b0;
       conv_done_q <= 1'b0;
+      conv_refused_q <= 1'b0;
       conv_req_q <= 1'b0;
       conv_value_q <= '0;
       res_addr_q <= '0;
@@ -552,7 +554,10 @@ module klt_regs
               conv_pct_q <= conv_word[9:8];
               conv_busy_q <= 1'b1;
               conv_done_q <= 1'b0;
+              conv_refused_q <= 1'b0;
               conv_req_q <= 1'b1;
+            end else begin
+              conv_refused_q <= 1'b1;
             end
           end
           AddrResAddr: res_addr_q <= 12'(merge_word(32'(res_addr_q), w_data_q, wr_mask));
@@ -679,7 +684,7 @@ module klt_regs
       AddrLiveCount: local_rd_data = live_stats_q.count;
       AddrLiveNegCount: local_rd_data = live_stats_q.neg_count;
       AddrConvReq: local_rd_data = {22'd0, conv_pct_q, 2'd0, conv_stream_q};
-      AddrConvStatus: local_rd_data = {30'd0, conv_busy_q, conv_done_q};
+      AddrConvStatus: local_rd_data = {29'd0, conv_refused_q, conv_busy_q, conv_done_q};
       AddrConvValueLo: local_rd_data = conv_value_q.value[31:0];
       AddrConvValueHi: local_rd_data = 32'(conv_value_q.value[ValueW-1:32]);
       AddrConvFlags: begin

@@ -42,8 +42,7 @@ module klt_pct_tracker
   typedef enum logic [1:0] {
     ItemUpdate = 2'd0,
     ItemProbe  = 2'd1,
-    ItemSwap   = 2'd2,
-    ItemHost   = 2'd3
+    ItemSwap   = 2'd2
   } item_kind_e;
 
   // fields that travel with an item through every stage
@@ -124,8 +123,8 @@ module klt_pct_tracker
   logic host_busy_q;
   logic host_inject;
 
-  // a request waits for a cycle without a histogram item
-  assign host_inject = host_req_q && !hupd_valid_i;
+  // a request runs in a lane of its own beside the histogram items
+  assign host_inject = host_req_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -173,17 +172,11 @@ module klt_pct_tracker
       in_item.key = hupd_i.key;
       in_item.ts = hupd_i.ts;
       in_item.msg_idx = hupd_i.msg_idx;
-    end else if (host_inject) begin
-      in_valid = 1'b1;
-      in_item.kind = ItemHost;
-      in_item.stream = host_stream_q;
-      in_item.tag = host_pct_q;
     end
   end
 
   // updates for streams outside the configured range are dropped here
-  assign in_stream_ok = (in_item.kind == ItemSwap) || (in_item.kind == ItemHost) ||
-      (32'(in_item.stream) < NumStreams);
+  assign in_stream_ok = (in_item.kind == ItemSwap) || (32'(in_item.stream) < NumStreams);
   assign in_stream = (32'(in_item.stream) < NumStreams) ? in_item.stream : '0;
 
   always_comb begin
@@ -203,7 +196,6 @@ module klt_pct_tracker
 
   logic [NumStages:1] valid_q;
   item_t [NumStages:1] item_q;
-  count_t s1_count;
 
   logic [NumPct-1:0][QFracW-1:0] s1_step_q;
   pct_flags_t [NumPct-1:0] s1_flags_q;
@@ -230,8 +222,6 @@ module klt_pct_tracker
     item_q[1] <= in_item;
     item_q[1].outside <= (32'(in_item.stream) >= NumStreams);
     for (int k = 2; k <= NumStages; k++) item_q[k] <= item_q[k-1];
-    // host items pick up the stream count on their way
-    if (item_q[1].kind == ItemHost) item_q[2].count <= s1_count;
     s1_step_q   <= q_q;
     s1_flags_q  <= in_flags;
     s1_counts_q <= hupd_i.word_counts;
@@ -253,7 +243,6 @@ module klt_pct_tracker
   always_comb begin
     logic fresh;
     fresh = alarm_fresh_q[s1_stream] || item_q[1].outside;
-    s1_count = fresh ? '0 : stream_count_q[s1_stream];
     for (int p = 0; p < NumPct; p++) begin
       logic [QFracW:0] frac_sum;
       frac_sum = '0;
@@ -429,13 +418,11 @@ module klt_pct_tracker
   end
 
   // stages 5 to 9: cumulative counts across each window, compared with the rank
-  word_t  [NumPct-1:0] s9_window;
-  lanes_t [NumPct-1:0] s9_lanes;
-  lanes_t [NumPct-1:0] s9_cum;
-  lane_t  [NumPct-1:0] s9_lane;
-  logic   [NumPct-1:0] s9_low;
-  logic   [NumPct-1:0] s9_high;
-  logic   [NumPct-1:0] s9_zero;
+  word_t [NumPct-1:0] s9_window;
+  lane_t [NumPct-1:0] s9_lane;
+  logic  [NumPct-1:0] s9_low;
+  logic  [NumPct-1:0] s9_high;
+  logic  [NumPct-1:0] s9_zero;
 
   for (genvar p = 0; p < NumPct; p++) begin : g_window
     klt_pct_window u_window (
@@ -448,8 +435,8 @@ module klt_pct_tracker
         .rank_i     (rank_q[4][p]),
         .window_i   (s4_window[p]),
         .window_o   (s9_window[p]),
-        .lanes_o    (s9_lanes[p]),
-        .cum_o      (s9_cum[p]),
+        .lanes_o    (),
+        .cum_o      (),
         .lane_o     (s9_lane[p]),
         .low_o      (s9_low[p]),
         .high_o     (s9_high[p]),
@@ -457,7 +444,7 @@ module klt_pct_tracker
     );
   end
 
-  // stage 9, markers, probe wishes, host answer and alarm records
+  // stage 9, markers, probe wishes and alarm records
   klt_bin_t [NumStreams-1:0][NumPct-1:0] marker_q;
   logic [NumStreams-1:0][NumPct-1:0] wanted_q;
   logic [NumStreams-1:0][NumPct-1:0] up_q;
@@ -584,6 +571,83 @@ module klt_pct_tracker
     end
   end
 
+  // host lane, reading the same state at the same stages as an item in the main lane, so it
+  // sees every item ahead of the one beside it
+  logic [NumStages:1] host_valid_q;
+  logic [NumStages:1][StreamW-1:0] host_lane_stream_q;
+  logic [NumStages:1][PctIdxW-1:0] host_lane_pct_q;
+  logic [NumStages:2] host_lane_outside_q;
+  count_t [NumStages:2] host_lane_count_q;
+  rank_t [NumStages:2] host_lane_rank_q;
+  logic [IndexW-1:0] host_s1_stream;
+  logic [PctIdxW-1:0] host_s1_pct;
+  logic host_s1_fresh;
+  logic [IndexW-1:0] host_s4_stream;
+  logic [PctIdxW-1:0] host_s4_pct;
+  window_state_t host_s4_state;
+  word_t host_s4_window;
+  word_t host_s9_window;
+  lanes_t host_s9_lanes;
+  lanes_t host_s9_cum;
+  lane_t host_s9_lane;
+  logic host_s9_zero;
+  logic [IndexW-1:0] host_s9_stream;
+  logic [PctIdxW-1:0] host_s9_pct;
+
+  assign host_s1_stream = host_lane_stream_q[1][IndexW-1:0];
+  assign host_s1_pct = (32'(host_lane_pct_q[1]) < NumPct) ? host_lane_pct_q[1] : '0;
+  assign host_s1_fresh = alarm_fresh_q[host_s1_stream] || (32'(host_lane_stream_q[1]) >= NumStreams);
+  assign host_s4_stream = host_lane_stream_q[4][IndexW-1:0];
+  assign host_s4_pct = (32'(host_lane_pct_q[4]) < NumPct) ? host_lane_pct_q[4] : '0;
+  assign host_s4_state = window_fresh_q[host_s4_stream] ? '0 :
+      window_state_q[host_s4_stream][host_s4_pct];
+  assign host_s4_window = window_q[host_s4_stream][host_s4_pct];
+  assign host_s9_stream = host_lane_stream_q[9][IndexW-1:0];
+  assign host_s9_pct = (32'(host_lane_pct_q[9]) < NumPct) ? host_lane_pct_q[9] : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) host_valid_q <= '0;
+    else host_valid_q <= {host_valid_q[NumStages-1:1], host_inject};
+  end
+
+  always_ff @(posedge clk_i) begin
+    host_lane_stream_q[1] <= host_stream_q;
+    host_lane_pct_q[1] <= host_pct_q;
+    for (int k = 2; k <= NumStages; k++) begin
+      host_lane_stream_q[k] <= host_lane_stream_q[k-1];
+      host_lane_pct_q[k] <= host_lane_pct_q[k-1];
+    end
+
+    // stage 1, count and rank
+    host_lane_outside_q[2] <= (32'(host_lane_stream_q[1]) >= NumStreams);
+    host_lane_count_q[2] <= host_s1_fresh ? '0 : stream_count_q[host_s1_stream];
+    host_lane_rank_q[2] <= host_s1_fresh ? '0 : alarm_state_q[host_s1_stream][host_s1_pct].rank;
+    for (int k = 3; k <= NumStages; k++) begin
+      host_lane_outside_q[k] <= host_lane_outside_q[k-1];
+      host_lane_count_q[k] <= host_lane_count_q[k-1];
+      host_lane_rank_q[k] <= host_lane_rank_q[k-1];
+    end
+  end
+
+  // stages 5 to 9, the one window asked for
+  klt_pct_window u_host_window (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .valid_i    (host_valid_q[4]),
+      .lanes_i    (host_s4_state.lanes),
+      .below_i    (host_s4_state.below),
+      .below_end_i(host_s4_state.below_end),
+      .rank_i     (host_lane_rank_q[4]),
+      .window_i   (host_s4_window),
+      .window_o   (host_s9_window),
+      .lanes_o    (host_s9_lanes),
+      .cum_o      (host_s9_cum),
+      .lane_o     (host_s9_lane),
+      .low_o      (),
+      .high_o     (),
+      .zero_o     (host_s9_zero)
+  );
+
   // host answer
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -591,22 +655,20 @@ module klt_pct_tracker
       host_conv_o <= '0;
     end else begin
       if (host_conv_ready_i) host_conv_valid_o <= 1'b0;
-      if (valid_q[9] && item_q[9].kind == ItemHost) begin
-        int unsigned p;
-        p = 32'(item_q[9].tag) % NumPct;
+      if (host_valid_q[9]) begin
         host_conv_valid_o <= 1'b1;
-        host_conv_o.stream <= item_q[9].stream;
-        host_conv_o.pct <= item_q[9].tag;
-        host_conv_o.empty <= (item_q[9].count == '0) || item_q[9].outside;
-        host_conv_o.rank <= rank_q[9][p];
-        if (s9_zero[p]) begin
-          host_conv_o.bin <= marker_q[s9_stream][p];
+        host_conv_o.stream <= host_lane_stream_q[9];
+        host_conv_o.pct <= host_lane_pct_q[9];
+        host_conv_o.empty <= (host_lane_count_q[9] == '0) || host_lane_outside_q[9];
+        host_conv_o.rank <= host_lane_rank_q[9];
+        if (host_s9_zero) begin
+          host_conv_o.bin <= marker_q[host_s9_stream][host_s9_pct];
           host_conv_o.below <= '0;
           host_conv_o.bin_count <= '0;
         end else begin
-          host_conv_o.bin <= {s9_window[p], s9_lane[p]};
-          host_conv_o.below <= s9_cum[p][s9_lane[p]];
-          host_conv_o.bin_count <= s9_lanes[p][s9_lane[p]];
+          host_conv_o.bin <= {host_s9_window, host_s9_lane};
+          host_conv_o.below <= host_s9_cum[host_s9_lane];
+          host_conv_o.bin_count <= host_s9_lanes[host_s9_lane];
         end
       end
     end
@@ -709,6 +771,10 @@ module klt_pct_tracker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       s4_probe |-> item_q[4].word == window_q[s4_stream][item_q[4].tag] + 1'b1 ||
       item_q[4].word == window_q[s4_stream][item_q[4].tag] - 1'b1);
+  a_host_one_in_lane :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({host_inject, host_valid_q}));
+  a_host_answer_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) host_valid_q[9] |-> !host_conv_valid_o);
   a_host_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       host_conv_valid_o && !host_conv_ready_i |=> host_conv_valid_o && $stable(

@@ -120,6 +120,17 @@ module tb_regs;
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  // cycle of the last rising B response and of the last conversion request
+  longint unsigned b_rise_cycle = 0;
+  longint unsigned conv_pulse_cycle = 0;
+  logic b_valid_was = 1'b0;
+
+  always @(posedge clk) begin
+    b_valid_was <= axil_rsp.b_valid;
+    if (axil_rsp.b_valid && !b_valid_was) b_rise_cycle <= cycle;
+    if (host_marker_valid) conv_pulse_cycle <= cycle;
+  end
+
   function automatic void check(bit condition, string message);
     checks++;
     if (!condition) begin
@@ -1263,16 +1274,50 @@ module tb_regs;
       end
     join
     check(requests == 1, "one conversion request");
+    check(conv_pulse_cycle == b_rise_cycle, "request sent in the cycle the write is answered");
+    read_expect(hdr("CONV_STATUS"), hdr("CONV_STATUS_BUSY"), "conversion busy");
+
+    // a second request while busy is refused and shows it
+    fork
+      write_ok(hdr("CONV_REQ"), 32'h0000_0100 | 32'd3);
+      repeat (8) begin
+        @(negedge clk);
+        if (host_marker_valid) requests++;
+      end
+    join
+    check(requests == 1, "second conversion request refused");
+    read_expect(hdr("CONV_STATUS"), hdr("CONV_STATUS_BUSY") | hdr("CONV_STATUS_REFUSED"),
+                "refusal shown while busy");
+    read_expect(hdr("CONV_REQ"), 32'h0000_0200 | 32'd12, "refused request leaves the fields");
     @(negedge clk);
     host_conv.value = 46'h2345_6789_abcd;
     host_conv.overflow = 1'b1;
     host_conv_valid = 1'b1;
     @(negedge clk);
     host_conv_valid = 1'b0;
-    read_expect(hdr("CONV_STATUS"), hdr("LIVE_STATUS_DONE"), "conversion done");
+    read_expect(hdr("CONV_STATUS"), hdr("CONV_STATUS_DONE") | hdr("CONV_STATUS_REFUSED"),
+                "refusal kept past the answer");
     read_expect(hdr("CONV_VALUE_LO"), 32'h6789_abcd, "conversion value low");
     read_expect(hdr("CONV_VALUE_HI"), 32'h2345, "conversion value high");
     read_expect(hdr("CONV_FLAGS"), 32'h2, "conversion flags");
+    fork
+      write_ok(hdr("CONV_REQ"), 32'd7);
+      repeat (8) begin
+        @(negedge clk);
+        if (host_marker_valid) begin
+          requests++;
+          check(host_marker_stream == 7 && host_marker_pct == 0, "next conversion request fields");
+        end
+      end
+    join
+    check(requests == 2, "request taken after the answer");
+    read_expect(hdr("CONV_STATUS"), hdr("CONV_STATUS_BUSY"), "accepted request clears the refusal");
+    @(negedge clk);
+    host_conv = '0;
+    host_conv_valid = 1'b1;
+    @(negedge clk);
+    host_conv_valid = 1'b0;
+    read_expect(hdr("CONV_STATUS"), hdr("CONV_STATUS_DONE"), "second conversion done");
 
     // results window with a slow reply, then a missing one
     write_ok(hdr("RES_ADDR"), 32'd4094);

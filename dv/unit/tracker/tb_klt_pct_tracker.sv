@@ -7,6 +7,7 @@ module tb_klt_pct_tracker;
   localparam int NumBins = 1024;
   localparam int MarkerCheckDelay = 16;
   localparam int AlarmDeadline = 12;
+  localparam int HostAnswerDelay = 11;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -456,6 +457,48 @@ module tb_klt_pct_tracker;
     tick();
   endtask
 
+  // host marker request under load: the answer comes a fixed time after the request and
+  // counts exactly the updates presented up to the request's cycle
+  int host_answers = 0;
+
+  task automatic host_under_load(int s, int p);
+    longint unsigned rank;
+    int unsigned n;
+    int unsigned row[NumBins];
+    int waited = 0;
+    host_marker_valid = 1'b1;
+    host_marker_stream = StreamW'(s);
+    host_marker_pct = PctIdxW'(p);
+    rank = ref_rank[s][p];
+    n = count[s];
+    row = hist[s];
+    tick();
+    host_marker_valid = 1'b0;
+    while (!host_conv_valid && waited < 100) begin
+      check(hupd_valid && hupd.kind == HupdUpdate, "an update in every cycle");
+      tick();
+      waited++;
+    end
+    check(host_conv_valid, "host marker answer missing under load");
+    if (!host_conv_valid) return;
+    check(waited == HostAnswerDelay - 1, $sformatf(
+          "host answer after %0d cycles, expected %0d", waited + 1, HostAnswerDelay));
+    check(int'(host_conv.stream) == s && int'(host_conv.pct) == p, "host answer stream or pct");
+    check(host_conv.empty == (n == 0), "host answer empty flag");
+    check(host_conv.rank == RankW'(rank), $sformatf(
+          "host rank %0h expected %0h", host_conv.rank, rank));
+    if (rank != 0) begin
+      longint unsigned below = 0;
+      for (int b = 0; b < int'(host_conv.bin); b++) below += row[b];
+      check(host_conv.below == CountW'(below), $sformatf(
+            "host below %0d expected %0d", host_conv.below, below));
+      check(host_conv.bin_count == row[host_conv.bin], $sformatf(
+            "host bin count %0d expected %0d", host_conv.bin_count, row[host_conv.bin]));
+    end
+    host_answers++;
+    tick();
+  endtask
+
   function automatic void set_thresh(int s, int p, int threshold, int hysteresis, int min_count,
                                      bit en);
     thresh[s][p].threshold = BinW'(threshold);
@@ -579,6 +622,13 @@ module tb_klt_pct_tracker;
     pct_cfg.q[2] = 24'd16760438;
     case (test_name)
       "basic", "b2b", "reset": random_config();
+      "host_load": begin
+        random_config();
+        count_markers = 1'b0;
+        for (int s = 0; s < NumStreams; s++) begin
+          for (int p = 0; p < NumPct; p++) set_thresh(s, p, 0, 0, 0, 1'b0);
+        end
+      end
       default: count_markers = 1'b0;
     endcase
     do_reset();
@@ -715,6 +765,18 @@ module tb_klt_pct_tracker;
         add_gap(3000);
         run_plan();
         host_held(3, 2);
+      end
+      "host_load": begin
+        // one update every cycle, and a host request as soon as the last answer is taken
+        marker_gate = 1'b0;
+        random_intervals(2, 4000, 100, 1'b0);
+        for (int k = 0; k < 20000; k++) add_random_update();
+        idle(50);
+        while (plan.size() > 200) begin
+          host_under_load(int'($urandom % NumStreams), int'($urandom % NumPct));
+        end
+        check(host_answers > 100, $sformatf("host answers %0d", host_answers));
+        run_plan();
       end
       "alarm_flood": begin
         // the whole stream range, so losses outrun the one-a-cycle drop count
