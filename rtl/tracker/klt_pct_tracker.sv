@@ -580,10 +580,9 @@ module klt_pct_tracker
   count_t [NumStages:2] host_lane_count_q;
   rank_t [NumStages:2] host_lane_rank_q;
   logic [IndexW-1:0] host_s1_stream;
-  logic [PctIdxW-1:0] host_s1_pct;
   logic host_s1_fresh;
+  rank_t host_s1_rank;
   logic [IndexW-1:0] host_s4_stream;
-  logic [PctIdxW-1:0] host_s4_pct;
   window_state_t host_s4_state;
   word_t host_s4_window;
   word_t host_s9_window;
@@ -592,18 +591,28 @@ module klt_pct_tracker
   lane_t host_s9_lane;
   logic host_s9_zero;
   logic [IndexW-1:0] host_s9_stream;
-  logic [PctIdxW-1:0] host_s9_pct;
+  klt_bin_t host_s9_marker;
 
   assign host_s1_stream = host_lane_stream_q[1][IndexW-1:0];
-  assign host_s1_pct = (32'(host_lane_pct_q[1]) < NumPct) ? host_lane_pct_q[1] : '0;
   assign host_s1_fresh = alarm_fresh_q[host_s1_stream] || (32'(host_lane_stream_q[1]) >= NumStreams);
   assign host_s4_stream = host_lane_stream_q[4][IndexW-1:0];
-  assign host_s4_pct = (32'(host_lane_pct_q[4]) < NumPct) ? host_lane_pct_q[4] : '0;
-  assign host_s4_state = window_fresh_q[host_s4_stream] ? '0 :
-      window_state_q[host_s4_stream][host_s4_pct];
-  assign host_s4_window = window_q[host_s4_stream][host_s4_pct];
   assign host_s9_stream = host_lane_stream_q[9][IndexW-1:0];
-  assign host_s9_pct = (32'(host_lane_pct_q[9]) < NumPct) ? host_lane_pct_q[9] : '0;
+
+  // the percentile picks among the mapped entries only
+  always_comb begin
+    host_s1_rank   = '0;
+    host_s4_state  = '0;
+    host_s4_window = '0;
+    host_s9_marker = '0;
+    for (int p = 0; p < NumPct; p++) begin
+      if (host_lane_pct_q[1] == PctIdxW'(p)) host_s1_rank = alarm_state_q[host_s1_stream][p].rank;
+      if (host_lane_pct_q[4] == PctIdxW'(p)) begin
+        if (!window_fresh_q[host_s4_stream]) host_s4_state = window_state_q[host_s4_stream][p];
+        host_s4_window = window_q[host_s4_stream][p];
+      end
+      if (host_lane_pct_q[9] == PctIdxW'(p)) host_s9_marker = marker_q[host_s9_stream][p];
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) host_valid_q <= '0;
@@ -621,7 +630,7 @@ module klt_pct_tracker
     // stage 1, count and rank
     host_lane_outside_q[2] <= (32'(host_lane_stream_q[1]) >= NumStreams);
     host_lane_count_q[2] <= host_s1_fresh ? '0 : stream_count_q[host_s1_stream];
-    host_lane_rank_q[2] <= host_s1_fresh ? '0 : alarm_state_q[host_s1_stream][host_s1_pct].rank;
+    host_lane_rank_q[2] <= host_s1_fresh ? '0 : host_s1_rank;
     for (int k = 3; k <= NumStages; k++) begin
       host_lane_outside_q[k] <= host_lane_outside_q[k-1];
       host_lane_count_q[k] <= host_lane_count_q[k-1];
@@ -662,7 +671,7 @@ module klt_pct_tracker
         host_conv_o.empty <= (host_lane_count_q[9] == '0) || host_lane_outside_q[9];
         host_conv_o.rank <= host_lane_rank_q[9];
         if (host_s9_zero) begin
-          host_conv_o.bin <= marker_q[host_s9_stream][host_s9_pct];
+          host_conv_o.bin <= host_s9_marker;
           host_conv_o.below <= '0;
           host_conv_o.bin_count <= '0;
         end else begin
