@@ -27,12 +27,12 @@ module klt_sat_counter #(
   logic [SumW-LowW-1:0] high_carry;
   logic [SumW-1:0] total;
 
-  // The register keeps the raw sum and the clamp is applied on the way out. The clamp then runs
-  // beside the write gating at the start of the cycle instead of after the carry chain.
+  // the register keeps the raw sum and the clamp is applied on the way out, so the clamp runs
+  // beside the write gating at the start of the cycle instead of after the carry chain
   assign count = total_q[SumW-1] ? '0 : (total_q[Width] ? '1 : total_q[Width-1:0]);
 
-  // A write subtracts the bytes it enables. The enables are one flop per byte, which keeps their
-  // fanout off the carry chain.
+  // a write subtracts the bytes it enables, with one enable flop per byte to keep their fanout
+  // off the carry chain
   always_comb begin
     for (int byte_index = 0; byte_index < int'(Bytes); byte_index++) begin
       sub_bytes[8*byte_index+:8] = sub_value_i[8*byte_index+:8] & {8{sub_i[byte_index]}};
@@ -50,8 +50,8 @@ module klt_sat_counter #(
     1'b1
   };
 
-  // Carry select: the upper half is summed for both carries (a - ~b is a + b + 1) and picked by
-  // the lower half's carry out.
+  // carry select, the upper half summed for both carries (a - ~b is a + b + 1) and picked by the
+  // lower half's carry out
   assign low = {1'b0, save_sum[LowW-1:0]} + {1'b0, save_carry[LowW-1:0]};
   assign high_plain = save_sum[SumW-1:LowW] + save_carry[SumW-1:LowW];
   assign high_carry = save_sum[SumW-1:LowW] - ~save_carry[SumW-1:LowW];

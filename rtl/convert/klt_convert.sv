@@ -292,11 +292,9 @@ module klt_convert
     end
   end
 
-  // linear vectoring divider, one quotient bit per stage
-  //
-  // A remainder lies in [-divisor, divisor), so a stage adds modulo 2^RemW and drops the bit
-  // shifted out. The upper half is summed for both carries and picked by the lower half's carry
-  // out, which keeps the stage's one add or subtract well inside the clock.
+  // a remainder lies in [-divisor, divisor), so a divider stage adds modulo 2^RemW and drops the
+  // bit shifted out, and its upper half is summed for both carries and picked by the lower half's
+  // carry out to keep the one add or subtract well inside the clock
   function automatic logic [RemW-1:0] div_step(logic [RemW-1:0] shifted, logic [CountW-1:0] divisor,
                                                logic subtract);
     logic [RemW-1:0] operand;
@@ -310,6 +308,7 @@ module klt_convert
     return {low[LowW] ? high_carry : high_plain, low[LowW-1:0]};
   endfunction
 
+  // linear vectoring divider, one quotient bit per stage
   logic [QuotW:0] div_valid_q;
   tag_t [QuotW:0] div_tag_q;
   logic signed [RemW-1:0] div_rem_q[QuotW+1];
