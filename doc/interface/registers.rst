@@ -633,9 +633,9 @@ percentile below 3 stores the fields, clears ``DONE`` and ``REFUSED``, sets
 value returns, ``BUSY`` clears, ``DONE`` sets, the ``CONV_DONE`` interrupt is
 raised and ``CONV_VALUE_LO``, ``CONV_VALUE_HI`` and ``CONV_FLAGS`` take the
 result. Requests are not queued. A write while ``BUSY`` is 1, or with
-percentile 3, is refused: it sets ``REFUSED`` and changes nothing else, so the
-request in progress and its fields are kept. ``REFUSED`` stays set until the
-next accepted request.
+percentile 3, is refused. It sets ``REFUSED`` and changes nothing else, and the
+request in progress keeps its fields. ``REFUSED`` stays set until the next
+accepted request.
 
 The time to the answer does not depend on the load, because the tracker serves
 the request beside the histogram updates and the conversion unit takes it
