@@ -3,22 +3,24 @@ module klt_convert
 #(
     parameter klt_cfg_t Cfg = KltCfgFull
 ) (
-    input  logic                 clk_i,
-    input  logic                 rst_ni,
-    input  logic                 scan_valid_i,
-    output logic                 scan_ready_o,
-    input  klt_scan_res_t        scan_i,
-    output logic                 res_valid_o,
-    output klt_conv_res_t        res_o,
-    input  logic                 host_valid_i,
-    output logic                 host_ready_o,
-    input  klt_conv_req_t        host_i,
-    output logic                 host_rsp_valid_o,
-    output klt_conv_val_t        host_rsp_o,
-    input  logic                 res_rd_valid_i,
-    input  logic          [11:0] res_rd_addr_i,
-    output logic                 res_rd_rvalid_o,
-    output logic          [31:0] res_rd_data_o
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic                        scan_valid_i,
+    output logic                        scan_ready_o,
+    input  klt_scan_res_t               scan_i,
+    output logic                        res_valid_o,
+    output klt_conv_res_t               res_o,
+    input  logic                        host_valid_i,
+    output logic                        host_ready_o,
+    input  klt_conv_req_t               host_i,
+    output logic                        host_rsp_valid_o,
+    output klt_conv_val_t               host_rsp_o,
+    input  logic                        res_rd_valid_i,
+    input  logic          [       11:0] res_rd_addr_i,
+    input  logic          [ResTagW-1:0] res_rd_tag_i,
+    output logic                        res_rd_rvalid_o,
+    output logic          [ResTagW-1:0] res_rd_rtag_o,
+    output logic          [       31:0] res_rd_data_o
 );
 
   localparam int unsigned NumStreams = Cfg.NumStreams;
@@ -29,7 +31,8 @@ module klt_convert
 
   // divider widths
   localparam int unsigned QuotW = 24;
-  localparam int unsigned RemW = CountW + 2;
+  localparam int unsigned RemW = CountW + 1;
+  localparam int unsigned LowW = RemW / 2;
   localparam int unsigned DividendW = 64;
 
   // rotation widths and schedule
@@ -289,6 +292,22 @@ module klt_convert
     end
   end
 
+  // a remainder lies in [-divisor, divisor), so a divider stage adds modulo 2^RemW and drops the
+  // bit shifted out, and its upper half is summed for both carries and picked by the lower half's
+  // carry out to keep the one add or subtract well inside the clock
+  function automatic logic [RemW-1:0] div_step(logic [RemW-1:0] shifted, logic [CountW-1:0] divisor,
+                                               logic subtract);
+    logic [RemW-1:0] operand;
+    logic [LowW:0] low;
+    logic [RemW-LowW-1:0] high_plain;
+    logic [RemW-LowW-1:0] high_carry;
+    operand = {1'b0, divisor} ^ {RemW{subtract}};
+    low = {1'b0, shifted[LowW-1:0]} + {1'b0, operand[LowW-1:0]} + (LowW + 1)'(subtract);
+    high_plain = shifted[RemW-1:LowW] + operand[RemW-1:LowW];
+    high_carry = shifted[RemW-1:LowW] + operand[RemW-1:LowW] + 1'b1;
+    return {low[LowW] ? high_carry : high_plain, low[LowW-1:0]};
+  endfunction
+
   // linear vectoring divider, one quotient bit per stage
   logic [QuotW:0] div_valid_q;
   tag_t [QuotW:0] div_tag_q;
@@ -309,13 +328,13 @@ module klt_convert
     div_divisor_q[0] <= div_in_divisor;
     div_digits_q[0] <= '0;
     for (int k = 1; k <= QuotW; k++) begin
-      logic signed [RemW-1:0] shifted;
-      logic signed [RemW-1:0] divisor;
       logic subtract;
       subtract = !div_rem_q[k-1][RemW-1];
-      shifted  = {div_rem_q[k-1][RemW-2:0], div_low_q[k-1][QuotW-1]};
-      divisor  = $signed({2'b00, div_divisor_q[k-1]});
-      div_rem_q[k] <= subtract ? shifted - divisor : shifted + divisor;
+      div_rem_q[k] <= $signed(
+          div_step(
+              {div_rem_q[k-1][RemW-2:0], div_low_q[k-1][QuotW-1]}, div_divisor_q[k-1], subtract
+          )
+      );
       div_low_q[k] <= {div_low_q[k-1][QuotW-2:0], 1'b0};
       div_digits_q[k] <= {div_digits_q[k-1][QuotW-2:0], subtract};
       div_tag_q[k] <= div_tag_q[k-1];
@@ -538,6 +557,7 @@ module klt_convert
   logic [RamLatency:1] rd_hit_q;
   logic [RamLatency:1] rd_bypass_q;
   logic [RamLatency:1][3:0] rd_word_q;
+  logic [RamLatency:1][ResTagW-1:0] rd_tag_q;
   logic [RowW-1:0] bypass_row_q;
   logic [31:0] rd_data;
 
@@ -561,7 +581,11 @@ module klt_convert
 
   always_ff @(posedge clk_i) begin
     rd_word_q[1] <= res_rd_addr_i[3:0];
-    for (int k = 2; k <= RamLatency; k++) rd_word_q[k] <= rd_word_q[k-1];
+    rd_tag_q[1]  <= res_rd_tag_i;
+    for (int k = 2; k <= RamLatency; k++) begin
+      rd_word_q[k] <= rd_word_q[k-1];
+      rd_tag_q[k]  <= rd_tag_q[k-1];
+    end
     if (res_rd_valid_i && row_we && rd_index == row_index) bypass_row_q <= row;
   end
 
@@ -574,22 +598,27 @@ module klt_convert
   // pad to a fixed read latency whatever the ram takes
   logic [ReadLatency-RamLatency:1] out_rvalid_q;
   logic [ReadLatency-RamLatency:1][31:0] out_rdata_q;
+  logic [ReadLatency-RamLatency:1][ResTagW-1:0] out_rtag_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_rvalid_q <= '0;
       out_rdata_q  <= '0;
+      out_rtag_q   <= '0;
     end else begin
       out_rvalid_q[1] <= rd_valid_q[RamLatency];
       out_rdata_q[1]  <= rd_data;
+      out_rtag_q[1]   <= rd_tag_q[RamLatency];
       for (int k = 2; k <= ReadLatency - RamLatency; k++) begin
         out_rvalid_q[k] <= out_rvalid_q[k-1];
         out_rdata_q[k]  <= out_rdata_q[k-1];
+        out_rtag_q[k]   <= out_rtag_q[k-1];
       end
     end
   end
 
   assign res_rd_rvalid_o = out_rvalid_q[ReadLatency-RamLatency];
+  assign res_rd_rtag_o   = out_rtag_q[ReadLatency-RamLatency];
   assign res_rd_data_o   = out_rdata_q[ReadLatency-RamLatency];
 
 `ifndef SYNTHESIS

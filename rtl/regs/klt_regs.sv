@@ -46,7 +46,9 @@ module klt_regs
     input  klt_conv_val_t                                      host_conv_i,
     output logic                                               res_rd_valid_o,
     output logic             [            11:0]                res_rd_addr_o,
+    output logic             [     ResTagW-1:0]                res_rd_tag_o,
     input  logic                                               res_rd_rvalid_i,
+    input  logic             [     ResTagW-1:0]                res_rd_rtag_i,
     input  logic             [            31:0]                res_rd_data_i,
     output logic                                               irq_o
 );
@@ -109,8 +111,11 @@ module klt_regs
   logic conv_done_q;
   logic conv_req_q;
   klt_conv_val_t conv_value_q;
+  logic conv_refused_q;
   logic [11:0] res_addr_q;
   logic res_issue_q;
+  logic [ResTagW-1:0] res_tag_q;
+  logic res_match;
   logic [NumPctFmt-1:0][MaxStreams-1:0] alarm_q;
   logic irq_q;
 
@@ -130,6 +135,13 @@ module klt_regs
   logic [3:0] wr_ring_item;
   logic [1:0] wr_alarm_pct;
   logic wr_alarm_half;
+  logic aw_take;
+  logic w_take;
+  logic wr_next;
+  logic [31:0] wr_next_addr;
+  logic [3:0] wr_next_strb;
+  logic [CntRows-1:0] cnt_wr_row;
+  logic [CntCols-1:0] cnt_wr_col;
 
   // read decode
   logic [WordAddrW-1:0] rd_addr;
@@ -200,9 +212,26 @@ module klt_regs
     end
   end
 
+  // counter write, decoded in the cycle of the handshake so every counter starts from flops
+  assign aw_take = axil_rsp_o.aw_ready && axil_req_i.aw_valid;
+  assign w_take = axil_rsp_o.w_ready && axil_req_i.w_valid;
+  assign wr_next = (aw_held_q || aw_take) && (w_held_q || w_take) && !wr_valid;
+  assign wr_next_addr = aw_take ? axil_req_i.aw.addr : aw_addr_q;
+  assign wr_next_strb = w_take ? axil_req_i.w.strb : w_strb_q;
+
+  always_comb begin
+    cnt_wr_row = '0;
+    if (wr_next && (wr_next_addr[31:WordAddrW+2] == '0) &&
+        (wr_next_addr[15:11] == CounterBase[13:9])) begin
+      cnt_wr_row[wr_next_addr[CntIdxW+1:CntColW+2]] = 1'b1;
+    end
+    cnt_wr_col = CntCols'(1) << wr_next_addr[CntColW+1:2];
+  end
+
   // read channel
   assign rd_addr = rd_addr_q[WordAddrW+1:2];
   assign rd_sample = (rd_state_q == RdSample);
+  assign res_match = res_rd_rvalid_i && (res_rd_rtag_i == res_tag_q);
   assign rd_hit    = rd_in_range_q && (local_rd_hit_q || shadow_rd_hit || (cnt_rd_region_q && cnt_rd_hit));
   assign rd_data   = (local_rd_hit_q ? local_rd_data_q : '0) | (shadow_rd_hit ? shadow_rd_data : '0) |
       ((cnt_rd_region_q && cnt_rd_hit) ? cnt_rd_data : '0);
@@ -218,6 +247,7 @@ module klt_regs
       r_resp_q <= RespOkay;
       res_wait_q <= '0;
       res_issue_q <= 1'b0;
+      res_tag_q <= '0;
     end else begin
       res_issue_q <= 1'b0;
       unique case (rd_state_q)
@@ -232,6 +262,7 @@ module klt_regs
           cnt_rd_region_q <= (rd_addr[13:9] == CounterBase[13:9]);
           if (rd_addr_q[31:WordAddrW+2] == '0 && rd_addr == AddrResData) begin
             res_issue_q <= 1'b1;
+            res_tag_q   <= res_tag_q + 1'b1;
             res_wait_q  <= '0;
             rd_state_q  <= RdResWait;
           end else begin
@@ -246,7 +277,7 @@ module klt_regs
         end
         RdResWait: begin
           res_wait_q <= res_wait_q + 1'b1;
-          if (res_rd_rvalid_i) begin
+          if (res_match) begin
             r_valid_q  <= 1'b1;
             r_data_q   <= res_rd_data_i;
             r_resp_q   <= RespOkay;
@@ -337,7 +368,8 @@ module klt_regs
   endfunction
 
   logic unused_inputs;
-  assign unused_inputs = ^{tb_i.token, tb_i.half_incr, aw_addr_q[1:0], rd_addr_q[1:0], conv_word[7:6]};
+  assign unused_inputs = ^{tb_i.token, tb_i.half_incr, aw_addr_q[1:0], rd_addr_q[1:0], conv_word[7:6],
+      wr_next_addr[1:0]};
 
   assign conv_word = 10'(merge_word({22'd0, conv_pct_q, 2'd0, conv_stream_q}, w_data_q, wr_mask));
 
@@ -407,6 +439,7 @@ module klt_regs
       conv_pct_q <= '0;
       conv_busy_q <= 1'b0;
       conv_done_q <= 1'b0;
+      conv_refused_q <= 1'b0;
       conv_req_q <= 1'b0;
       conv_value_q <= '0;
       res_addr_q <= '0;
@@ -434,7 +467,7 @@ module klt_regs
         end
         if (rd_addr == AddrTbPpsTime) pps_high_q <= tb_status_i.pps_time[79:32];
       end
-      if (rd_state_q == RdResWait && res_rd_rvalid_i) res_addr_q <= res_addr_q + 1'b1;
+      if (rd_state_q == RdResWait && res_match) res_addr_q <= res_addr_q + 1'b1;
 
       // unit responses
       if (live_rsp_valid_i) begin
@@ -521,7 +554,10 @@ module klt_regs
               conv_pct_q <= conv_word[9:8];
               conv_busy_q <= 1'b1;
               conv_done_q <= 1'b0;
+              conv_refused_q <= 1'b0;
               conv_req_q <= 1'b1;
+            end else begin
+              conv_refused_q <= 1'b1;
             end
           end
           AddrResAddr: res_addr_q <= 12'(merge_word(32'(res_addr_q), w_data_q, wr_mask));
@@ -561,40 +597,51 @@ module klt_regs
         end
 
         // rings
-        if (wr_addr[13:6] == RingBase[13:6] && wr_ring != 2'd3) begin
-          unique case (wr_ring_item)
-            4'd0: begin
-              if (!ring_cfg_q[wr_ring].enable) begin
-                ring_cfg_q[wr_ring].base[31:0] <=
-                    merge_word(ring_cfg_q[wr_ring].base[31:0], w_data_q, wr_mask);
+        for (int ring = 0; ring < int'(NumRings); ring++) begin
+          if (wr_addr[13:6] == RingBase[13:6] && wr_ring == 2'(ring)) begin
+            unique case (wr_ring_item)
+              4'd0: begin
+                if (!ring_cfg_q[ring].enable) begin
+                  ring_cfg_q[ring].base[31:0] <=
+                      merge_word(ring_cfg_q[ring].base[31:0], w_data_q, wr_mask);
+                end
               end
-            end
-            4'd1: begin
-              if (!ring_cfg_q[wr_ring].enable) begin
-                ring_cfg_q[wr_ring].base[63:32] <=
-                    merge_word(ring_cfg_q[wr_ring].base[63:32], w_data_q, wr_mask);
+              4'd1: begin
+                if (!ring_cfg_q[ring].enable) begin
+                  ring_cfg_q[ring].base[63:32] <=
+                      merge_word(ring_cfg_q[ring].base[63:32], w_data_q, wr_mask);
+                end
               end
-            end
-            4'd2: begin
-              if (!ring_cfg_q[wr_ring].enable) begin
-                ring_cfg_q[wr_ring].size_log2 <=
-                    5'(merge_word(32'(ring_cfg_q[wr_ring].size_log2), w_data_q, wr_mask));
+              4'd2: begin
+                if (!ring_cfg_q[ring].enable) begin
+                  ring_cfg_q[ring].size_log2 <=
+                      5'(merge_word(32'(ring_cfg_q[ring].size_log2), w_data_q, wr_mask));
+                end
               end
-            end
-            4'd3: begin
-              ring_cfg_q[wr_ring].enable <=
-                  merge_word({31'd0, ring_cfg_q[wr_ring].enable}, w_data_q, wr_mask) [0];
-            end
-            4'd4: begin
-              ring_cfg_q[wr_ring].consumer <=
-                  merge_word(ring_cfg_q[wr_ring].consumer, w_data_q, wr_mask);
-            end
-            default: ;
-          endcase
+              4'd3: begin
+                ring_cfg_q[ring].enable <=
+                    merge_word({31'd0, ring_cfg_q[ring].enable}, w_data_q, wr_mask) [0];
+              end
+              4'd4: begin
+                ring_cfg_q[ring].consumer <=
+                    merge_word(ring_cfg_q[ring].consumer, w_data_q, wr_mask);
+              end
+              default: ;
+            endcase
+          end
         end
       end
     end
   end
+
+  // read views padded to four entries, so a two-bit index stays in range
+  klt_ring_cfg_t [3:0] ring_cfg_view;
+  klt_ring_status_t [3:0] ring_status_view;
+  logic [3:0][MaxStreams-1:0] alarm_view;
+
+  assign ring_cfg_view = {klt_ring_cfg_t'('0), ring_cfg_q};
+  assign ring_status_view = {klt_ring_status_t'('0), ring_status_i};
+  assign alarm_view = {MaxStreams'(0), alarm_q};
 
   // local read mux
   always_comb begin
@@ -637,7 +684,7 @@ module klt_regs
       AddrLiveCount: local_rd_data = live_stats_q.count;
       AddrLiveNegCount: local_rd_data = live_stats_q.neg_count;
       AddrConvReq: local_rd_data = {22'd0, conv_pct_q, 2'd0, conv_stream_q};
-      AddrConvStatus: local_rd_data = {30'd0, conv_busy_q, conv_done_q};
+      AddrConvStatus: local_rd_data = {29'd0, conv_refused_q, conv_busy_q, conv_done_q};
       AddrConvValueLo: local_rd_data = conv_value_q.value[31:0];
       AddrConvValueHi: local_rd_data = 32'(conv_value_q.value[ValueW-1:32]);
       AddrConvFlags: begin
@@ -687,22 +734,25 @@ module klt_regs
     end
     if (rd_addr[13:6] == RingBase[13:6] && rd_addr[5:4] != 2'd3) begin
       unique case (rd_addr[3:0])
-        4'd0: local_rd_data = ring_cfg_q[rd_addr[5:4]].base[31:0];
-        4'd1: local_rd_data = ring_cfg_q[rd_addr[5:4]].base[63:32];
-        4'd2: local_rd_data = 32'(ring_cfg_q[rd_addr[5:4]].size_log2);
-        4'd3: local_rd_data = 32'(ring_cfg_q[rd_addr[5:4]].enable);
-        4'd4: local_rd_data = ring_cfg_q[rd_addr[5:4]].consumer;
-        4'd5: local_rd_data = ring_status_i[rd_addr[5:4]].producer;
+        4'd0: local_rd_data = ring_cfg_view[rd_addr[5:4]].base[31:0];
+        4'd1: local_rd_data = ring_cfg_view[rd_addr[5:4]].base[63:32];
+        4'd2: local_rd_data = 32'(ring_cfg_view[rd_addr[5:4]].size_log2);
+        4'd3: local_rd_data = 32'(ring_cfg_view[rd_addr[5:4]].enable);
+        4'd4: local_rd_data = ring_cfg_view[rd_addr[5:4]].consumer;
+        4'd5: local_rd_data = ring_status_view[rd_addr[5:4]].producer;
         4'd6: begin
           local_rd_data = {
-            26'd0, ring_status_i[rd_addr[5:4]].error_resp, 3'd0, ring_status_i[rd_addr[5:4]].stopped
+            26'd0,
+            ring_status_view[rd_addr[5:4]].error_resp,
+            3'd0,
+            ring_status_view[rd_addr[5:4]].stopped
           };
         end
         default: local_rd_data = '0;
       endcase
     end
     if (rd_addr[13:3] == AlarmBase[13:3] && rd_addr[2:1] != 2'd3) begin
-      local_rd_data = alarm_q[rd_addr[2:1]][32*rd_addr[0]+:32];
+      local_rd_data = alarm_view[rd_addr[2:1]][32*rd_addr[0]+:32];
     end
   end
 
@@ -750,9 +800,11 @@ module klt_regs
       .hist_cnt_i   (hist_cnt_i),
       .tracker_cnt_i(tracker_cnt_i),
       .export_cnt_i (export_cnt_i),
-      .wr_valid_i   (wr_valid && wr_in_range && cnt_wr_region),
+      .wr_row_i     (cnt_wr_row),
+      .wr_col_i     (cnt_wr_col),
+      .wr_strb_i    (wr_next_strb),
+      .wr_value_i   (w_data_q),
       .wr_index_i   (wr_addr[CntIdxW-1:0]),
-      .wr_value_i   (wr_bits),
       .wr_hit_o     (cnt_wr_hit),
       .rd_index_i   (rd_addr[CntIdxW-1:0]),
       .rd_hit_o     (cnt_rd_hit),
@@ -771,6 +823,7 @@ module klt_regs
   assign host_marker_pct_o = conv_pct_q;
   assign res_rd_valid_o = res_issue_q;
   assign res_rd_addr_o = res_addr_q;
+  assign res_rd_tag_o = res_tag_q;
   assign irq_o = irq_q;
 
   always_comb begin
@@ -800,6 +853,19 @@ module klt_regs
       axil_rsp_o.b_valid |-> !axil_rsp_o.aw_ready && !axil_rsp_o.w_ready);
   a_one_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni) axil_rsp_o.r_valid |-> !axil_rsp_o.ar_ready);
+  a_cnt_write_ahead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (cnt_wr_row != '0) |=> wr_valid && wr_in_range && cnt_wr_region &&
+      w_strb_q == $past(
+      wr_next_strb
+  ) && wr_addr[CntIdxW-1:0] == $past(
+      wr_next_addr[CntIdxW+1:2]
+  ));
+  a_cnt_write_seen :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wr_valid && wr_in_range && cnt_wr_region |-> $past(
+      cnt_wr_row != '0
+  ));
   a_res_wait_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rd_state_q == RdResWait |-> res_wait_q < 7'(ResTimeout));

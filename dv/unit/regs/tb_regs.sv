@@ -55,7 +55,9 @@ module tb_regs;
   klt_conv_val_t host_conv;
   logic res_rd_valid;
   logic [11:0] res_rd_addr;
+  logic [ResTagW-1:0] res_rd_tag;
   logic res_rd_rvalid;
+  logic [ResTagW-1:0] res_rd_rtag;
   logic [31:0] res_rd_data;
   logic irq;
 
@@ -104,7 +106,9 @@ module tb_regs;
       .host_conv_i         (host_conv),
       .res_rd_valid_o      (res_rd_valid),
       .res_rd_addr_o       (res_rd_addr),
+      .res_rd_tag_o        (res_rd_tag),
       .res_rd_rvalid_i     (res_rd_rvalid),
+      .res_rd_rtag_i       (res_rd_rtag),
       .res_rd_data_i       (res_rd_data),
       .irq_o               (irq)
   );
@@ -115,6 +119,17 @@ module tb_regs;
   longint unsigned cycle = 0;
 
   always @(posedge clk) cycle <= cycle + 1;
+
+  // cycle of the last rising B response and of the last conversion request
+  longint unsigned b_rise_cycle = 0;
+  longint unsigned conv_pulse_cycle = 0;
+  logic b_valid_was = 1'b0;
+
+  always @(posedge clk) begin
+    b_valid_was <= axil_rsp.b_valid;
+    if (axil_rsp.b_valid && !b_valid_was) b_rise_cycle <= cycle;
+    if (host_marker_valid) conv_pulse_cycle <= cycle;
+  end
 
   function automatic void check(bit condition, string message);
     checks++;
@@ -534,6 +549,7 @@ module tb_regs;
     host_conv_valid = 1'b0;
     host_conv = '0;
     res_rd_rvalid = 1'b0;
+    res_rd_rtag = '0;
     res_rd_data = '0;
   endtask
 
@@ -1258,16 +1274,50 @@ module tb_regs;
       end
     join
     check(requests == 1, "one conversion request");
+    check(conv_pulse_cycle == b_rise_cycle, "request sent in the cycle the write is answered");
+    read_expect(hdr("CONV_STATUS"), hdr("CONV_STATUS_BUSY"), "conversion busy");
+
+    // a second request while busy is refused and shows it
+    fork
+      write_ok(hdr("CONV_REQ"), 32'h0000_0100 | 32'd3);
+      repeat (8) begin
+        @(negedge clk);
+        if (host_marker_valid) requests++;
+      end
+    join
+    check(requests == 1, "second conversion request refused");
+    read_expect(hdr("CONV_STATUS"), hdr("CONV_STATUS_BUSY") | hdr("CONV_STATUS_REFUSED"),
+                "refusal shown while busy");
+    read_expect(hdr("CONV_REQ"), 32'h0000_0200 | 32'd12, "refused request leaves the fields");
     @(negedge clk);
     host_conv.value = 46'h2345_6789_abcd;
     host_conv.overflow = 1'b1;
     host_conv_valid = 1'b1;
     @(negedge clk);
     host_conv_valid = 1'b0;
-    read_expect(hdr("CONV_STATUS"), hdr("LIVE_STATUS_DONE"), "conversion done");
+    read_expect(hdr("CONV_STATUS"), hdr("CONV_STATUS_DONE") | hdr("CONV_STATUS_REFUSED"),
+                "refusal kept past the answer");
     read_expect(hdr("CONV_VALUE_LO"), 32'h6789_abcd, "conversion value low");
     read_expect(hdr("CONV_VALUE_HI"), 32'h2345, "conversion value high");
     read_expect(hdr("CONV_FLAGS"), 32'h2, "conversion flags");
+    fork
+      write_ok(hdr("CONV_REQ"), 32'd7);
+      repeat (8) begin
+        @(negedge clk);
+        if (host_marker_valid) begin
+          requests++;
+          check(host_marker_stream == 7 && host_marker_pct == 0, "next conversion request fields");
+        end
+      end
+    join
+    check(requests == 2, "request taken after the answer");
+    read_expect(hdr("CONV_STATUS"), hdr("CONV_STATUS_BUSY"), "accepted request clears the refusal");
+    @(negedge clk);
+    host_conv = '0;
+    host_conv_valid = 1'b1;
+    @(negedge clk);
+    host_conv_valid = 1'b0;
+    read_expect(hdr("CONV_STATUS"), hdr("CONV_STATUS_DONE"), "second conversion done");
 
     // results window with a slow reply, then a missing one
     write_ok(hdr("RES_ADDR"), 32'd4094);
@@ -1285,6 +1335,7 @@ module tb_regs;
           repeat ($urandom_range(0, 6)) @(negedge clk);
           @(negedge clk);
           res_rd_rvalid = 1'b1;
+          res_rd_rtag = res_rd_tag;
           res_rd_data = value[word];
           @(negedge clk);
           res_rd_rvalid = 1'b0;
@@ -1327,6 +1378,61 @@ module tb_regs;
       end
     join_any
     disable fork;
+  endtask
+
+  // a word that comes back after the time-out belongs to no later read
+  task automatic test_window();
+    logic [31:0] data;
+    logic [1:0] resp;
+    logic [ResTagW-1:0] late_tag;
+    logic [ResTagW-1:0] second_tag;
+    logic [31:0] late_word;
+    logic [31:0] word;
+    int unsigned late_delay;
+
+    model = model_reset;
+    for (int round = 0; round < 8; round++) begin
+      write_ok(hdr("RES_ADDR"), 32'd100 + 32'(round));
+      late_word = $urandom;
+      word = ~late_word;
+      late_delay = $urandom_range(0, 6);
+      fork
+        begin
+          axil_read(hdr("RES_DATA"), data, resp);
+          check(resp == SlvErr && data == 0, "unanswered read ends with an error");
+          axil_read(hdr("RES_DATA"), data, resp);
+          check(resp == Okay && data == word, $sformatf(
+                "read after a time-out got 0x%08x, expected 0x%08x", data, word));
+        end
+        begin
+          // first read: remember its tag and stay silent past the time-out
+          @(negedge clk);
+          while (!res_rd_valid) @(negedge clk);
+          late_tag = res_rd_tag;
+          check(res_rd_addr == 12'(100 + round), "first results address");
+          @(negedge clk);
+          while (!res_rd_valid) @(negedge clk);
+          check(res_rd_addr == 12'(100 + round), "address kept after the time-out");
+          second_tag = res_rd_tag;
+          check(second_tag != late_tag, "a new read gets a new tag");
+
+          // the late word of the first read, then the answer of the second
+          repeat (late_delay) @(negedge clk);
+          res_rd_rvalid = 1'b1;
+          res_rd_rtag = late_tag;
+          res_rd_data = late_word;
+          @(negedge clk);
+          res_rd_rvalid = 1'b0;
+          repeat ($urandom_range(0, 3)) @(negedge clk);
+          res_rd_rvalid = 1'b1;
+          res_rd_rtag = second_tag;
+          res_rd_data = word;
+          @(negedge clk);
+          res_rd_rvalid = 1'b0;
+        end
+      join
+      read_expect(hdr("RES_ADDR"), 32'd101 + 32'(round), "address advanced by the answered read");
+    end
   endtask
 
   task automatic test_reset();
@@ -1411,6 +1517,7 @@ module tb_regs;
       "corr": test_corr();
       "irq": test_irq();
       "host": test_host();
+      "window": test_window();
       "reset": test_reset();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
