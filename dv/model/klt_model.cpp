@@ -362,6 +362,7 @@ void Model::make_event(const Rule &rule, int rule_index, const WireFrame &frame,
   event.ts = ts;
   event.step_cnt = step_cnt;
   event.frame_index = index;
+  event.last_byte = message_end_;
   u64 channel = read_field(message, available, profile.chan.offset, profile.chan.width, profile.chan.big_endian);
   event.channel = rule.action.channel_from_field ? (unsigned)(channel & 3) : rule.action.channel;
   if (profile.seq_per_packet) {
@@ -412,6 +413,7 @@ void Model::extract(const Rule &rule, int rule_index, const WireFrame &frame, u6
         framing();
         break;
       }
+      message_end_ = payload_offset + at + (size_t)msg_len - 1;
       make_event(rule, rule_index, frame, index, payload + at, (size_t)msg_len, msg_index,
                  column_ts(payload_offset + at), key, step_cnt, payload, length);
       msg_index++;
@@ -421,8 +423,11 @@ void Model::extract(const Rule &rule, int rule_index, const WireFrame &frame, u6
   }
 
   // tcp: one byte stream per rule, changed only by good segments
-  TcpState scratch = tcp_[rule_index];
-  TcpState &state = counting_only_ ? scratch : tcp_[rule_index];
+  // a rule changed at the apply starts a new generation at the boundary key
+  bool new_generation = key >= apply_key_ && rule_index < (int)changed_.size() && changed_[rule_index];
+  TcpState &kept = new_generation ? tcp_applied_[rule_index] : tcp_[rule_index];
+  TcpState scratch = kept;
+  TcpState &state = counting_only_ ? scratch : kept;
   auto tcp_count = [&](unsigned item) {
     if (!counting_only_) counters.add(KLT_CNT_PARSER(frame.port, item));
   };
@@ -466,6 +471,7 @@ void Model::extract(const Rule &rule, int rule_index, const WireFrame &frame, u6
     while (at < length) {
       i64 msg_len = message_length(profile, payload + at, length - at);
       if (msg_len <= 0 || (size_t)msg_len > length - at) break;
+      message_end_ = payload_offset + at + (size_t)msg_len - 1;
       make_event(rule, rule_index, frame, index, payload + at, (size_t)msg_len, 0, column_ts(payload_offset + at),
                  key, step_cnt, payload, length);
       at += (size_t)msg_len;
@@ -517,6 +523,7 @@ void Model::extract(const Rule &rule, int rule_index, const WireFrame &frame, u6
     } else if (total > 0 && seen == (size_t)total) {
       state.carry_valid = false;
       state.carry.clear();
+      message_end_ = payload_offset + at - 1;
       make_event(rule, rule_index, frame, index, joined.data(), joined.size(), 0, column_ts(payload_offset + skip),
                  key, step_cnt, payload, length);
     } else {
@@ -541,6 +548,7 @@ void Model::extract(const Rule &rule, int rule_index, const WireFrame &frame, u6
       state.carry_remaining = msg_len < 0 ? 0 : (unsigned)((size_t)msg_len - (length - at));
       break;
     }
+    message_end_ = payload_offset + at + (size_t)msg_len - 1;
     make_event(rule, rule_index, frame, index, payload + at, (size_t)msg_len, 0, column_ts(payload_offset + at), key,
                step_cnt, payload, length);
     at += (size_t)msg_len;
@@ -557,6 +565,50 @@ void Model::extract(const Rule &rule, int rule_index, const WireFrame &frame, u6
     for (const Event &event : held_) events.push_back(event);
   }
   held_.clear();
+}
+
+// rules whose definition, or the profile their new action names, differs in the applied set
+static bool same_field(const Field &a, const Field &b) {
+  return a.offset == b.offset && a.width == b.width && a.big_endian == b.big_endian;
+}
+
+static bool same_profile(const Profile &a, const Profile &b) {
+  bool same = a.first_offset == b.first_offset && same_field(a.len, b.len) && same_field(a.type, b.type) &&
+              same_field(a.chan, b.chan) && same_field(a.seq, b.seq) && same_field(a.oid, b.oid) &&
+              a.len_adjust == b.len_adjust && a.min_len == b.min_len && a.seq_per_packet == b.seq_per_packet &&
+              a.pkt_seq_offset == b.pkt_seq_offset && a.pkt_seq_width == b.pkt_seq_width &&
+              a.pkt_seq_big_endian == b.pkt_seq_big_endian;
+  for (size_t i = 0; i < a.type_map.size(); i++)
+    same = same && a.type_map[i].valid == b.type_map[i].valid && a.type_map[i].value == b.type_map[i].value &&
+           a.type_map[i].kind == b.type_map[i].kind;
+  return same;
+}
+
+static bool same_action(const Action &a, const Action &b) {
+  return a.role == b.role && a.profile == b.profile && a.channel == b.channel &&
+         a.channel_from_field == b.channel_from_field && a.line_b == b.line_b && a.session == b.session &&
+         a.inbound == b.inbound && a.stream_a_en == b.stream_a_en && a.stream_a == b.stream_a &&
+         a.stream_b_en == b.stream_b_en && a.stream_b == b.stream_b && a.stream_c_en == b.stream_c_en &&
+         a.stream_c == b.stream_c;
+}
+
+static bool same_rule(const Rule &a, const Rule &b) {
+  return a.valid == b.valid && a.port_mask == b.port_mask && a.vlan_en == b.vlan_en && a.vlan_id == b.vlan_id &&
+         a.src_ip == b.src_ip && a.src_plen == b.src_plen && a.dst_ip == b.dst_ip && a.dst_plen == b.dst_plen &&
+         a.proto == b.proto && a.sport_en == b.sport_en && a.sport == b.sport && a.dport_en == b.dport_en &&
+         a.dport == b.dport && same_action(a.action, b.action);
+}
+
+void Model::find_changed_rules() {
+  changed_.assign(cfg.rules.size(), false);
+  if (!apply_requested) return;
+  for (size_t r = 0; r < cfg.rules.size() && r < applied.rules.size(); r++) {
+    const Rule &next = applied.rules[r];
+    bool same = same_rule(cfg.rules[r], next);
+    if (next.action.profile < applied.profiles.size() && next.action.profile < cfg.profiles.size())
+      same = same && same_profile(cfg.profiles[next.action.profile], applied.profiles[next.action.profile]);
+    changed_[r] = !same;
+  }
 }
 
 // intervals
@@ -615,7 +667,7 @@ void Model::compute_boundaries(i64 end) {
       i128 whole = now(event.cycle) >> 16;
       next = (whole / current + 1) * current;
       have_next = true;
-      compare_from = event.cycle + 69;
+      compare_from = event.cycle + 133;
     } else {
       have_next = false;
     }
@@ -923,6 +975,7 @@ void Model::run(u64 end_cycle) {
   intervals.clear();
   alarms.clear();
   tcp_.clear();
+  tcp_applied_.clear();
   trackers_.clear();
   counters = Counters();
   for (auto &list : port_ts) list.clear();
@@ -934,6 +987,7 @@ void Model::run(u64 end_cycle) {
   apply_key_ = ~0ull;
   apply_boundary_ = ~(size_t)0;
   tracker_ = &cfg;
+  find_changed_rules();
   if (apply_requested) {
     for (size_t b = 0; b < boundary_cycles.size() && apply_boundary_ == ~(size_t)0; b++) {
       if (boundary_cycles[b] > tb_cycle(apply_cycle)) {

@@ -190,6 +190,7 @@ struct Event {
   unsigned step_cnt = 0;
   Action action;
   u64 frame_index = 0;
+  size_t last_byte = 0;  // frame byte that completes the message
 };
 
 struct Record {
@@ -362,6 +363,8 @@ class Model {
 
   std::vector<WireFrame> frames_;
   std::map<int, TcpState> tcp_;
+  std::map<int, TcpState> tcp_applied_;  // new generation of a rule changed at the apply
+  std::vector<bool> changed_;
   std::vector<std::vector<RingEntry>> ring_;
   std::vector<std::vector<OrderEntry>> order_;
   std::array<bool, 4> high_valid_{};
@@ -370,6 +373,7 @@ class Model {
   i128 correction_ = 0;
   bool counting_only_ = false;
   bool holding_ = false;
+  size_t message_end_ = 0;
   std::vector<Event> held_;
   const Config *rules_ = &cfg;    // rule set in force for the frame being parsed
   const Config *tracker_ = &cfg;  // thresholds in force for the current interval
@@ -384,6 +388,7 @@ class Model {
                   size_t available, unsigned msg_index, i128 ts, u64 key, unsigned step_cnt, const u8 *packet_payload,
                   size_t packet_length);
 
+  void find_changed_rules();
   void compute_steps();
   void compute_boundaries(i64 end);
   u64 incr_at(i64 k) const;
