@@ -141,10 +141,10 @@ def case_single_ab(case):
     case.add(1, 1300, feed_frame("B", update_msg(0, 1)))
 
 
-def feed_traffic(case, start_ns, count, channels=(0, 1), spacing_ns=120):
+def feed_traffic(case, start_ns, count, channels=(0, 1), spacing_ns=120, seq_base=0):
     """A and B copies of a few channels with gaps, duplicates, late and leading copies."""
     rng = case.rng
-    seq = {ch: 1000 * (ch + 1) for ch in channels}
+    seq = {ch: seq_base + 1000 * (ch + 1) for ch in channels}
     now = start_ns
     for _ in range(count):
         ch = rng.choice(channels)
@@ -181,11 +181,11 @@ def case_feed_mix(case):
     case.add(1, 200000, feed_frame("B", update_msg(0, 5001)), error="echar")
 
 
-def order_flow(case, session, start_ns, count, cited):
+def order_flow(case, session, start_ns, count, cited, first_id=1):
     """Orders citing updates, acks and partial fills, with retransmission and a gap."""
     rng = case.rng
     now = start_ns
-    order_id = 1
+    order_id = first_id
     pending = []
     for index in range(count):
         channel, seq, update_time = rng.choice(cited)
@@ -222,6 +222,7 @@ def order_flow(case, session, start_ns, count, cited):
         now = max(now, ack_time) + 200
     session.queue("in", order_msg(ACK, 0, 0, 999999))
     case.add(3, now, session.send("in"))
+    return order_id
 
 
 def case_orders(case):
@@ -284,6 +285,15 @@ def case_full_load(case):
     full_load_frames(case, list(range(8)), 1500)
 
 
+def long_frame(line, channel, first_seq, per_frame=245):
+    """A 1,522-byte tagged frame (FCS included): a 2-byte count, then six-byte updates."""
+    messages = b"".join(compact_msg(channel, first_seq + i) for i in range(per_frame))
+    frame = feed_frame(line, struct.pack(">H", per_frame) + messages, vlan=100,
+                       dport=COMPACT_DPORT)
+    assert len(frame) == 1518
+    return frame
+
+
 def case_long_frame(case):
     # run with the compact profile on port 0: a 2-byte count, then 245 six-byte
     # updates, fill a 1,522-byte tagged frame (FCS included)
@@ -291,14 +301,44 @@ def case_long_frame(case):
     per_frame = 245
     seq = 1
     for n in range(24):
-        messages = b"".join(compact_msg(0, seq + i) for i in range(per_frame))
-        frame = feed_frame("A", struct.pack(">H", per_frame) + messages, vlan=100,
-                           dport=COMPACT_DPORT)
-        assert len(frame) == 1518
         # one frame every 2,000 cycles: the merger releases one event per cycle
         # and the seven short-frame ports already take two thirds of that
-        case.add(0, 1000 + 5120 * n + case.rng.randrange(0, 100), frame)
+        case.add(0, 1000 + 5120 * n + case.rng.randrange(0, 100), long_frame("A", 0, seq))
         seq += per_frame
+
+
+def case_long_frame2(case):
+    # long frames on ports 0 and 2 (channels 0 and 1, line A), full load elsewhere
+    full_load_frames(case, [1, 3, 4, 5, 6, 7], 4600)
+    for port in (0, 2):
+        seq = 1
+        for n in range(20):
+            start = 1000 + 10240 * n + 5120 * (port // 2) + case.rng.randrange(0, 100)
+            case.add(port, start, long_frame("A", port // 2, seq))
+            seq += 245
+
+
+def case_long_frame8(case):
+    # long frames on every port, A and B copies of four channels, ports staggered
+    # so that the eight together carry about half an event per cycle
+    for port in range(8):
+        line = "A" if port % 2 == 0 else "B"
+        channel = port // 2
+        seq = 1
+        for n in range(12):
+            start = 1000 + 10240 * n + 640 * port + case.rng.randrange(0, 100)
+            case.add(port, start, long_frame(line, channel, seq))
+            seq += 245
+
+
+def case_long_overload(case):
+    # back-to-back long frames on every port, about ten events per cycle
+    for port in range(8):
+        line = "A" if port % 2 == 0 else "B"
+        seq = 1
+        for _ in range(6):
+            case.add(port, 1000, long_frame(line, port // 2, seq))
+            seq += 245
 
 
 def case_swap_load(case):
@@ -402,6 +442,21 @@ def case_tcp_back_to_back(case):
         index += 1
 
 
+def case_tcp_apply(case):
+    # run with 700 us intervals from time base zero and rule 2 changed at the
+    # first boundary: a carried order completes in a segment whose key is a few
+    # cycles before the boundary, and the new generation starts afresh
+    session = Session(0, case.rng)
+    case.add(0, 600_000, feed_frame("A", update_msg(0, 1)))
+    case.add(2, 600_000, session.syn("out"))
+    for n in range(6):
+        session.queue("out", order_msg(ORDER, 0, 1, 500 + n))
+    case.add(2, 699_000, session.send("out", ORDER_LEN + 8))
+    case.add(2, 700_000, session.send("out", 2 * ORDER_LEN - 8))
+    case.add(2, 702_000, session.send("out", ORDER_LEN + 8))
+    case.add(2, 703_000, session.send("out"))
+
+
 def case_aging(case):
     # run with age limits of 5 units (6.55 us): late lookups find dead entries
     session = Session(0, case.rng)
@@ -421,22 +476,56 @@ def case_aging(case):
     case.add(3, 40000, session.send("in"))
 
 
+AGE_UNIT_NS = 1310.72
+
+
+def case_age_limit(case):
+    # run with age limits of 5 units and times from time base zero: lookups at
+    # ages 4, 5 and 6 in both tables. The lookups at age 5 come late in their
+    # unit and those at age 6 early, so that only the event's key decides.
+    session = Session(0, case.rng)
+    case.add(2, 150 * AGE_UNIT_NS, session.syn("out"))
+    case.add(3, 150 * AGE_UNIT_NS, session.syn("in"))
+    lookups = ((4, 0.5), (5, 0.95), (6, 0.05))
+
+    # feed store: an update, then an order citing it
+    for n, (age, place) in enumerate(lookups):
+        stored = 160 + 10 * n
+        case.add(0, (stored + 0.5) * AGE_UNIT_NS, feed_frame("A", update_msg(0, 11 + n)))
+        session.queue("out", order_msg(ORDER, 0, 11 + n, 101 + n))
+        case.add(2, (stored + age + place) * AGE_UNIT_NS, session.send("out"))
+
+    # order table: an order, then its ack
+    for n, (age, place) in enumerate(lookups):
+        stored = 190 + 10 * n
+        session.queue("out", order_msg(ORDER, 0, 11, 201 + n))
+        case.add(2, (stored + 0.5) * AGE_UNIT_NS, session.send("out"))
+        session.queue("in", order_msg(ACK, 0, 0, 201 + n))
+        case.add(3, (stored + age + place) * AGE_UNIT_NS, session.send("in"))
+
+
 def case_errors(case):
     for n, kind in enumerate((None, "fcs", "echar", "trunc", "runt", "oversize", None)):
         case.add(0, 1000 + n * 1000, feed_frame("A", update_msg(0, 300 + n)), error=kind)
 
 
 def case_random(case):
-    feed_traffic(case, 1000, 600, channels=(0, 1, 2))
+    # run with 700 us intervals from time base zero: three bursts, the second
+    # and third of them crossing a boundary
     session = Session(0, case.rng)
-    case.add(2, 500, session.syn("out"))
-    case.add(3, 500, session.syn("in"))
-    cited = [(0, 1000 + n, 1000 + 300 * n) for n in range(60)]
-    order_flow(case, session, 4000, 40, cited)
-    for n in range(20):
-        if case.rng.random() < 0.3:
-            case.add(0, 150000 + 900 * n, feed_frame("A", update_msg(2, 9000 + n)),
-                     error=case.rng.choice(("fcs", "echar", "runt")))
+    case.add(2, 90_000, session.syn("out"))
+    case.add(3, 90_000, session.syn("in"))
+    order_id = 1
+    for burst, start in enumerate((100_000, 600_000, 1_300_000)):
+        seq_base = 5000 * burst
+        feed_traffic(case, start, 600, channels=(0, 1, 2), seq_base=seq_base)
+        cited = [(0, seq_base + 1000 + n, start + 300 * n) for n in range(60)]
+        order_id = order_flow(case, session, start + 3000, 40, cited, first_id=order_id)
+        for n in range(20):
+            if case.rng.random() < 0.3:
+                case.add(0, start + 150_000 + 900 * n,
+                         feed_frame("A", update_msg(2, seq_base + 9000 + n)),
+                         error=case.rng.choice(("fcs", "echar", "runt")))
 
 
 CASES = {name[5:]: fn for name, fn in globals().items() if name.startswith("case_")}

@@ -1,3 +1,4 @@
+#include <array>
 #include <cmath>
 #include <cstdio>
 #include <cstring>
@@ -8,6 +9,7 @@
 #include <string>
 
 #include "Vklt_top.h"
+#include "Vklt_top__Dpi.h"
 #include "harness.h"
 #include "klt_host.h"
 #include "klt_model.h"
@@ -16,6 +18,30 @@
 
 using namespace tb;
 using kltm::i128;
+
+// histogram updates and alarm decisions reported by the probe bound into klt_top
+struct ProbeLog {
+  Harness *harness = nullptr;
+  std::map<u32, u64> update_cycle;  // msg_idx to the cycle of its HupdUpdate
+  u64 repeated = 0;
+  std::vector<std::pair<unsigned, u64>> alarm_pulses;  // stream * 4 + pct, cycle
+  void clear() {
+    update_cycle.clear();
+    repeated = 0;
+    alarm_pulses.clear();
+  }
+};
+
+static ProbeLog probe_log;
+
+void klt_probe_update(uint32_t msg_idx, uint32_t, uint32_t) {
+  if (!probe_log.harness) return;
+  if (!probe_log.update_cycle.emplace(msg_idx, probe_log.harness->cycle).second) probe_log.repeated++;
+}
+
+void klt_probe_alarm(uint32_t stream, uint32_t pct) {
+  if (probe_log.harness) probe_log.alarm_pulses.push_back({stream * 4 + pct, probe_log.harness->cycle});
+}
 
 namespace {
 
@@ -525,7 +551,8 @@ unsigned compare_snapshots(Env &env, std::vector<ScanRow> &rows, u64 &marker_che
           marker_checks++;
           if (miss) {
             marker_misses++;
-            std::printf("marker miss: interval %u stream %u p%u marker %u exact %u\n", number, s, p, marker, bin);
+            std::printf("marker miss: interval %u stream %u p%u marker bin %u scan bin %u\n", number, s, p, marker,
+                        bin);
           }
           rows.push_back({number, s, p, want->q[p], t[0].field(0, 32), bin});
         }
@@ -643,6 +670,13 @@ void check_invariants(Env &env, const std::vector<HostRecord> &host) {
   }
 }
 
+// tracked markers against the exact scan over the interval ends of one run
+void check_markers(Env &env, u64 checks, u64 misses) {
+  env.check.check(checks > 0, "no interval end to compare the markers with");
+  env.check.check(misses * 100 <= checks, "markers within one bin of the exact scan at %llu of %llu interval ends",
+                  (unsigned long long)(checks - misses), (unsigned long long)checks);
+}
+
 struct TrafficOptions {
   bool absolute = false;  // pcap times count from the reset release
   std::function<void(Env &)> tune;
@@ -650,12 +684,14 @@ struct TrafficOptions {
   std::function<void(Env &, std::vector<HostRecord> &)> extra;
   u64 limit = 3000000;
   u64 settle = 0;  // extra cycles for a scan and snapshot still running
+  bool markers = false;  // assert the marker target over the run
 };
 
 void traffic_test(Env &env, const std::string &case_name, const TrafficOptions &options = TrafficOptions()) {
   if (options.tune) options.tune(env);
   bring_up(env);
   u64 start = options.absolute ? env.model.cycle0 : env.traffic_start;
+  probe_log.clear();
   load_case(*env.h, case_name, env.test, env.seed, start);
   if (options.during) options.during(env);
   drain(env, options.limit);
@@ -678,6 +714,7 @@ void traffic_test(Env &env, const std::string &case_name, const TrafficOptions &
     std::printf("marker misses: %llu of %llu interval ends\n", (unsigned long long)marker_misses,
                 (unsigned long long)marker_checks);
   }
+  if (options.markers) check_markers(env, marker_checks, marker_misses);
   if (options.extra) options.extra(env, host);
 }
 
@@ -767,14 +804,80 @@ void test_order_before_b(Env &env) {
   traffic_test(env, "order_before_b", options);
 }
 
+// latency of every binned measurement: last byte of the closing message at its port
+// to the alarm decision, two cycles after the HupdUpdate of the measurement
+void check_latency(Env &env, long long limit) {
+  Harness &h = *env.h;
+  Checker &c = env.check;
+  const kltm::Model &m = env.model;
+  std::map<std::pair<int, u64>, const kltm::WireFrame *> frames;
+  for (const auto &frame : h.sent) frames[{frame.port, 2 * (frame.cycle - m.cycle0) + frame.lane4}] = &frame;
+
+  std::map<long long, u64> spread;
+  std::map<u64, long long> latency_of;
+  u64 unseen = 0, unplaced = 0;
+  for (const auto &meas : m.measurements) {
+    auto seen = probe_log.update_cycle.find((u32)meas.msg_idx);
+    if (seen == probe_log.update_cycle.end()) {
+      if (++unseen <= 5) c.note("no histogram update for message %llu", (unsigned long long)meas.msg_idx);
+      continue;
+    }
+    const kltm::Event &event = m.events[meas.msg_idx];
+    auto frame = frames.find({event.port, event.key});
+    if (frame == frames.end()) {
+      unplaced++;
+      continue;
+    }
+    long long latency = (long long)seen->second + 2 - (long long)last_byte_cycle(*frame->second, event.last_byte);
+    latency_of[meas.msg_idx] = latency;
+    spread[latency]++;
+  }
+  c.check(!m.measurements.empty(), "no measurement to time");
+  c.check(unseen == 0, "%llu of %zu measurements without a histogram update", (unsigned long long)unseen,
+          m.measurements.size());
+  c.check(unplaced == 0, "%llu measurements whose frame was not found", (unsigned long long)unplaced);
+  c.check(probe_log.repeated == 0, "%llu messages with two histogram updates", (unsigned long long)probe_log.repeated);
+  c.check(probe_log.update_cycle.size() == m.measurements.size(), "%zu histogram updates, model %zu",
+          probe_log.update_cycle.size(), m.measurements.size());
+
+  std::printf("measurement latency in cycles (last byte to alarm decision), %zu measurements:\n", latency_of.size());
+  for (const auto &entry : spread) std::printf("  %4lld %8llu\n", entry.first, (unsigned long long)entry.second);
+  long long worst = spread.empty() ? -1 : spread.rbegin()->first;
+  long long best = spread.empty() ? -1 : spread.begin()->first;
+  std::printf("measurement latency: minimum %lld, maximum %lld cycles\n", best, worst);
+  c.check(best > 0 && worst <= limit, "measurement latency from %lld to %lld cycles, limit %lld", best, worst, limit);
+
+  // each alarm pulse one cycle after its decision
+  for (const kltm::Alarm &alarm : m.alarms) {
+    auto update = probe_log.update_cycle.find((u32)alarm.msg_idx);
+    if (!c.check(update != probe_log.update_cycle.end(), "alarm on message %llu without its update",
+                 (unsigned long long)alarm.msg_idx))
+      continue;
+    bool pulsed = false;
+    for (const auto &pulse : probe_log.alarm_pulses)
+      pulsed = pulsed || (pulse.first == alarm.stream * 4 + alarm.pct && pulse.second == update->second + 3);
+    c.check(pulsed, "stream %u p%u: no alarm pulse three cycles after the update of message %llu", alarm.stream,
+            alarm.pct, (unsigned long long)alarm.msg_idx);
+    std::printf("alarm stream %u p%u at count %llu (message %llu): %lld cycles\n", alarm.stream, alarm.pct,
+                (unsigned long long)alarm.count, (unsigned long long)alarm.msg_idx, latency_of[alarm.msg_idx]);
+  }
+  c.check(probe_log.alarm_pulses.size() == m.alarms.size(), "%zu alarm pulses, model %zu alarms",
+          probe_log.alarm_pulses.size(), m.alarms.size());
+}
+
 void test_full_load(Env &env) {
   TrafficOptions options;
   options.tune = [](Env &e) {
     e.h->memory.b_latency_min = 250;
     e.h->memory.b_latency_max = 250;
     for (unsigned n = 1; n < 8; n += 2) e.cfg.port[n].corr_ps = 100000;
-    e.cfg.thresh[StreamAb][0] = {true, 0, 0, 3000};
-    e.cfg.alarm_en[StreamAb][0] = true;
+
+    // alarms at the 3,000th sample and near the end of the run
+    const u32 min_counts[3] = {3000, 5000, 5990};
+    for (unsigned p = 0; p < 3; p++) {
+      e.cfg.thresh[StreamAb][p] = {true, 0, 0, min_counts[p]};
+      e.cfg.alarm_en[StreamAb][p] = true;
+    }
   };
   options.during = [](Env &e) {
     e.h->write32(KLT_IRQ_ENABLE, KLT_IRQ_ALARM);
@@ -788,7 +891,7 @@ void test_full_load(Env &env) {
 
     // alarm latency: last byte of the message named by the first alarm record to the interrupt
     auto alarms = read_ring(h, KLT_RING_ALARMS);
-    e.check.check(!alarms.empty(), "no alarm record");
+    e.check.check(alarms.size() == 3, "%zu alarm records, expected 3", alarms.size());
     e.check.check(!h.irq_rises.empty(), "no alarm interrupt");
     if (alarms.empty() || h.irq_rises.empty()) return;
     u64 alarm_ts = alarms.front().field(124, 64);
@@ -800,51 +903,150 @@ void test_full_load(Env &env) {
     for (const auto &sent : h.sent)
       if (sent.port == closing->port && 2 * (sent.cycle - e.model.cycle0) + sent.lane4 == closing->key) frame = &sent;
     if (!e.check.check(frame != nullptr, "frame of the closing message not found")) return;
-    u64 last = last_byte_cycle(*frame, 42 + 11);
+    u64 last = last_byte_cycle(*frame, closing->last_byte);
     long long latency = (long long)h.irq_rises.front() - (long long)last;
     std::printf("alarm latency: %lld cycles from the last message byte to irq_o\n", latency);
     e.check.check(latency > 0 && latency <= 96 + 2, "alarm latency %lld cycles", latency);
+
+    // every measurement, the late alarms among them
+    check_latency(e, 96);
+    e.check.check(e.model.alarms.size() == 3 && e.model.alarms.back().msg_idx + 100 > e.model.events.size(),
+                  "the last alarm is not near the end of the run");
   };
   traffic_test(env, "full_load", options);
 }
 
-// long frames of six-byte updates on port 0 among full load on the other ports
-void test_long_frame(Env &env) {
-  constexpr unsigned CompactProfile = 2, CompactRule = 4, CompactDport = 6002;
-  constexpr unsigned PerFrame = 245, FrameLength = 1522;
+// host conversion of a live marker under full load, and a second request while it is busy
+void test_conv_load(Env &env) {
+  struct Request {
+    u64 handshake = 0, done = 0;
+    u32 lo = 0, hi = 0, flags = 0;
+  };
+  auto request = std::make_shared<Request>();
   TrafficOptions options;
-  options.tune = [=](Env &e) {
-    kltm::Profile compact = e.cfg.profiles[0];
-    compact.first_offset = 2;
-    compact.seq = {4, 2, true};
-    compact.min_len = 6;
-    e.cfg.profiles[CompactProfile] = compact;
+  options.tune = [](Env &e) {
+    e.h->memory.b_latency_min = 250;
+    e.h->memory.b_latency_max = 250;
+    for (unsigned n = 1; n < 8; n += 2) e.cfg.port[n].corr_ps = 100000;
+  };
+  options.during = [request](Env &e) {
+    Harness &h = *e.h;
+    h.write32(KLT_IRQ_ENABLE, KLT_IRQ_CONV_DONE);
+    h.run(8000);
+    h.irq_rises.clear();
+    h.write32(KLT_CONV_REQ, (1u << KLT_CONV_REQ_PCT_SHIFT) | StreamAb);
+    request->handshake = h.write_log.back().cycle;
 
-    kltm::Rule rule = e.cfg.rules[0];
-    rule.port_mask = 0x01;
+    // a second request while the first is busy
+    h.write32(KLT_CONV_REQ, (2u << KLT_CONV_REQ_PCT_SHIFT) | StreamAb);
+    e.check.check(h.read32(KLT_CONV_STATUS) & KLT_CONV_STATUS_BUSY, "CONV_STATUS not busy after a request");
+    bool done = h.run_until([&] { return !h.irq_rises.empty(); }, 5000);
+    if (!e.check.check(done, "no CONV_DONE interrupt within 5,000 cycles")) return;
+    request->done = h.irq_rises.front();
+    request->lo = h.read32(KLT_CONV_VALUE_LO);
+    request->hi = h.read32(KLT_CONV_VALUE_HI);
+    request->flags = h.read32(KLT_CONV_FLAGS);
+    u32 status = h.read32(KLT_CONV_STATUS);
+    e.check.check((status & KLT_CONV_STATUS_DONE) && !(status & KLT_CONV_STATUS_BUSY), "CONV_STATUS 0x%x after DONE",
+                  status);
+
+    // the second request was ignored, so no second answer comes
+    h.write32(KLT_IRQ_STATUS, KLT_IRQ_CONV_DONE);
+    h.run(2000);
+    e.check.check(!(h.read32(KLT_IRQ_STATUS) & KLT_IRQ_CONV_DONE), "an answer to the request made while busy");
+  };
+  options.extra = [request](Env &e, std::vector<HostRecord> &) {
+    const kltm::Model &m = e.model;
+    if (!request->done) return;
+    long long delay = (long long)request->done - (long long)request->handshake;
+    std::printf("host conversion: %lld cycles from the CONV_REQ handshake to irq_o\n", delay);
+
+    // the histogram as the tracker saw it somewhere between the request and the answer
+    std::vector<std::pair<u64, unsigned>> samples;
+    for (const auto &meas : m.measurements) {
+      if (meas.stream != StreamAb || meas.interval != 0) continue;
+      auto seen = probe_log.update_cycle.find((u32)meas.msg_idx);
+      if (seen != probe_log.update_cycle.end()) samples.push_back({seen->second, meas.bin});
+    }
+    std::sort(samples.begin(), samples.end());
+    std::vector<u64> bins(kltm::NumBins, 0);
+    u64 count = 0;
+    size_t next = 0;
+    while (next < samples.size() && samples[next].first < request->handshake) bins[samples[next++].second]++, count++;
+    double value = (double)(((u64)(request->hi & KLT_CONV_VALUE_HI_MASK) << 32) | request->lo) / 65536.0;
+    bool matched = false;
+    double nearest = 0;
+    for (;;) {
+      kltm::PctResult want = kltm::percentile(bins, count, m.cfg.q[1]);
+      if (std::fabs(value - want.value_ns) < std::fabs(value - nearest)) nearest = want.value_ns;
+      matched = matched || (count > 0 && std::fabs(value - want.value_ns) <= 1e-3 * want.value_ns);
+      if (next >= samples.size() || samples[next].first >= request->done) break;
+      bins[samples[next++].second]++;
+      count++;
+    }
+    e.check.check(request->flags == 0, "CONV_FLAGS 0x%x", request->flags);
+    e.check.check(matched, "host conversion %.4f ns, model %.4f ns", value, nearest);
+    std::printf("host conversion of stream 0 p1: %.4f ns, model %.4f ns\n", value, nearest);
+  };
+  traffic_test(env, "full_load", options);
+}
+
+// long frames of six-byte updates on some ports among full load on the others
+constexpr unsigned CompactProfile = 2, CompactRuleA = 4, CompactRuleB = 5, CompactDport = 6002;
+constexpr unsigned PerLongFrame = 245, LongFrameLength = 1522;
+
+void long_frame_config(Env &env, u8 long_ports) {
+  kltm::Profile compact = env.cfg.profiles[0];
+  compact.first_offset = 2;
+  compact.seq = {4, 2, true};
+  compact.min_len = 6;
+  env.cfg.profiles[CompactProfile] = compact;
+
+  for (unsigned line = 0; line < 2; line++) {
+    kltm::Rule rule = env.cfg.rules[line];
+    rule.port_mask &= long_ports;
     rule.dport = CompactDport;
     rule.action.profile = CompactProfile;
-    e.cfg.rules[CompactRule] = rule;
-    e.cfg.port[0].max_len = FrameLength;
-  };
+    env.cfg.rules[line ? CompactRuleB : CompactRuleA] = rule;
+  }
+  for (unsigned n = 0; n < 8; n++)
+    if ((long_ports >> n) & 1) env.cfg.port[n].max_len = LongFrameLength;
+}
+
+// frames and messages of the long-frame ports as sent, as received and as parsed
+std::array<u64, 8> long_frames_sent(Env &env, u8 long_ports) {
+  Harness &h = *env.h;
+  std::array<u64, 8> frames{};
+  for (const auto &frame : h.sent) {
+    if (!((long_ports >> frame.port) & 1)) continue;
+    frames[frame.port]++;
+    env.check.check(frame.bytes.size() == LongFrameLength, "port %d frame of %zu bytes", frame.port,
+                    frame.bytes.size());
+  }
+  for (unsigned n = 0; n < 8; n++)
+    if ((long_ports >> n) & 1)
+      env.check.check(read_counter(h, KLT_CNT_FE(n, KLT_CNT_FE_FRAME)) == frames[n] && frames[n] > 0,
+                      "port %u frame counter %u, sent %llu", n, read_counter(h, KLT_CNT_FE(n, KLT_CNT_FE_FRAME)),
+                      (unsigned long long)frames[n]);
+  return frames;
+}
+
+void test_long_frame(Env &env, const std::string &case_name, u8 long_ports, u64 min_frames) {
+  TrafficOptions options;
+  options.tune = [=](Env &e) { long_frame_config(e, long_ports); };
   options.during = [](Env &e) {
     std::printf("traffic starts in cycle %llu\n", (unsigned long long)e.traffic_start);
   };
   options.extra = [=](Env &e, std::vector<HostRecord> &host) {
     Harness &h = *e.h;
-
-    // the stimulus as intended
-    u64 long_frames = 0;
-    for (const auto &frame : h.sent) {
-      if (frame.port != 0) continue;
-      long_frames++;
-      e.check.check(frame.bytes.size() == FrameLength, "port 0 frame of %zu bytes", frame.bytes.size());
+    auto frames = long_frames_sent(e, long_ports);
+    for (unsigned n = 0; n < 8; n++) {
+      if (!((long_ports >> n) & 1)) continue;
+      e.check.check(frames[n] >= min_frames, "%llu long frames sent on port %u", (unsigned long long)frames[n], n);
+      u32 messages = read_counter(h, KLT_CNT_PARSER(n, KLT_CNT_PARSER_MESSAGES));
+      e.check.check(messages == PerLongFrame * frames[n], "port %u messages %u, expected %llu", n, messages,
+                    (unsigned long long)(PerLongFrame * frames[n]));
     }
-    e.check.check(long_frames >= 20, "%llu long frames sent", (unsigned long long)long_frames);
-    e.check.check(read_counter(h, KLT_CNT_FE(0, KLT_CNT_FE_FRAME)) == long_frames, "port 0 frame counter");
-    e.check.check(read_counter(h, KLT_CNT_PARSER(0, KLT_CNT_PARSER_MESSAGES)) == PerFrame * long_frames,
-                  "port 0 messages %u, expected %llu", read_counter(h, KLT_CNT_PARSER(0, KLT_CNT_PARSER_MESSAGES)),
-                  (unsigned long long)(PerFrame * long_frames));
 
     // nothing late and nothing lost
     e.check.check(read_counter(h, KLT_CNT_MERGER_LATE) == 0, "late events: %u", read_counter(h, KLT_CNT_MERGER_LATE));
@@ -862,19 +1064,74 @@ void test_long_frame(Env &env) {
     e.check.check(h.read32(KLT_RING_PRODUCER(KLT_RING_RECORDS)) < (1u << RingSizeLog2[KLT_RING_RECORDS]),
                   "record ring wrapped");
 
-    // every update of the long frames exported, and A/B pairs closed by port 1
-    u64 port0 = 0, measured = 0;
+    // every update of the long frames exported, and A/B pairs closed against them
+    std::array<u64, 8> exported{};
+    u64 measured = 0;
     for (const HostRecord &r : host) {
-      if (r.port == 0) port0 += r.kind == kltm::KindUpdate && r.rule == CompactRule;
-      if (r.port == 1 && r.outcome == kltm::OutMeasured && r.stream == StreamAb) measured++;
+      if (r.kind == kltm::KindUpdate && (r.rule == CompactRuleA || r.rule == CompactRuleB)) exported[r.port]++;
+      if (r.outcome == kltm::OutMeasured && r.stream == StreamAb) measured++;
     }
-    e.check.check(port0 == PerFrame * long_frames, "%llu port 0 update records, expected %llu",
-                  (unsigned long long)port0, (unsigned long long)(PerFrame * long_frames));
+    for (unsigned n = 0; n < 8; n++)
+      if ((long_ports >> n) & 1)
+        e.check.check(exported[n] == PerLongFrame * frames[n], "%llu port %u update records, expected %llu",
+                      (unsigned long long)exported[n], n, (unsigned long long)(PerLongFrame * frames[n]));
     e.check.check(measured > 0, "no A/B measurement against the long frames");
-    std::printf("long frames: %llu of %u messages, %zu records, %llu A/B measurements on port 1\n",
-                (unsigned long long)long_frames, PerFrame, host.size(), (unsigned long long)measured);
+    std::printf("long frames on ports 0x%02x: %zu records, %llu A/B measurements\n", long_ports, host.size(),
+                (unsigned long long)measured);
   };
-  traffic_test(env, "long_frame", options);
+  traffic_test(env, case_name, options);
+}
+
+// back-to-back long frames on every port: more events than the merger can release
+void test_long_overload(Env &env) {
+  Harness &h = *env.h;
+  Checker &c = env.check;
+  long_frame_config(env, 0xFF);
+  bring_up(env);
+  probe_log.clear();
+  load_case(h, "long_overload", env.test, env.seed, env.traffic_start);
+  drain(env);
+  run_model(env);
+  auto frames = long_frames_sent(env, 0xFF);
+
+  std::vector<HostRecord> host;
+  for (const Beat &beat : read_ring(h, KLT_RING_RECORDS)) host.push_back(decode_record(beat));
+  c.check(read_counter(h, KLT_CNT_EXPORT_DROP(0)) == 0, "record ring drops");
+  c.check(read_counter(h, KLT_CNT_MERGER_LATE) == 0, "late events: %u", read_counter(h, KLT_CNT_MERGER_LATE));
+
+  // per port: records in wire order, drops only at the event FIFO, every message accounted for
+  std::array<std::vector<u64>, 8> expected_seq;
+  for (const auto &event : env.model.events) expected_seq[event.port].push_back(event.seq);
+  std::array<std::vector<u64>, 8> seen_seq;
+  for (const HostRecord &r : host) seen_seq[r.port].push_back(r.ident);
+  u64 dropped_total = 0;
+  for (unsigned n = 0; n < 8; n++) {
+    size_t at = 0;
+    bool ordered = true;
+    for (u64 seq : seen_seq[n]) {
+      while (at < expected_seq[n].size() && expected_seq[n][at] != seq) at++;
+      if (at == expected_seq[n].size()) ordered = false;
+      else at++;
+    }
+    c.check(ordered, "port %u records are not the sent messages in order", n);
+
+    u64 sent = PerLongFrame * frames[n];
+    u64 written = read_counter(h, KLT_CNT_PARSER(n, KLT_CNT_PARSER_MESSAGES));
+    u64 drops = read_counter(h, KLT_CNT_PARSER(n, KLT_CNT_PARSER_FIFO_DROP));
+    c.check(seen_seq[n].size() == written, "port %u: %zu records, %llu events written", n, seen_seq[n].size(),
+            (unsigned long long)written);
+
+    // a drop counts one event, or one whole frame dropped on arrival
+    u64 lost = sent - std::min(sent, written);
+    bool accounted = written <= sent && lost >= drops && (lost - drops) % (PerLongFrame - 1) == 0 &&
+                     (lost - drops) / (PerLongFrame - 1) <= drops;
+    c.check(accounted, "port %u: %llu messages sent, %llu written, %llu drops counted", n, (unsigned long long)sent,
+            (unsigned long long)written, (unsigned long long)drops);
+    dropped_total += drops;
+    std::printf("port %u: %llu messages sent, %llu written, %llu drops counted\n", n, (unsigned long long)sent,
+                (unsigned long long)written, (unsigned long long)drops);
+  }
+  c.check(dropped_total > 0, "no drop counted under overload");
 }
 
 // every measurement counted once, in the interval of its key
@@ -947,6 +1204,56 @@ void test_apply(Env &env) {
   traffic_test(env, "apply", options);
 }
 
+// rule 2 changes at a boundary while its session holds a cut order
+void test_tcp_apply(Env &env) {
+  constexpr unsigned NewStream = 5;
+  TrafficOptions options;
+  options.absolute = true;
+  options.settle = 40000;
+  options.tune = [](Env &e) { e.cfg.interval_len = 700000; };
+  options.during = [](Env &e) {
+    Harness &h = *e.h;
+    kltm::Config next = e.cfg;
+    next.rules[2].action.stream_a = NewStream;
+    write_rule(h, 2, next.rules[2]);
+    h.write32(KLT_CTRL, KLT_CTRL_APPLY);
+    e.model.apply_requested = true;
+    e.model.apply_cycle = h.write_log.back().cycle + 2;
+    e.model.applied = next;
+  };
+  options.extra = [](Env &e, std::vector<HostRecord> &host) {
+    const kltm::Model &m = e.model;
+    if (!e.check.check(!m.boundary_keys.empty(), "no boundary")) return;
+
+    // the segment that completes the carry starts a few cycles before the boundary
+    u64 boundary_key = m.boundary_keys.front();
+    for (const auto &frame : e.h->sent) {
+      u64 key = 2 * (frame.cycle - m.cycle0) + frame.lane4;
+      if (frame.port == 2 && key < boundary_key && key + 40 > boundary_key)
+        std::printf("segment before the boundary: key %llu, boundary key %llu\n", (unsigned long long)key,
+                    (unsigned long long)boundary_key);
+    }
+
+    std::vector<const HostRecord *> orders;
+    for (const HostRecord &r : host)
+      if (r.kind == kltm::KindOrder) orders.push_back(&r);
+    e.check.check(orders.size() == 6, "%zu order records, expected 6", orders.size());
+    for (size_t n = 0; n < orders.size() && n < 6; n++) {
+      const HostRecord &r = *orders[n];
+      unsigned stream = n < 3 ? StreamTickToTrade : NewStream;
+      e.check.check(r.ident == 500 + n && r.outcome == kltm::OutMeasured && r.stream == stream &&
+                        r.interval == (n < 3 ? 0u : 1u),
+                    "order %zu: ident %llu %s stream %u interval %u, expected ident %zu stream %u", n,
+                    (unsigned long long)r.ident, kltm::outcome_name(r.outcome), r.stream, r.interval, 500 + n,
+                    stream);
+    }
+    Harness &h = *e.h;
+    e.check.check(read_counter(h, KLT_CNT_PARSER(2, KLT_CNT_PARSER_FRAMING_ERR)) == 0, "framing errors on port 2");
+    e.check.check(read_counter(h, KLT_CNT_PARSER(2, KLT_CNT_PARSER_TCP_CARRY_DROP)) == 0, "carry dropped on port 2");
+  };
+  traffic_test(env, "tcp_apply", options);
+}
+
 // a static correction on line A reverses the order of arrival
 void test_ab_lead(Env &env) {
   TrafficOptions options;
@@ -976,6 +1283,61 @@ void test_aging(Env &env) {
                     "aging record %zu: %s %s", i, kltm::kind_name(host[i].kind), kltm::outcome_name(host[i].outcome));
   };
   traffic_test(env, "aging", options);
+}
+
+// lookups at ages 4, 5 and 6 against limits of 5, decided by the event's key
+void test_age_limit(Env &env) {
+  TrafficOptions options;
+  options.absolute = true;
+  options.tune = [](Env &e) {
+    e.cfg.feed_age_limit = 5;
+    e.cfg.order_age_limit = 5;
+  };
+  options.extra = [](Env &e, std::vector<HostRecord> &host) {
+    const kltm::Model &m = e.model;
+    auto find_event = [&](int kind, u64 seq, u64 order_id) -> const kltm::Event * {
+      for (const auto &event : m.events)
+        if (event.kind == kind && (kind == kltm::KindUpdate ? event.seq == seq : event.order_id == order_id))
+          return &event;
+      return nullptr;
+    };
+    auto find_record = [&](int kind, u64 ident) -> const HostRecord * {
+      for (const HostRecord &r : host)
+        if ((int)r.kind == kind && r.ident == ident) return &r;
+      return nullptr;
+    };
+    for (unsigned n = 0; n < 3; n++) {
+      unsigned age = 4 + n;
+      bool live = age <= 5;
+
+      // feed store: the order citing update 11 + n
+      const kltm::Event *update = find_event(kltm::KindUpdate, 11 + n, 0);
+      const kltm::Event *order = find_event(kltm::KindOrder, 0, 101 + n);
+      const HostRecord *cite = find_record(kltm::KindOrder, 101 + n);
+      if (e.check.check(update && order && cite, "feed case %u: event or record missing", age)) {
+        unsigned seen_age = (unsigned)(((order->key >> 10) - (update->key >> 10)) & 0x3FFFFF);
+        e.check.check(seen_age == age, "feed case: stimulus gives age %u, intended %u", seen_age, age);
+        e.check.check(cite->outcome == (live ? kltm::OutMeasured : kltm::OutExpired),
+                      "feed store at age %u of 5: %s", age, kltm::outcome_name(cite->outcome));
+        std::printf("feed store, age %u, key %llu columns into its unit: %s\n", age,
+                    (unsigned long long)(order->key & 1023), kltm::outcome_name(cite->outcome));
+      }
+
+      // order table: the ack of order 201 + n
+      const kltm::Event *stored = find_event(kltm::KindOrder, 0, 201 + n);
+      const kltm::Event *ack = find_event(kltm::KindAck, 0, 201 + n);
+      const HostRecord *lookup = find_record(kltm::KindAck, 201 + n);
+      if (e.check.check(stored && ack && lookup, "order case %u: event or record missing", age)) {
+        unsigned seen_age = (unsigned)(((ack->key >> 10) - (stored->key >> 10)) & 0x3FFFFF);
+        e.check.check(seen_age == age, "order case: stimulus gives age %u, intended %u", seen_age, age);
+        e.check.check(lookup->outcome == (live ? kltm::OutMeasured : kltm::OutExpired),
+                      "order table at age %u of 5: %s", age, kltm::outcome_name(lookup->outcome));
+        std::printf("order table, age %u, key %llu columns into its unit: %s\n", age,
+                    (unsigned long long)(ack->key & 1023), kltm::outcome_name(lookup->outcome));
+      }
+    }
+  };
+  traffic_test(env, "age_limit", options);
 }
 
 // pps capture: the time of the cycle that samples the rising edge
@@ -1041,20 +1403,38 @@ void test_reset_traffic(Env &env) {
   check_invariants(env, host);
 }
 
-void test_random(Env &env, bool errors) {
+void random_setup(Env &env, TrafficOptions &options) {
   Harness &h = *env.h;
   h.memory.aw_ready_prob = 0.6;
   h.memory.w_ready_prob = 0.7;
   h.memory.b_latency_min = 1;
   h.memory.b_latency_max = 250;
+  options.absolute = true;
+  options.settle = 40000;
+  options.tune = [](Env &e) { e.cfg.interval_len = 700000; };
+  options.markers = true;
+
+  // snapshots meet a slow memory here, and the model predicts no truncation
+  options.during = [](Env &e) { e.h->write32(KLT_EXPORT_SNAP_TIMEOUT, 1u << 20); };
+}
+
+void test_random(Env &env, bool errors) {
+  TrafficOptions options;
+  random_setup(env, options);
   if (!errors) {
-    traffic_test(env, "random");
+    traffic_test(env, "random", options);
     return;
   }
+  Harness &h = *env.h;
   h.memory.error_on_burst = 5 + (long)(env.seed % 7);
+  options.tune(env);
   bring_up(env);
-  load_case(h, "random", env.test, env.seed, env.traffic_start);
+  probe_log.clear();
+  load_case(h, "random", env.test, env.seed, env.model.cycle0);
+  options.during(env);
   h.write32(KLT_IRQ_ENABLE, KLT_IRQ_RING_ERROR(0) | KLT_IRQ_RING_ERROR(1) | KLT_IRQ_RING_ERROR(2));
+  drain(env);
+  h.run(options.settle);
   drain(env);
   run_model(env);
   u32 status = h.read32(KLT_RING_STATUS(KLT_RING_RECORDS));
@@ -1077,6 +1457,14 @@ void test_random(Env &env, bool errors) {
                         got.ts == (u64)expected[i]->ts,
                     "record %zu before the stop differs", i);
   }
+
+  // snapshots and markers go on through their own ring
+  std::vector<ScanRow> rows;
+  u64 marker_checks = 0, marker_misses = 0;
+  compare_snapshots(env, rows, marker_checks, marker_misses);
+  std::printf("marker misses: %llu of %llu interval ends\n", (unsigned long long)marker_misses,
+              (unsigned long long)marker_checks);
+  check_markers(env, marker_checks, marker_misses);
 }
 
 }  // namespace
@@ -1088,6 +1476,7 @@ int main(int argc, char **argv) {
   env.test = plusarg("test", "regs");
   env.seed = std::stoull(plusarg("case_seed", plusarg("seed", "1").c_str()));
   env.h.reset(new Harness(&env.context, env.check, env.seed));
+  probe_log.harness = env.h.get();
   env.cfg = lab_config();
   std::printf("test %s seed %llu\n", env.test.c_str(), (unsigned long long)env.seed);
 
@@ -1113,11 +1502,17 @@ int main(int argc, char **argv) {
       {"negative_step", [&] { test_negative_step(env); }},
       {"order_before_b", [&] { test_order_before_b(env); }},
       {"full_load", [&] { test_full_load(env); }},
-      {"long_frame", [&] { test_long_frame(env); }},
+      {"conv_load", [&] { test_conv_load(env); }},
+      {"long_frame", [&] { test_long_frame(env, "long_frame", 0x01, 20); }},
+      {"long_frame2", [&] { test_long_frame(env, "long_frame2", 0x05, 20); }},
+      {"long_frame8", [&] { test_long_frame(env, "long_frame8", 0xFF, 12); }},
+      {"long_overload", [&] { test_long_overload(env); }},
       {"swap_inflight", [&] { test_swap(env, "swap_inflight", 1); }},
       {"apply", [&] { test_apply(env); }},
+      {"tcp_apply", [&] { test_tcp_apply(env); }},
       {"ab_lead", [&] { test_ab_lead(env); }},
       {"aging", [&] { test_aging(env); }},
+      {"age_limit", [&] { test_age_limit(env); }},
       {"pps", [&] { test_pps(env); }},
       {"tcp_back_to_back", [&] { traffic_test(env, "tcp_back_to_back"); }},
       {"swap_load", [&] { test_swap(env, "swap_load", 2); }},
