@@ -40,6 +40,11 @@ harness contains these components.
    * - Ring reader
      - reads every entry below ``RING_PRODUCER`` of the record, snapshot and
        alarm rings and decodes them with the layouts of the export section.
+   * - Latency probe
+     - a module bound into ``klt_top`` that reports to the harness, by merger
+       index, the cycle of every ``HupdUpdate`` item of the histogram engine,
+       and the cycle of every ``alarm_set`` pulse of the tracker. It reads no
+       state of a unit and drives nothing.
 
 Stimulus is written by ``dv/stim/klt_stim.py`` (scapy) into
 ``dv/tests/cases/`` when a test starts. A pcap packet's time is the earliest
@@ -131,6 +136,19 @@ Checks
      - per-port timestamps in the records never decrease between steps, no
        order is recorded twice, and the snapshot counts equal the binned
        records of each interval.
+   * - markers
+     - in the random runs, the tracked marker of a stream and percentile with
+       samples is within one bin of the scan's bin at 99% or more of the
+       interval ends of the run, and a run without an interval end fails. Each
+       miss is printed with its interval, stream, percentile, marker bin and
+       scan bin.
+   * - measurement latency
+     - for every binned measurement, from the cycle of the last byte of its
+       closing message at the port to its alarm decision, two cycles after its
+       ``HupdUpdate`` (tracker section). The limit is 96 cycles. Every model
+       measurement must have exactly one update, and every model alarm an
+       ``alarm_set`` pulse three cycles after its update. The test prints the
+       distribution in cycles.
 
 Tests
 -----
@@ -189,6 +207,13 @@ Tests
    * - ``top_aging``
      - age limits of 5 units (6.55 us): an order and an ack that find dead
        entries are expired, a B copy after the limit is a new first arrival
+   * - ``top_age_limit``
+     - age limits of 5 units, with lookups at ages 4, 5 and 6 computed from
+       the keys of the two events, in the feed store (an order citing an
+       update) and in the order table (an ack). The lookups at age 5 have keys
+       50 columns before the end of their unit and those at age 6 keys 52
+       columns into theirs. The test checks the ages from the model's keys,
+       then measured, measured and expired in both tables.
    * - ``top_swap_inflight``
      - 700 us intervals, A/B pairs with equal differences every 40 ns
        straddling the first boundary: every measurement is counted once in the
@@ -203,28 +228,54 @@ Tests
        boundaries: exact histograms of every interval and the NumPy check
    * - ``top_full_load``
      - eight ports of back-to-back 64-byte frames with write responses after
-       250 cycles: nothing dropped, and the delay from the last byte of the
-       message named by the first alarm record (the 3,000th A/B sample) to
-       ``irq_o``, which must be at most 98 cycles (96 plus the status and
-       interrupt registers)
+       250 cycles and alarms on the A/B stream at the 3,000th, 5,000th and
+       5,990th sample: nothing dropped, the delay from the last byte of the
+       message named by the first alarm record to ``irq_o`` at most 98 cycles
+       (96 plus the status and interrupt registers), and the measurement
+       latency of all 6,000 measurements, the three alarms among them
+   * - ``top_conv_load``
+     - the traffic of ``top_full_load`` with a ``CONV_REQ`` for p1 of the A/B
+       stream in mid-traffic and a second request while ``BUSY`` is set. The
+       answer must match the model's interpolated percentile within 0.1% for
+       the histogram as it stood in some cycle between the request and the
+       answer, and the second request must be ignored.
    * - ``top_long_frame``
      - 24 frames of 1,522 bytes (one VLAN tag, FCS included) on port 0, each
        holding 245 six-byte updates after a 2-byte count, one every 2,000
        cycles, while ports 1 to 7 carry back-to-back 64-byte frames: no late
        event, no skew exclusion, no event FIFO, histogram or record drop, and
        every record and counter as in the model
+   * - ``top_long_frame2``
+     - as ``top_long_frame`` with 20 long frames each on ports 0 and 2
+       (channels 0 and 1), one every 4,000 cycles per port, and full load on
+       the other six ports
+   * - ``top_long_frame8``
+     - 12 long frames on every port, A and B copies of four channels, each
+       port one frame every 4,000 cycles and the ports 250 cycles apart
+       (about half an event per cycle in all)
+   * - ``top_long_overload``
+     - six back-to-back long frames on every port, about ten events per cycle.
+       No assertion and no late event. The records of each port are its sent
+       messages in order with some left out, every record of a written event
+       is exported, and each message sent is either written or covered by the
+       port's ``fifo_drop`` count (one per event, or one per frame dropped on
+       arrival).
    * - ``top_reset_traffic``
      - reset in mid-traffic with the host memory reset alongside, an access in
        the first cycle after it, then new traffic compared in full
    * - ``top_random``
-     - random feed and order traffic with frame errors, AXI ready probability
-       0.6 and 0.7 and write responses after 1 to 250 cycles
+     - random feed and order traffic with frame errors in three bursts at
+       100 us, 600 us and 1,300 us of time base time, with 700 us intervals,
+       AXI ready probability 0.6 and 0.7, write responses after 1 to 250
+       cycles and a snapshot timeout of 2^20 cycles: every check above,
+       the markers included, over two interval ends
    * - ``top_random_seed2``, ``top_random_seed3``
      - as ``top_random`` with other stimulus seeds (``+case_seed``)
    * - ``top_random_errors``
      - as ``top_random`` with a SLVERR on one record burst: the ring stops
-       with the error status and interrupt, and the records before it are
-       correct
+       with the error status and interrupt, the records before it are
+       correct, and the snapshots and markers are checked as in
+       ``top_random``
 
 Cover points
 ------------
