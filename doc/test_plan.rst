@@ -88,6 +88,14 @@ outcome of the tables section, exact bins, per-interval histograms and
 statistics, the exact scan, the converted values, the threshold alarms and the
 counters.
 
+A TCP rule that changes at an applying boundary keeps its state for frames
+with keys before the boundary key, and frames at or after it start from a new
+state, as the flow table section gives for the outgoing and the new
+generation. Table ages are taken from the event's key, as the tables section
+gives. The model does not model event drops, so a test that overloads the
+block checks the accounting of its drops instead of a record-by-record
+comparison.
+
 Only one constant is taken from the block: the cycle in which the time base
 leaves reset, found from a ``TB_TIME``/``TB_TAP`` read at start-up, because the
 depth of the reset synchronizer is not specified. It must lie within four
@@ -223,6 +231,15 @@ Tests
        copies and applied at the first boundary: records before the boundary
        key use the old streams, later ones the new, and each snapshot uses its
        interval's percentiles
+   * - ``top_tcp_apply``
+     - 700 us intervals, with the order rule's stream changed at the first
+       boundary while its session holds a cut order. The segment that
+       completes it starts a few cycles before the boundary, so it is parsed
+       with the outgoing rule set and must see the committed TCP state with
+       the carry. Later segments use the new generation, which starts without
+       state. All six orders are measured, the first three in stream 2 and
+       interval 0 and the last three in stream 5 and interval 1, with no
+       framing error and no carry dropped.
    * - ``top_swap_load``
      - 700 us intervals, full-load bursts on all ports across two
        boundaries: exact histograms of every interval and the NumPy check
@@ -294,7 +311,15 @@ Cover points
    * - dead entries in both tables
      - ``top_aging``
    * - shadow apply at a boundary
-     - ``top_apply``
+     - ``top_apply``, ``top_tcp_apply``
+   * - carried TCP message across a rule change
+     - ``top_tcp_apply``
+   * - table lookups one unit below, at and above the age limit
+     - ``top_age_limit``
+   * - event FIFO drops under overload
+     - ``top_long_overload``
+   * - host conversion request, and one while busy
+     - ``top_conv_load``
    * - A win, B win, B-leads stream
      - ``top_feed_mix``
    * - seq-only event (unmapped type on a feed rule)
@@ -307,7 +332,7 @@ Cover points
      - every test at the 12-byte gap
    * - interval swap, snapshot, NumPy check
      - ``top_swap_inflight``, ``top_swap_load``
-   * - alarm record and interrupt
+   * - alarm record and interrupt, alarm late in a full-load run
      - ``top_full_load``
    * - power-of-two latency
      - ``top_pow2``
