@@ -264,19 +264,17 @@ Tests
        every record and counter as in the model
    * - ``top_long_frame2``
      - as ``top_long_frame`` with 20 long frames each on ports 0 and 2
-       (channels 0 and 1), one every 4,000 cycles per port, and full load on
-       the other six ports
+       (channels 0 and 1), one every 4,000 cycles per port and 2,000 cycles
+       apart between the ports, and full load on the other six ports
    * - ``top_long_frame8``
-     - 12 long frames on every port, A and B copies of four channels, each
-       port one frame every 4,000 cycles and the ports 250 cycles apart
-       (about half an event per cycle in all)
+     - full load on every port, with 24 long frames 2,000 cycles apart taking
+       the ports in turn (ports 2j and 2j + 1 carry the same updates as
+       lines A and B), with the checks of ``top_long_frame``
    * - ``top_long_overload``
-     - six back-to-back long frames on every port, about ten events per cycle.
-       No assertion and no late event. The records of each port are its sent
-       messages in order with some left out, every record of a written event
-       is exported, and each message sent is either written or covered by the
-       port's ``fifo_drop`` count (one per event, or one per frame dropped on
-       arrival).
+     - six back-to-back long frames on every port, about ten events per cycle
+   * - ``top_long_overload2``
+     - 12 long frames on each of ports 0 and 2, one every 600 cycles, with
+       full load on the others
    * - ``top_reset_traffic``
      - reset in mid-traffic with the host memory reset alongside, an access in
        the first cycle after it, then new traffic compared in full
@@ -284,7 +282,7 @@ Tests
      - random feed and order traffic with frame errors in three bursts at
        100 us, 600 us and 1,300 us of time base time, with 700 us intervals,
        AXI ready probability 0.6 and 0.7, write responses after 1 to 250
-       cycles and a snapshot timeout of 2^20 cycles: every check above,
+       cycles and a snapshot timeout of 2^17 cycles: every check above,
        the markers included, over two interval ends
    * - ``top_random_seed2``, ``top_random_seed3``
      - as ``top_random`` with other stimulus seeds (``+case_seed``)
@@ -293,6 +291,24 @@ Tests
        with the error status and interrupt, the records before it are
        correct, and the snapshots and markers are checked as in
        ``top_random``
+
+Long frames
+-----------
+
+The long-frame tests follow the envelope of the merger section. One
+1,522-byte frame of six-byte messages is taken at a time on any port, and the
+next one once 1,600 cycles have passed since the key of the previous one.
+Inside the envelope (``top_long_frame``, ``top_long_frame2`` and
+``top_long_frame8``) every record, counter and snapshot must match the model,
+with no late event, no skew exclusion and no drop.
+
+Beyond it (``top_long_overload`` and ``top_long_overload2``) the model does
+not predict which events are dropped, so the tests check instead that no
+assertion fires, that no event is late and no port is left out, that the
+records of each port are its sent messages in wire order with some left out,
+and that every message sent is either released as a record or covered by the
+port's FIFO drops counter. A count in that counter stands for one event, or
+for a frame dropped whole on arrival with all its messages.
 
 Cover points
 ------------

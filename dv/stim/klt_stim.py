@@ -264,7 +264,7 @@ def case_tcp_gap(case):
     case.add(2, 4000, session.send("out"))
 
 
-def full_load_frames(case, ports, per_port, start_ns=0, channels=4, seq_base=1):
+def full_load_frames(case, ports, per_port, start_ns=0, channels=4, seq_base=1, spacing_ns=0.0):
     """Back-to-back 64-byte frames with one update each, A/B copies on port pairs."""
     template = {}
     for port in ports:
@@ -278,7 +278,7 @@ def full_load_frames(case, ports, per_port, start_ns=0, channels=4, seq_base=1):
             seq = seq_base + index
             message = update_msg(channel, seq)
             frame[42:42 + len(message)] = message
-            case.add(port, start_ns, bytes(frame))
+            case.add(port, start_ns + index * spacing_ns, bytes(frame))
 
 
 def case_full_load(case):
@@ -319,15 +319,25 @@ def case_long_frame2(case):
 
 
 def case_long_frame8(case):
-    # long frames on every port, A and B copies of four channels, ports staggered
-    # so that the eight together carry about half an event per cycle
-    for port in range(8):
+    # full load on every port, and a long frame every 2,000 cycles taking the
+    # ports in turn, so that each port carries one every 16,000 cycles. Ports
+    # 2j and 2j + 1 carry the same updates as lines A and B.
+    full_load_frames(case, list(range(8)), 4600, spacing_ns=26.88)
+    for n in range(24):
+        port = n % 8
         line = "A" if port % 2 == 0 else "B"
-        channel = port // 2
+        first = 30000 + 245 * (n // 8)
+        start = 1000 + 5120 * n + case.rng.randrange(0, 100)
+        case.add(port, start, long_frame(line, port // 2, first))
+
+
+def case_long_overload2(case):
+    # long frames every 600 cycles on ports 0 and 2, full load on the others
+    full_load_frames(case, [1, 3, 4, 5, 6, 7], 2000)
+    for port in (0, 2):
         seq = 1
         for n in range(12):
-            start = 1000 + 10240 * n + 640 * port + case.rng.randrange(0, 100)
-            case.add(port, start, long_frame(line, channel, seq))
+            case.add(port, 1000 + 1536 * n, long_frame("A", port // 2, seq))
             seq += 245
 
 

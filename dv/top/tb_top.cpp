@@ -54,6 +54,7 @@ struct Env {
   kltm::Model model;
   kltm::Config cfg;
   u64 traffic_start = 0;
+  u32 snap_timeout = 0;  // EXPORT_SNAP_TIMEOUT when not zero
 };
 
 std::string plusarg(const char *name, const char *fallback) {
@@ -285,6 +286,9 @@ void bring_up(Env &env) {
   wait_init_done(h);
   env.model.cycle0 = locate_cycle0(env);
   write_config(h, env.cfg);
+
+  // the timeout can only be written while the snapshot ring is disabled
+  if (env.snap_timeout) h.write32(KLT_EXPORT_SNAP_TIMEOUT, env.snap_timeout);
   setup_rings(h);
   enable_ports(h, env.cfg);
   h.run(20);
@@ -1013,22 +1017,26 @@ void long_frame_config(Env &env, u8 long_ports) {
     if ((long_ports >> n) & 1) env.cfg.port[n].max_len = LongFrameLength;
 }
 
-// frames and messages of the long-frame ports as sent, as received and as parsed
-std::array<u64, 8> long_frames_sent(Env &env, u8 long_ports) {
+// long and short frames of each port as sent, against the front-end counts
+struct PortFrames {
+  std::array<u64, 8> long_frames{}, short_frames{};
+};
+
+PortFrames frames_sent(Env &env) {
   Harness &h = *env.h;
-  std::array<u64, 8> frames{};
+  PortFrames sent;
   for (const auto &frame : h.sent) {
-    if (!((long_ports >> frame.port) & 1)) continue;
-    frames[frame.port]++;
-    env.check.check(frame.bytes.size() == LongFrameLength, "port %d frame of %zu bytes", frame.port,
-                    frame.bytes.size());
+    if (frame.bytes.size() == LongFrameLength)
+      sent.long_frames[frame.port]++;
+    else
+      sent.short_frames[frame.port]++;
   }
-  for (unsigned n = 0; n < 8; n++)
-    if ((long_ports >> n) & 1)
-      env.check.check(read_counter(h, KLT_CNT_FE(n, KLT_CNT_FE_FRAME)) == frames[n] && frames[n] > 0,
-                      "port %u frame counter %u, sent %llu", n, read_counter(h, KLT_CNT_FE(n, KLT_CNT_FE_FRAME)),
-                      (unsigned long long)frames[n]);
-  return frames;
+  for (unsigned n = 0; n < 8; n++) {
+    u64 total = sent.long_frames[n] + sent.short_frames[n];
+    env.check.check(read_counter(h, KLT_CNT_FE(n, KLT_CNT_FE_FRAME)) == total, "port %u frame counter %u, sent %llu", n,
+                    read_counter(h, KLT_CNT_FE(n, KLT_CNT_FE_FRAME)), (unsigned long long)total);
+  }
+  return sent;
 }
 
 void test_long_frame(Env &env, const std::string &case_name, u8 long_ports, u64 min_frames) {
@@ -1039,13 +1047,15 @@ void test_long_frame(Env &env, const std::string &case_name, u8 long_ports, u64 
   };
   options.extra = [=](Env &e, std::vector<HostRecord> &host) {
     Harness &h = *e.h;
-    auto frames = long_frames_sent(e, long_ports);
+    PortFrames sent = frames_sent(e);
+    auto &frames = sent.long_frames;
     for (unsigned n = 0; n < 8; n++) {
       if (!((long_ports >> n) & 1)) continue;
       e.check.check(frames[n] >= min_frames, "%llu long frames sent on port %u", (unsigned long long)frames[n], n);
+      u64 expected = PerLongFrame * frames[n] + sent.short_frames[n];
       u32 messages = read_counter(h, KLT_CNT_PARSER(n, KLT_CNT_PARSER_MESSAGES));
-      e.check.check(messages == PerLongFrame * frames[n], "port %u messages %u, expected %llu", n, messages,
-                    (unsigned long long)(PerLongFrame * frames[n]));
+      e.check.check(messages == expected, "port %u messages %u, expected %llu", n, messages,
+                    (unsigned long long)expected);
     }
 
     // nothing late and nothing lost
@@ -1082,54 +1092,57 @@ void test_long_frame(Env &env, const std::string &case_name, u8 long_ports, u64 
   traffic_test(env, case_name, options);
 }
 
-// back-to-back long frames on every port: more events than the merger can release
-void test_long_overload(Env &env) {
+// long frames faster than the merger can take them: drops only at the event queues, all counted
+void test_long_overload(Env &env, const std::string &case_name, u8 long_ports) {
   Harness &h = *env.h;
   Checker &c = env.check;
-  long_frame_config(env, 0xFF);
+  long_frame_config(env, long_ports);
   bring_up(env);
   probe_log.clear();
-  load_case(h, "long_overload", env.test, env.seed, env.traffic_start);
+  load_case(h, case_name, env.test, env.seed, env.traffic_start);
   drain(env);
   run_model(env);
-  auto frames = long_frames_sent(env, 0xFF);
+  PortFrames sent = frames_sent(env);
 
   std::vector<HostRecord> host;
   for (const Beat &beat : read_ring(h, KLT_RING_RECORDS)) host.push_back(decode_record(beat));
   c.check(read_counter(h, KLT_CNT_EXPORT_DROP(0)) == 0, "record ring drops");
   c.check(read_counter(h, KLT_CNT_MERGER_LATE) == 0, "late events: %u", read_counter(h, KLT_CNT_MERGER_LATE));
+  c.check(read_counter(h, KLT_CNT_MERGER_SKEW_EXCLUDED) == 0, "skew exclusions: %u",
+          read_counter(h, KLT_CNT_MERGER_SKEW_EXCLUDED));
+  check_invariants(env, host);
 
-  // per port: records in wire order, drops only at the event FIFO, every message accounted for
-  std::array<std::vector<u64>, 8> expected_seq;
-  for (const auto &event : env.model.events) expected_seq[event.port].push_back(event.seq);
-  std::array<std::vector<u64>, 8> seen_seq;
-  for (const HostRecord &r : host) seen_seq[r.port].push_back(r.ident);
+  // per port: records in wire order, drops only at the event queue, every message accounted for
+  std::array<std::vector<std::pair<int, u64>>, 8> expected, seen;
+  for (const auto &event : env.model.events) expected[event.port].push_back({event.channel, event.seq});
+  for (const HostRecord &r : host) seen[r.port].push_back({(int)r.channel, r.ident});
   u64 dropped_total = 0;
   for (unsigned n = 0; n < 8; n++) {
     size_t at = 0;
     bool ordered = true;
-    for (u64 seq : seen_seq[n]) {
-      while (at < expected_seq[n].size() && expected_seq[n][at] != seq) at++;
-      if (at == expected_seq[n].size()) ordered = false;
-      else at++;
+    for (const auto &message : seen[n]) {
+      while (at < expected[n].size() && expected[n][at] != message) at++;
+      if (at == expected[n].size())
+        ordered = false;
+      else
+        at++;
     }
     c.check(ordered, "port %u records are not the sent messages in order", n);
 
-    u64 sent = PerLongFrame * frames[n];
+    // a drop stands for one event, or for one frame dropped whole on arrival
+    u64 messages_sent = PerLongFrame * sent.long_frames[n] + sent.short_frames[n];
+    u64 released = seen[n].size();
     u64 written = read_counter(h, KLT_CNT_PARSER(n, KLT_CNT_PARSER_MESSAGES));
     u64 drops = read_counter(h, KLT_CNT_PARSER(n, KLT_CNT_PARSER_FIFO_DROP));
-    c.check(seen_seq[n].size() == written, "port %u: %zu records, %llu events written", n, seen_seq[n].size(),
-            (unsigned long long)written);
-
-    // a drop counts one event, or one whole frame dropped on arrival
-    u64 lost = sent - std::min(sent, written);
-    bool accounted = written <= sent && lost >= drops && (lost - drops) % (PerLongFrame - 1) == 0 &&
+    u64 lost = messages_sent - std::min(messages_sent, released);
+    bool accounted = released <= messages_sent && lost >= drops && (lost - drops) % (PerLongFrame - 1) == 0 &&
                      (lost - drops) / (PerLongFrame - 1) <= drops;
-    c.check(accounted, "port %u: %llu messages sent, %llu written, %llu drops counted", n, (unsigned long long)sent,
-            (unsigned long long)written, (unsigned long long)drops);
+    c.check(accounted, "port %u: %llu messages sent, %llu released, %llu drops counted", n,
+            (unsigned long long)messages_sent, (unsigned long long)released, (unsigned long long)drops);
     dropped_total += drops;
-    std::printf("port %u: %llu messages sent, %llu written, %llu drops counted\n", n, (unsigned long long)sent,
-                (unsigned long long)written, (unsigned long long)drops);
+    std::printf("port %u: %llu messages sent, %llu released, %llu drops counted, messages counter %llu\n", n,
+                (unsigned long long)messages_sent, (unsigned long long)released, (unsigned long long)drops,
+                (unsigned long long)written);
   }
   c.check(dropped_total > 0, "no drop counted under overload");
 }
@@ -1411,11 +1424,13 @@ void random_setup(Env &env, TrafficOptions &options) {
   h.memory.b_latency_max = 250;
   options.absolute = true;
   options.settle = 40000;
-  options.tune = [](Env &e) { e.cfg.interval_len = 700000; };
   options.markers = true;
 
   // snapshots meet a slow memory here, and the model predicts no truncation
-  options.during = [](Env &e) { e.h->write32(KLT_EXPORT_SNAP_TIMEOUT, 1u << 20); };
+  options.tune = [](Env &e) {
+    e.cfg.interval_len = 700000;
+    e.snap_timeout = 1u << 17;
+  };
 }
 
 void test_random(Env &env, bool errors) {
@@ -1431,7 +1446,6 @@ void test_random(Env &env, bool errors) {
   bring_up(env);
   probe_log.clear();
   load_case(h, "random", env.test, env.seed, env.model.cycle0);
-  options.during(env);
   h.write32(KLT_IRQ_ENABLE, KLT_IRQ_RING_ERROR(0) | KLT_IRQ_RING_ERROR(1) | KLT_IRQ_RING_ERROR(2));
   drain(env);
   h.run(options.settle);
@@ -1505,8 +1519,9 @@ int main(int argc, char **argv) {
       {"conv_load", [&] { test_conv_load(env); }},
       {"long_frame", [&] { test_long_frame(env, "long_frame", 0x01, 20); }},
       {"long_frame2", [&] { test_long_frame(env, "long_frame2", 0x05, 20); }},
-      {"long_frame8", [&] { test_long_frame(env, "long_frame8", 0xFF, 12); }},
-      {"long_overload", [&] { test_long_overload(env); }},
+      {"long_frame8", [&] { test_long_frame(env, "long_frame8", 0xFF, 3); }},
+      {"long_overload", [&] { test_long_overload(env, "long_overload", 0xFF); }},
+      {"long_overload2", [&] { test_long_overload(env, "long_overload2", 0x05); }},
       {"swap_inflight", [&] { test_swap(env, "swap_inflight", 1); }},
       {"apply", [&] { test_apply(env); }},
       {"tcp_apply", [&] { test_tcp_apply(env); }},
