@@ -92,7 +92,8 @@ A TCP rule that changes at an applying boundary keeps its state for frames
 with keys before the boundary key, and frames at or after it start from a new
 state, as the flow table section gives for the outgoing and the new
 generation. Table ages are taken from the event's key, as the tables section
-gives. The model does not model event drops, so a test that overloads the
+gives. A step never holds off a boundary, and only a new interval length waits
+for the time base's computation of the next boundary. The model does not model event drops, so a test that overloads the
 block checks the accounting of its drops instead of a record-by-record
 comparison.
 
@@ -210,6 +211,12 @@ Tests
      - a backward step of 50 us between an order and its ack: the ack is
        negative, counted and not binned, and the step count shows in the
        records
+   * - ``top_step_boundary``
+     - a step of +50 ns at 999,800 ns, so that the time reaches the 1 ms
+       boundary 54 cycles after the step becomes visible, with A/B pairs every
+       40 ns across the boundary. The boundary must come in the first cycle
+       whose time is at or past 1 ms, and every pair must be counted in the
+       interval of its key.
    * - ``top_order_before_b``
      - an order cites an update between its A and B copies
    * - ``top_aging``
@@ -354,6 +361,8 @@ Cover points
      - ``top_pow2``
    * - negative latency from a time-base step
      - ``top_negative_step``
+   * - step shortly before a boundary
+     - ``top_step_boundary``
    * - AXI backpressure, long write response, SLVERR
      - ``top_random``, ``top_random_errors``
    * - reset in mid-traffic, access in the first cycle after reset

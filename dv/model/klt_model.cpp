@@ -667,7 +667,8 @@ void Model::compute_boundaries(i64 end) {
       i128 whole = now(event.cycle) >> 16;
       next = (whole / current + 1) * current;
       have_next = true;
-      compare_from = event.cycle + 133;
+      // a step must not hold off a boundary, so only a new length waits for the remainder
+      compare_from = event.cycle + (event.step ? 0 : 133);
     } else {
       have_next = false;
     }

@@ -366,6 +366,16 @@ def case_swap_inflight(case):
         case.add(1, t + 512, feed_frame("B", update_msg(0, 50 + n)))
 
 
+def case_step_boundary(case):
+    # run from time base zero with a +50 ns step at 999,800 ns: A/B pairs every
+    # 40 ns across the 1 ms boundary, which the time reaches while the step's
+    # boundary computation is still running
+    for n in range(500):
+        t = 990_000 + n * 40
+        case.add(0, t, feed_frame("A", update_msg(0, 50 + n)))
+        case.add(1, t + 300, feed_frame("B", update_msg(0, 50 + n)))
+
+
 def case_pow2(case):
     # run with a 4 ns increment: a B copy k cycles after its A copy measures exactly 4k ns
     now = 2560

@@ -788,6 +788,45 @@ void test_negative_step(Env &env) {
   traffic_test(env, "negative_step", options);
 }
 
+void check_swap(Env &env, std::vector<HostRecord> &host, unsigned min_intervals);
+
+// a step that lands shortly before a boundary must not delay it
+void test_step_boundary(Env &env) {
+  TrafficOptions options;
+  options.absolute = true;
+  options.settle = 40000;
+  options.during = [](Env &e) {
+    arm_step(*e.h, (i128)999800 << 16, (i128)50 << 16);
+  };
+  options.extra = [](Env &e, std::vector<HostRecord> &host) {
+    check_swap(e, host, 1);
+    const kltm::Model &m = e.model;
+    if (!e.check.check(!m.steps.empty() && m.steps.front().fire && !m.boundary_cycles.empty(),
+                       "model has no step or no boundary"))
+      return;
+
+    // on time: the first cycle whose time is at or past 1 ms
+    i128 boundary = (i128)1000000 << 16;
+    kltm::i64 fired = m.boundary_cycles.front();
+    i128 time_at = m.now(fired);
+    kltm::i64 visible = (kltm::i64)m.steps.front().fire + kltm::TimeLag + 1;
+    std::printf("step visible in cycle %lld, boundary in cycle %lld, %lld cycles later\n", (long long)visible,
+                (long long)fired, (long long)(fired - visible));
+    e.check.check(fired - visible < 133, "the boundary comes %lld cycles after the step, not inside its computation",
+                  (long long)(fired - visible));
+    e.check.check(time_at >= boundary && m.now(fired - 1) < boundary, "model boundary not in the first cycle past 1 ms");
+
+    auto beats = read_ring(*e.h, KLT_RING_SNAPSHOTS);
+    if (!e.check.check(!beats.empty(), "no snapshot")) return;
+    i128 end_time = (i128)beats.front().field(144, 64);
+    e.check.check(end_time >= boundary && end_time < boundary + (((i128)m.cfg.incr >> 16) + 1),
+                  "interval 0 ends at %.3f ns, the first cycle past 1 ms is at %.3f ns", (double)end_time / 65536.0,
+                  (double)time_at / 65536.0);
+    e.check.check(e.h->read32(KLT_TB_STEP_COUNT) == 1, "step count %u", e.h->read32(KLT_TB_STEP_COUNT));
+  };
+  traffic_test(env, "step_boundary", options);
+}
+
 void test_order_before_b(Env &env) {
   TrafficOptions options;
   options.extra = [](Env &e, std::vector<HostRecord> &host) {
@@ -1514,6 +1553,7 @@ int main(int argc, char **argv) {
       {"pow2", [&] { test_pow2(env); }},
       {"seq_wrap", [&] { test_seq_wrap(env); }},
       {"negative_step", [&] { test_negative_step(env); }},
+      {"step_boundary", [&] { test_step_boundary(env); }},
       {"order_before_b", [&] { test_order_before_b(env); }},
       {"full_load", [&] { test_full_load(env); }},
       {"conv_load", [&] { test_conv_load(env); }},
