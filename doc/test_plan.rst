@@ -79,8 +79,8 @@ Model
 
 The model (``dv/model``) takes the frames as they went on the wire, with the
 cycle of each /S/, and the register writes. It computes the time base exactly
-(internal value in 2^-32 ns, increments and steps as written, boundaries with
-the spacing rule), the timestamp and key of every frame and message, the
+(internal value in 2^-32 ns, increments, steps and slews as written, an
+increment clamped to one unit, boundaries with the spacing rule), the timestamp and key of every frame and message, the
 front-end verdict, header parsing and rule matching, message extraction with
 TCP tracking (retransmission, gaps with resynchronization, carry), the merge
 by key with the boundary tokens, the feed rings and order table with every
@@ -92,8 +92,9 @@ A TCP rule that changes at an applying boundary keeps its state for frames
 with keys before the boundary key, and frames at or after it start from a new
 state, as the flow table section gives for the outgoing and the new
 generation. Table ages are taken from the event's key, as the tables section
-gives. A step never holds off a boundary, and only a new interval length waits
-for the time base's computation of the next boundary. The model does not model event drops, so a test that overloads the
+gives, with a negative age live. A step armed early enough has its boundary
+compared two cycles after it becomes visible, under the conditions of the time
+base section, and every other recomputation waits 133 cycles. The model does not model event drops, so a test that overloads the
 block checks the accounting of its drops instead of a record-by-record
 comparison.
 
@@ -143,8 +144,9 @@ Checks
        one bin from the exact percentile is printed.
    * - invariants
      - per-port timestamps in the records never decrease between steps, no
-       order is recorded twice, and the snapshot counts equal the binned
-       records of each interval.
+       order is inserted twice unless its entry had aged out by the key of the
+       second, and the snapshot counts equal the binned records of each
+       interval.
    * - markers
      - in the random runs, the tracked marker of a stream and percentile with
        samples is within one bin of the scan's bin at 99% or more of the
@@ -217,18 +219,28 @@ Tests
        40 ns across the boundary. The boundary must come in the first cycle
        whose time is at or past 1 ms, and every pair must be counted in the
        interval of its key.
+   * - ``top_slew_clamp``
+     - an increment of 0.25 ns and a slew of -0.4 ns per cycle for 30,000
+       cycles, with A/B pairs 100 ns apart before, during and after it. Under
+       the slew the increment is clamped to one unit of 2^-32 ns, so four
+       ``TB_TIME`` samples 5,000 cycles apart move by at most one unit of
+       2^-16 ns, pairs during the slew are measured at zero, and every record
+       matches the model. The count of clamped cycles has no register yet and
+       is not checked.
    * - ``top_order_before_b``
      - an order cites an update between its A and B copies
    * - ``top_aging``
      - age limits of 5 units (6.55 us): an order and an ack that find dead
        entries are expired, a B copy after the limit is a new first arrival
    * - ``top_age_limit``
-     - age limits of 5 units, with lookups at ages 4, 5 and 6 computed from
-       the keys of the two events, in the feed store (an order citing an
-       update) and in the order table (an ack). The lookups at age 5 have keys
-       50 columns before the end of their unit and those at age 6 keys 52
-       columns into theirs. The test checks the ages from the model's keys,
-       then measured, measured and expired in both tables.
+     - age limits of 5 units, with the second event of each pair at age 4, 5
+       and 6 computed from the keys of the two events: an order citing an
+       update, a B copy, an ack and a repeated order. The events at age 5 have
+       keys 50 columns before the end of their unit and those at age 6 keys
+       52 columns into theirs. The test checks the ages from the model's keys,
+       then the outcomes of the age table of the tables section (measured,
+       measured and expired, or stored for the B copy, and duplicate,
+       duplicate and inserted for the repeated order).
    * - ``top_swap_inflight``
      - 700 us intervals, A/B pairs with equal differences every 40 ns
        straddling the first boundary: every measurement is counted once in the
@@ -260,9 +272,12 @@ Tests
    * - ``top_conv_load``
      - the traffic of ``top_full_load`` with a ``CONV_REQ`` for p1 of the A/B
        stream in mid-traffic and a second request while ``BUSY`` is set. The
+       second request must set ``REFUSED`` and leave the request in progress
+       and its fields alone. Every ``CONV_STATUS`` read whose AR handshake
+       comes 64 cycles or more after the request must show ``DONE``. The
        answer must match the model's interpolated percentile within 0.1% for
        the histogram as it stood in some cycle between the request and the
-       answer, and the second request must be ignored.
+       answer, and no second answer may follow.
    * - ``top_long_frame``
      - 24 frames of 1,522 bytes (one VLAN tag, FCS included) on port 0, each
        holding 245 six-byte updates after a 2-byte count, one every 2,000
@@ -363,6 +378,8 @@ Cover points
      - ``top_negative_step``
    * - step shortly before a boundary
      - ``top_step_boundary``
+   * - increment clamped under a slew
+     - ``top_slew_clamp``
    * - AXI backpressure, long write response, SLVERR
      - ``top_random``, ``top_random_errors``
    * - reset in mid-traffic, access in the first cycle after reset

@@ -101,7 +101,21 @@ u64 Model::incr_at(i64 k) const {
   return value;
 }
 
-// sum of I(k) for k = -1 .. last
+// increment used in cycle m + 1 from I(m): the active slew added, and never below one unit
+u64 Model::slew_incr(i64 m, u64 incr) const {
+  i128 value = incr;
+  for (size_t i = 0; i < slews.size(); i++) {
+    const Slew &slew = slews[i];
+    if (!slew.fire || m + 1 < (i64)slew.fire || m + 1 >= (i64)slew.fire + (i64)slew.cycles) continue;
+    bool replaced = false;
+    for (const Slew &later : slews)
+      if (later.fire > slew.fire && (i64)later.fire <= m + 1) replaced = true;
+    if (!replaced) value += slew.offset;
+  }
+  return value < 1 ? 1 : (u64)value;
+}
+
+// sum of E(k + 1) for k = -1 .. last, E being I(k) with the slew and the floor of one unit
 i128 Model::incr_sum(i64 last) const {
   if (last < -1) return 0;
   std::vector<std::pair<i64, u64>> pieces = {{-1, 0x28F5C28F6ull}};
@@ -111,7 +125,23 @@ i128 Model::incr_sum(i64 last) const {
     i64 from = pieces[i].first;
     i64 to = i + 1 < pieces.size() ? pieces[i + 1].first - 1 : last;
     to = std::min(to, last);
-    if (to >= from) sum += (i128)pieces[i].second * (i128)(to - from + 1);
+    if (to < from) continue;
+    u64 floor_value = std::max<u64>(pieces[i].second, 1);
+    sum += (i128)floor_value * (i128)(to - from + 1);
+
+    // cycles under a slew, which a later slew cuts short
+    for (const Slew &slew : slews) {
+      if (!slew.fire) continue;
+      i64 end = (i64)slew.fire + (i64)slew.cycles - 2;
+      for (const Slew &other : slews)
+        if (other.fire > slew.fire) end = std::min<i64>(end, (i64)other.fire - 2);
+      i64 first = std::max<i64>(from, (i64)slew.fire - 1);
+      end = std::min(end, to);
+      if (end < first) continue;
+      i128 value = (i128)pieces[i].second + slew.offset;
+      i128 slewed = value < 1 ? 1 : value;
+      sum += (slewed - (i128)floor_value) * (i128)(end - first + 1);
+    }
   }
   return sum;
 }
@@ -154,6 +184,16 @@ i64 Model::first_reaching(i64 from, i128 time, i64 limit) const {
   return high;
 }
 
+void Model::compute_slews() {
+  std::sort(slews.begin(), slews.end(), [](const Slew &a, const Slew &b) { return a.arm_cycle < b.arm_cycle; });
+  for (Slew &slew : slews) slew.fire = 0;
+  for (Slew &slew : slews) {
+    i64 from = tb_cycle(slew.arm_cycle) + 2;
+    i64 fire = first_reaching(from, slew.at, from + (1ll << 40));
+    slew.fire = fire > 0 ? (u64)fire : 0;
+  }
+}
+
 void Model::compute_steps() {
   std::sort(steps.begin(), steps.end(), [](const Step &a, const Step &b) { return a.arm_cycle < b.arm_cycle; });
   for (Step &step : steps) step.fire = 0;
@@ -164,9 +204,11 @@ void Model::compute_steps() {
   }
 }
 
+// a negative age, seen by an event released late, is live
 bool Model::aged(u32 stamp, u64 key, u32 limit) const {
   u32 now = (u32)(key >> 10) & 0x3FFFFF;
   u32 age = (now - stamp) & 0x3FFFFF;
+  if (age & 0x200000) return false;
   return age > limit;
 }
 
@@ -623,6 +665,7 @@ void Model::compute_boundaries(i64 end) {
     i64 cycle;
     bool step;
     u64 length;
+    bool early = false;  // a step whose boundary was computed from its arm on
   };
   std::vector<Recompute> recomputes;
   u64 length = 0;
@@ -633,8 +676,32 @@ void Model::compute_boundaries(i64 end) {
     if (entry.second != length) recomputes.push_back({entry.first, false, entry.second});
     length = entry.second;
   }
-  for (const Step &step : steps)
-    if (step.fire) recomputes.push_back({(i64)step.fire + TimeLag + 1, true, 0});
+  auto length_at = [&](i64 cycle) {
+    u64 value = 0;
+    i64 changed = 0;
+    for (const auto &entry : lengths) {
+      if (entry.first > cycle) break;
+      if (entry.second != value) changed = entry.first;
+      value = entry.second;
+    }
+    return std::make_pair(value, changed);
+  };
+  for (const Step &step : steps) {
+    if (!step.fire) continue;
+    i64 visible = (i64)step.fire + TimeLag + 1;
+    i64 armed = tb_cycle(step.arm_cycle);
+    auto [span, changed] = length_at(visible);
+    auto [span_before, changed_before] = length_at(visible - 1);
+    bool early = span != 0 && visible >= std::max(armed, changed) + 137 && span == span_before &&
+                 changed == changed_before && (i64)step.fire != armed + 2;
+    if (early) {
+      i128 target = (step.at + step.offset) >> 16;
+      i128 first = (target / (i128)span + 1) * (i128)span;
+      i128 whole = now(visible) >> 16;
+      early = first > whole || first + (i128)span > whole;
+    }
+    recomputes.push_back({visible, true, 0, early});
+  }
   std::stable_sort(recomputes.begin(), recomputes.end(), [](auto &a, auto &b) { return a.cycle < b.cycle; });
   recomputes.push_back({end, false, ~0ull});
 
@@ -667,8 +734,7 @@ void Model::compute_boundaries(i64 end) {
       i128 whole = now(event.cycle) >> 16;
       next = (whole / current + 1) * current;
       have_next = true;
-      // a step must not hold off a boundary, so only a new length waits for the remainder
-      compare_from = event.cycle + (event.step ? 0 : 133);
+      compare_from = event.cycle + (event.early ? 2 : 133);
     } else {
       have_next = false;
     }
@@ -983,6 +1049,7 @@ void Model::run(u64 end_cycle) {
   ring_.assign(4, std::vector<RingEntry>(cfg.ring_depth));
   order_.assign(cfg.order_sets, std::vector<OrderEntry>(cfg.order_ways));
   high_valid_.fill(false);
+  compute_slews();
   compute_steps();
   compute_boundaries(tb_cycle(end_cycle));
   apply_key_ = ~0ull;

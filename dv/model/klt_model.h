@@ -174,6 +174,14 @@ struct Step {
   u64 fire = 0;       // time base cycle in which it fires (computed)
 };
 
+struct Slew {
+  u64 arm_cycle = 0;
+  i128 at = 0;      // 64.16 ns
+  i64 offset = 0;   // signed 0.32 ns, added to the increment per cycle
+  u32 cycles = 0;
+  u64 fire = 0;     // time base cycle in which it fires (computed)
+};
+
 // results
 
 struct Event {
@@ -300,6 +308,7 @@ class Model {
   std::vector<std::pair<u64, u64>> incr_changes;      // harness cycle from which, increment 8.32
   std::vector<std::pair<u64, u64>> interval_changes;  // harness cycle from which, length in ns
   std::vector<Step> steps;
+  std::vector<Slew> slews;
 
   // shadow set applied at the first boundary after apply_cycle
   bool apply_requested = false;
@@ -311,7 +320,9 @@ class Model {
 
   // time base outputs in time base cycle n
   i128 now(i64 n) const { return fine(n) >> 16; }
-  i128 half_incr(i64 n) const { return n >= TimeLag ? (i128)(incr_at(n - TimeLag - 1) >> 17) : 0; }
+  i128 half_incr(i64 n) const {
+    return n >= TimeLag ? (i128)(slew_incr(n - TimeLag - 1, incr_at(n - TimeLag - 1)) >> 17) : 0;
+  }
   unsigned step_count(i64 n) const;
   i64 tb_cycle(u64 harness_cycle) const { return (i64)harness_cycle - (i64)cycle0; }
 
@@ -390,6 +401,8 @@ class Model {
 
   void find_changed_rules();
   void compute_steps();
+  void compute_slews();
+  u64 slew_incr(i64 m, u64 incr) const;
   void compute_boundaries(i64 end);
   u64 incr_at(i64 k) const;
   i128 fine(i64 n) const;

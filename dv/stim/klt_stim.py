@@ -376,6 +376,14 @@ def case_step_boundary(case):
         case.add(1, t + 300, feed_frame("B", update_msg(0, 50 + n)))
 
 
+def case_slew_clamp(case):
+    # A/B pairs 100 ns apart before, during and after a slew that holds the time
+    for n in range(300):
+        t = 1000 + n * 500
+        case.add(0, t, feed_frame("A", update_msg(0, 50 + n)))
+        case.add(1, t + 100, feed_frame("B", update_msg(0, 50 + n)))
+
+
 def case_pow2(case):
     # run with a 4 ns increment: a B copy k cycles after its A copy measures exactly 4k ns
     now = 2560
@@ -522,6 +530,20 @@ def case_age_limit(case):
         case.add(2, (stored + 0.5) * AGE_UNIT_NS, session.send("out"))
         session.queue("in", order_msg(ACK, 0, 0, 201 + n))
         case.add(3, (stored + age + place) * AGE_UNIT_NS, session.send("in"))
+
+    # feed store: an update, then its copy on line B
+    for n, (age, place) in enumerate(lookups):
+        stored = 220 + 10 * n
+        case.add(0, (stored + 0.5) * AGE_UNIT_NS, feed_frame("A", update_msg(1, 21 + n)))
+        case.add(1, (stored + age + place) * AGE_UNIT_NS, feed_frame("B", update_msg(1, 21 + n)))
+
+    # order table: an order, then the same order again
+    for n, (age, place) in enumerate(lookups):
+        stored = 250 + 10 * n
+        session.queue("out", order_msg(ORDER, 0, 11, 301 + n))
+        case.add(2, (stored + 0.5) * AGE_UNIT_NS, session.send("out"))
+        session.queue("out", order_msg(ORDER, 0, 11, 301 + n))
+        case.add(2, (stored + age + place) * AGE_UNIT_NS, session.send("out"))
 
 
 def case_errors(case):

@@ -314,6 +314,8 @@ void run_model(Env &env) {
   m.cfg = env.cfg;
   u64 incr = 0x28F5C28F6ull, length = KLT_TB_INTERVAL_RESET_LO;
   u64 step_words[3] = {0, 0, 0}, at_words[3] = {0, 0, 0};
+  u64 slew_at_words[3] = {0, 0, 0};
+  u32 slew_offset = 0, slew_cycles = 0;
   for (const auto &write : h.write_log) {
     u64 effective = write.cycle + 2;
     switch (write.addr) {
@@ -341,11 +343,26 @@ void run_model(Env &env) {
           step.at = ((i128)(at_words[2] & 0xFFFF) << 64) | ((i128)at_words[1] << 32) | at_words[0];
           m.steps.push_back(step);
         }
+        if (write.data & KLT_TB_ARM_SLEW) {
+          kltm::Slew slew;
+          slew.arm_cycle = effective;
+          slew.offset = (int32_t)slew_offset;
+          slew.cycles = slew_cycles;
+          slew.at = ((i128)(slew_at_words[2] & 0xFFFF) << 64) | ((i128)slew_at_words[1] << 32) | slew_at_words[0];
+          m.slews.push_back(slew);
+        }
+        break;
+      case KLT_TB_SLEW_OFFSET:
+        slew_offset = write.data;
+        break;
+      case KLT_TB_SLEW_CYCLES:
+        slew_cycles = write.data;
         break;
       default:
         for (unsigned w = 0; w < 3; w++) {
           if (write.addr == KLT_TB_STEP_OFFSET(w)) step_words[w] = write.data;
           if (write.addr == KLT_TB_STEP_AT(w)) at_words[w] = write.data;
+          if (write.addr == KLT_TB_SLEW_AT(w)) slew_at_words[w] = write.data;
         }
     }
   }
@@ -660,17 +677,29 @@ void check_invariants(Env &env, const std::vector<HostRecord> &host) {
   Checker &c = env.check;
   std::map<unsigned, u64> last_ts;
   std::map<unsigned, unsigned> last_step;
-  std::set<std::pair<unsigned, u64>> orders;
-  for (const HostRecord &r : host) {
+  std::map<std::pair<unsigned, u64>, size_t> orders;
+
+  // an order may be inserted again once its entry has aged out, judged from the keys sent
+  std::vector<const kltm::Record *> sent;
+  for (const auto &record : env.model.records)
+    if (env.model.record_enabled(record)) sent.push_back(&record);
+  auto aged_out = [&](size_t before, size_t now) {
+    if (now >= sent.size()) return false;
+    u32 age = (u32)((sent[now]->key >> 10) - (sent[before]->key >> 10)) & 0x3FFFFF;
+    return age < 0x200000 && age > env.cfg.order_age_limit;
+  };
+  for (size_t i = 0; i < host.size(); i++) {
+    const HostRecord &r = host[i];
     if (last_ts.count(r.port) && last_step[r.port] == r.step_cnt)
       c.check(r.ts >= last_ts[r.port], "port %u timestamp decreased: %llu after %llu", r.port,
               (unsigned long long)r.ts, (unsigned long long)last_ts[r.port]);
     last_ts[r.port] = r.ts;
     last_step[r.port] = r.step_cnt;
-    if (r.kind == kltm::KindOrder) {
-      c.check(orders.insert({r.session, r.ident}).second || r.ins == kltm::InsDuplicate,
-              "order %llu of session %u paired twice", (unsigned long long)r.ident, r.session);
-    }
+    if (r.kind != kltm::KindOrder || r.ins == kltm::InsDuplicate) continue;
+    auto seen = orders.find({r.session, r.ident});
+    c.check(seen == orders.end() || aged_out(seen->second, i), "order %llu of session %u paired twice",
+            (unsigned long long)r.ident, r.session);
+    orders[{r.session, r.ident}] = i;
   }
 }
 
@@ -786,6 +815,44 @@ void test_negative_step(Env &env) {
     e.check.check(read_counter(*e.h, KLT_CNT_ORDER(KLT_CNT_ORDER_NEGATIVE)) == 1, "order negative counter");
   };
   traffic_test(env, "negative_step", options);
+}
+
+// a slew that would make the increment negative: the time advances one unit per cycle
+void test_slew_clamp(Env &env) {
+  auto samples = std::make_shared<std::vector<TimeSample>>();
+  TrafficOptions options;
+  options.tune = [](Env &e) { e.cfg.incr = 0x40000000ull; };
+  options.during = [samples](Env &e) {
+    Harness &h = *e.h;
+    TimeSample now = read_time(h);
+    i128 at = now.time + ((i128)500 << 16);
+    h.write32(KLT_TB_SLEW_OFFSET, (u32)-0x66666666);
+    h.write32(KLT_TB_SLEW_CYCLES, 30000);
+    for (unsigned w = 0; w < 3; w++)
+      h.write32(KLT_TB_SLEW_AT(w), (u32)(at >> (32 * w)) & (w == 2 ? 0xFFFFu : 0xFFFFFFFFu));
+    h.write32(KLT_TB_ARM, KLT_TB_ARM_SLEW);
+
+    // time while the slew is active
+    h.run(4000);
+    for (unsigned n = 0; n < 4; n++) {
+      samples->push_back(read_time(h));
+      h.run(5000);
+    }
+  };
+  options.extra = [samples](Env &e, std::vector<HostRecord> &host) {
+    const kltm::Model &m = e.model;
+    if (!e.check.check(!m.slews.empty() && m.slews.front().fire, "model has no slew")) return;
+    for (size_t n = 1; n < samples->size(); n++) {
+      i128 moved = (*samples)[n].time - (*samples)[n - 1].time;
+      e.check.check(moved >= 0 && moved <= 1, "time moved %lld/65536 ns over %u columns under the slew",
+                    (long long)moved, (*samples)[n].tap - (*samples)[n - 1].tap);
+    }
+    unsigned zero = 0;
+    for (const HostRecord &r : host) zero += r.outcome == kltm::OutMeasured && r.latency == 0;
+    e.check.check(zero > 0, "no A/B pair measured at zero under the slew");
+    std::printf("slew fires in cycle %llu, %u pairs measured at zero\n", (unsigned long long)m.slews.front().fire, zero);
+  };
+  traffic_test(env, "slew_clamp", options);
 }
 
 void check_swap(Env &env, std::vector<HostRecord> &host, unsigned min_intervals);
@@ -960,6 +1027,8 @@ void test_full_load(Env &env) {
 }
 
 // host conversion of a live marker under full load, and a second request while it is busy
+constexpr u32 ConvRefused = 0x4;
+
 void test_conv_load(Env &env) {
   struct Request {
     u64 handshake = 0, done = 0;
@@ -980,23 +1049,38 @@ void test_conv_load(Env &env) {
     h.write32(KLT_CONV_REQ, (1u << KLT_CONV_REQ_PCT_SHIFT) | StreamAb);
     request->handshake = h.write_log.back().cycle;
 
-    // a second request while the first is busy
+    // a second request while the first is busy is refused and changes nothing else
     h.write32(KLT_CONV_REQ, (2u << KLT_CONV_REQ_PCT_SHIFT) | StreamAb);
-    e.check.check(h.read32(KLT_CONV_STATUS) & KLT_CONV_STATUS_BUSY, "CONV_STATUS not busy after a request");
+    u32 status = h.read32(KLT_CONV_STATUS);
+    e.check.check((status & KLT_CONV_STATUS_BUSY) && (status & ConvRefused) && !(status & KLT_CONV_STATUS_DONE),
+                  "CONV_STATUS 0x%x after a request while busy", status);
+    e.check.check((h.read32(KLT_CONV_REQ) & KLT_CONV_REQ_PCT_MASK) >> KLT_CONV_REQ_PCT_SHIFT == 1,
+                  "CONV_REQ fields changed by the refused request");
+
+    // DONE for every read whose AR handshake is 64 cycles or more after the request
+    std::vector<std::pair<u64, u32>> polls;
+    while (h.cycle < request->handshake + 70) {
+      u32 value = h.read32(KLT_CONV_STATUS);
+      polls.push_back({h.last_ar_cycle, value});
+    }
+    for (const auto &poll : polls)
+      if (poll.first >= request->handshake + 64)
+        e.check.check(poll.second & KLT_CONV_STATUS_DONE, "CONV_STATUS 0x%x read %llu cycles after the request",
+                      poll.second, (unsigned long long)(poll.first - request->handshake));
     bool done = h.run_until([&] { return !h.irq_rises.empty(); }, 5000);
     if (!e.check.check(done, "no CONV_DONE interrupt within 5,000 cycles")) return;
     request->done = h.irq_rises.front();
     request->lo = h.read32(KLT_CONV_VALUE_LO);
     request->hi = h.read32(KLT_CONV_VALUE_HI);
     request->flags = h.read32(KLT_CONV_FLAGS);
-    u32 status = h.read32(KLT_CONV_STATUS);
-    e.check.check((status & KLT_CONV_STATUS_DONE) && !(status & KLT_CONV_STATUS_BUSY), "CONV_STATUS 0x%x after DONE",
-                  status);
+    status = h.read32(KLT_CONV_STATUS);
+    e.check.check((status & KLT_CONV_STATUS_DONE) && !(status & KLT_CONV_STATUS_BUSY) && (status & ConvRefused),
+                  "CONV_STATUS 0x%x after DONE", status);
 
-    // the second request was ignored, so no second answer comes
+    // no second answer comes
     h.write32(KLT_IRQ_STATUS, KLT_IRQ_CONV_DONE);
     h.run(2000);
-    e.check.check(!(h.read32(KLT_IRQ_STATUS) & KLT_IRQ_CONV_DONE), "an answer to the request made while busy");
+    e.check.check(!(h.read32(KLT_IRQ_STATUS) & KLT_IRQ_CONV_DONE), "an answer to the refused request");
   };
   options.extra = [request](Env &e, std::vector<HostRecord> &) {
     const kltm::Model &m = e.model;
@@ -1358,9 +1442,47 @@ void test_age_limit(Env &env) {
         if ((int)r.kind == kind && r.ident == ident) return &r;
       return nullptr;
     };
+    auto find_events = [&](int kind, u64 seq, u64 order_id) {
+      std::vector<const kltm::Event *> found;
+      for (const auto &event : m.events)
+        if (event.kind == kind && (kind == kltm::KindUpdate ? event.seq == seq : event.order_id == order_id))
+          found.push_back(&event);
+      return found;
+    };
+    auto find_records = [&](int kind, u64 ident) {
+      std::vector<const HostRecord *> found;
+      for (const HostRecord &r : host)
+        if ((int)r.kind == kind && r.ident == ident) found.push_back(&r);
+      return found;
+    };
+    auto age_of = [](const kltm::Event &stored, const kltm::Event &lookup) {
+      return (unsigned)(((lookup.key >> 10) - (stored.key >> 10)) & 0x3FFFFF);
+    };
     for (unsigned n = 0; n < 3; n++) {
       unsigned age = 4 + n;
       bool live = age <= 5;
+
+      // feed store: the B copy of update 21 + n
+      auto copies = find_events(kltm::KindUpdate, 21 + n, 0);
+      auto copy_records = find_records(kltm::KindUpdate, 21 + n);
+      if (e.check.check(copies.size() == 2 && copy_records.size() == 2, "copy case %u: events or records missing",
+                        age)) {
+        e.check.check(age_of(*copies[0], *copies[1]) == age, "copy case: stimulus gives age %u, intended %u",
+                      age_of(*copies[0], *copies[1]), age);
+        e.check.check(copy_records[1]->outcome == (live ? kltm::OutMeasured : kltm::OutStored),
+                      "B copy at age %u of 5: %s", age, kltm::outcome_name(copy_records[1]->outcome));
+      }
+
+      // order table: order 301 + n sent twice
+      auto repeats = find_events(kltm::KindOrder, 0, 301 + n);
+      auto repeat_records = find_records(kltm::KindOrder, 301 + n);
+      if (e.check.check(repeats.size() == 2 && repeat_records.size() == 2, "repeat case %u: events or records missing",
+                        age)) {
+        e.check.check(age_of(*repeats[0], *repeats[1]) == age, "repeat case: stimulus gives age %u, intended %u",
+                      age_of(*repeats[0], *repeats[1]), age);
+        e.check.check(repeat_records[1]->ins == (live ? (unsigned)kltm::InsDuplicate : (unsigned)kltm::InsInserted),
+                      "repeated order at age %u of 5: insert status %u", age, repeat_records[1]->ins);
+      }
 
       // feed store: the order citing update 11 + n
       const kltm::Event *update = find_event(kltm::KindUpdate, 11 + n, 0);
@@ -1554,6 +1676,7 @@ int main(int argc, char **argv) {
       {"seq_wrap", [&] { test_seq_wrap(env); }},
       {"negative_step", [&] { test_negative_step(env); }},
       {"step_boundary", [&] { test_step_boundary(env); }},
+      {"slew_clamp", [&] { test_slew_clamp(env); }},
       {"order_before_b", [&] { test_order_before_b(env); }},
       {"full_load", [&] { test_full_load(env); }},
       {"conv_load", [&] { test_conv_load(env); }},
