@@ -80,23 +80,23 @@ Model
 The model (``dv/model``) takes the frames as they went on the wire, with the
 cycle of each /S/, and the register writes. It computes the time base exactly
 (internal value in 2^-32 ns, increments, steps and slews as written, an
-increment clamped to one unit, boundaries with the spacing rule), the timestamp and key of every frame and message, the
-front-end verdict, header parsing and rule matching, message extraction with
-TCP tracking (retransmission, gaps with resynchronization, carry), the merge
-by key with the boundary tokens, the feed rings and order table with every
-outcome of the tables section, exact bins, per-interval histograms and
-statistics, the exact scan, the converted values, the threshold alarms and the
-counters.
+increment clamped to one unit, boundaries with the spacing rule), the timestamp
+and key of every frame and message, the front-end verdict, header parsing and
+rule matching, message extraction with TCP tracking (retransmission, gaps with
+resynchronization, carry), the merge by key with the boundary tokens, the feed
+rings and order table with every outcome of the tables section, exact bins,
+per-interval histograms and statistics, the exact scan, the converted values,
+the threshold alarms and the counters.
 
-A TCP rule that changes at an applying boundary keeps its state for frames
-with keys before the boundary key, and frames at or after it start from a new
-state, as the flow table section gives for the outgoing and the new
-generation. Table ages are taken from the event's key, as the tables section
-gives, with a negative age live. A step armed early enough has its boundary
-compared two cycles after it becomes visible, under the conditions of the time
-base section, and every other recomputation waits 133 cycles. The model does not model event drops, so a test that overloads the
-block checks the accounting of its drops instead of a record-by-record
-comparison.
+A TCP rule that changes at an applying boundary keeps its state for frames with
+keys before the boundary key, and frames at or after it start from a new state,
+as the flow table section gives for the outgoing and the new generation. Table
+ages are taken from the event's key, as the tables section gives, with a
+negative age live. A step armed early enough has its boundary compared two
+cycles after it becomes visible, under the conditions of the time base section,
+and every other recomputation waits 133 cycles. The model does not model event
+drops, so a test that overloads the block checks the accounting of its drops
+instead of a record-by-record comparison.
 
 Only one constant is taken from the block: the cycle in which the time base
 leaves reset, found from a ``TB_TIME``/``TB_TAP`` read at start-up, because the
@@ -331,6 +331,32 @@ records of each port are its sent messages in wire order with some left out,
 and that every message sent is either released as a record or covered by the
 port's FIFO drops counter. A count in that counter stands for one event, or
 for a frame dropped whole on arrival with all its messages.
+
+Results
+-------
+
+The figures below come from the top-level tests, run with seed 1 on the
+current design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 54
+
+   * - Measurement
+     - Result
+   * - measurement latency at full load, 6,000 measurements
+     - 79 to 90 cycles (limit 96)
+   * - its distribution in cycles (count)
+     - 79 (1,493), 80 (6), 81 (1,481), 82 (18), 83 (1,469), 84 (31),
+       85 (1,458), 86 (42), 88 (1), 90 (1)
+   * - alarms at the 3,000th, 5,000th and 5,990th A/B sample
+     - 85, 85 and 81 cycles
+   * - last message byte of the first alarm to ``irq_o``
+     - 88 cycles
+   * - host conversion under full load, request to ``irq_o``
+     - 65 cycles
+   * - tracked markers more than one bin from the scan
+     - none in 30 interval ends in each of the four random runs
 
 Cover points
 ------------
