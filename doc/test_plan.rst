@@ -40,6 +40,11 @@ harness contains these components.
    * - Ring reader
      - reads every entry below ``RING_PRODUCER`` of the record, snapshot and
        alarm rings and decodes them with the layouts of the export section.
+   * - Latency probe
+     - a module bound into ``klt_top`` that reports to the harness, by merger
+       index, the cycle of every ``HupdUpdate`` item of the histogram engine,
+       and the cycle of every ``alarm_set`` pulse of the tracker. It reads no
+       state of a unit and drives nothing.
 
 Stimulus is written by ``dv/stim/klt_stim.py`` (scapy) into
 ``dv/tests/cases/`` when a test starts. A pcap packet's time is the earliest
@@ -74,14 +79,24 @@ Model
 
 The model (``dv/model``) takes the frames as they went on the wire, with the
 cycle of each /S/, and the register writes. It computes the time base exactly
-(internal value in 2^-32 ns, increments and steps as written, boundaries with
-the spacing rule), the timestamp and key of every frame and message, the
-front-end verdict, header parsing and rule matching, message extraction with
-TCP tracking (retransmission, gaps with resynchronization, carry), the merge
-by key with the boundary tokens, the feed rings and order table with every
-outcome of the tables section, exact bins, per-interval histograms and
-statistics, the exact scan, the converted values, the threshold alarms and the
-counters.
+(internal value in 2^-32 ns, increments, steps and slews as written, an
+increment clamped to one unit, boundaries with the spacing rule), the timestamp
+and key of every frame and message, the front-end verdict, header parsing and
+rule matching, message extraction with TCP tracking (retransmission, gaps with
+resynchronization, carry), the merge by key with the boundary tokens, the feed
+rings and order table with every outcome of the tables section, exact bins,
+per-interval histograms and statistics, the exact scan, the converted values,
+the threshold alarms and the counters.
+
+A TCP rule that changes at an applying boundary keeps its state for frames with
+keys before the boundary key, and frames at or after it start from a new state,
+as the flow table section gives for the outgoing and the new generation. Table
+ages are taken from the event's key, as the tables section gives, with a
+negative age live. A step armed early enough has its boundary compared two
+cycles after it becomes visible, under the conditions of the time base section,
+and every other recomputation waits 133 cycles. The model does not model event
+drops, so a test that overloads the block checks the accounting of its drops
+instead of a record-by-record comparison.
 
 Only one constant is taken from the block: the cycle in which the time base
 leaves reset, found from a ``TB_TIME``/``TB_TAP`` read at start-up, because the
@@ -129,8 +144,22 @@ Checks
        one bin from the exact percentile is printed.
    * - invariants
      - per-port timestamps in the records never decrease between steps, no
-       order is recorded twice, and the snapshot counts equal the binned
-       records of each interval.
+       order is inserted twice unless its entry had aged out by the key of the
+       second, and the snapshot counts equal the binned records of each
+       interval.
+   * - markers
+     - in the random runs, the tracked marker of a stream and percentile with
+       samples is within one bin of the scan's bin at 99% or more of the
+       interval ends of the run, and a run without an interval end fails. Each
+       miss is printed with its interval, stream, percentile, marker bin and
+       scan bin.
+   * - measurement latency
+     - for every binned measurement, from the cycle of the last byte of its
+       closing message at the port to its alarm decision, two cycles after its
+       ``HupdUpdate`` (tracker section). The limit is 96 cycles. Every model
+       measurement must have exactly one update, and every model alarm an
+       ``alarm_set`` pulse three cycles after its update. The test prints the
+       distribution in cycles.
 
 Tests
 -----
@@ -184,11 +213,34 @@ Tests
      - a backward step of 50 us between an order and its ack: the ack is
        negative, counted and not binned, and the step count shows in the
        records
+   * - ``top_step_boundary``
+     - a step of +50 ns at 999,800 ns, so that the time reaches the 1 ms
+       boundary 54 cycles after the step becomes visible, with A/B pairs every
+       40 ns across the boundary. The boundary must come in the first cycle
+       whose time is at or past 1 ms, and every pair must be counted in the
+       interval of its key.
+   * - ``top_slew_clamp``
+     - an increment of 0.25 ns and a slew of -0.4 ns per cycle for 30,000
+       cycles, with A/B pairs 100 ns apart before, during and after it. Under
+       the slew the increment is clamped to one unit of 2^-32 ns, so four
+       ``TB_TIME`` samples 5,000 cycles apart move by at most one unit of
+       2^-16 ns, pairs during the slew are measured at zero, and every record
+       matches the model. The count of clamped cycles has no register yet and
+       is not checked.
    * - ``top_order_before_b``
      - an order cites an update between its A and B copies
    * - ``top_aging``
      - age limits of 5 units (6.55 us): an order and an ack that find dead
        entries are expired, a B copy after the limit is a new first arrival
+   * - ``top_age_limit``
+     - age limits of 5 units, with the second event of each pair at age 4, 5
+       and 6 computed from the keys of the two events: an order citing an
+       update, a B copy, an ack and a repeated order. The events at age 5 have
+       keys 50 columns before the end of their unit and those at age 6 keys
+       52 columns into theirs. The test checks the ages from the model's keys,
+       then the outcomes of the age table of the tables section (measured,
+       measured and expired, or stored for the B copy, and duplicate,
+       duplicate and inserted for the repeated order).
    * - ``top_swap_inflight``
      - 700 us intervals, A/B pairs with equal differences every 40 ns
        straddling the first boundary: every measurement is counted once in the
@@ -198,33 +250,113 @@ Tests
        copies and applied at the first boundary: records before the boundary
        key use the old streams, later ones the new, and each snapshot uses its
        interval's percentiles
+   * - ``top_tcp_apply``
+     - 700 us intervals, with the order rule's stream changed at the first
+       boundary while its session holds a cut order. The segment that
+       completes it starts a few cycles before the boundary, so it is parsed
+       with the outgoing rule set and must see the committed TCP state with
+       the carry. Later segments use the new generation, which starts without
+       state. All six orders are measured, the first three in stream 2 and
+       interval 0 and the last three in stream 5 and interval 1, with no
+       framing error and no carry dropped.
    * - ``top_swap_load``
      - 700 us intervals, full-load bursts on all ports across two
        boundaries: exact histograms of every interval and the NumPy check
    * - ``top_full_load``
      - eight ports of back-to-back 64-byte frames with write responses after
-       250 cycles: nothing dropped, and the delay from the last byte of the
-       message named by the first alarm record (the 3,000th A/B sample) to
-       ``irq_o``, which must be at most 98 cycles (96 plus the status and
-       interrupt registers)
+       250 cycles and alarms on the A/B stream at the 3,000th, 5,000th and
+       5,990th sample: nothing dropped, the delay from the last byte of the
+       message named by the first alarm record to ``irq_o`` at most 98 cycles
+       (96 plus the status and interrupt registers), and the measurement
+       latency of all 6,000 measurements, the three alarms among them
+   * - ``top_conv_load``
+     - the traffic of ``top_full_load`` with a ``CONV_REQ`` for p1 of the A/B
+       stream in mid-traffic and a second request while ``BUSY`` is set. The
+       second request must set ``REFUSED`` and leave the request in progress
+       and its fields alone. Every ``CONV_STATUS`` read whose AR handshake
+       comes 64 cycles or more after the request must show ``DONE``. The
+       answer must match the model's interpolated percentile within 0.1% for
+       the histogram as it stood in some cycle between the request and the
+       answer, and no second answer may follow.
    * - ``top_long_frame``
      - 24 frames of 1,522 bytes (one VLAN tag, FCS included) on port 0, each
        holding 245 six-byte updates after a 2-byte count, one every 2,000
        cycles, while ports 1 to 7 carry back-to-back 64-byte frames: no late
        event, no skew exclusion, no event FIFO, histogram or record drop, and
        every record and counter as in the model
+   * - ``top_long_frame2``
+     - as ``top_long_frame`` with 20 long frames each on ports 0 and 2
+       (channels 0 and 1), one every 4,000 cycles per port and 2,000 cycles
+       apart between the ports, and full load on the other six ports
+   * - ``top_long_frame8``
+     - full load on every port, with 24 long frames 2,000 cycles apart taking
+       the ports in turn (ports 2j and 2j + 1 carry the same updates as
+       lines A and B), with the checks of ``top_long_frame``
+   * - ``top_long_overload``
+     - six back-to-back long frames on every port, about ten events per cycle
+   * - ``top_long_overload2``
+     - 12 long frames on each of ports 0 and 2, one every 600 cycles, with
+       full load on the others
    * - ``top_reset_traffic``
      - reset in mid-traffic with the host memory reset alongside, an access in
        the first cycle after it, then new traffic compared in full
    * - ``top_random``
-     - random feed and order traffic with frame errors, AXI ready probability
-       0.6 and 0.7 and write responses after 1 to 250 cycles
+     - random feed and order traffic with frame errors in three bursts at
+       100 us, 600 us and 1,300 us of time base time, with 700 us intervals,
+       AXI ready probability 0.6 and 0.7, write responses after 1 to 250
+       cycles and a snapshot timeout of 2^17 cycles: every check above,
+       the markers included, over two interval ends
    * - ``top_random_seed2``, ``top_random_seed3``
      - as ``top_random`` with other stimulus seeds (``+case_seed``)
    * - ``top_random_errors``
      - as ``top_random`` with a SLVERR on one record burst: the ring stops
-       with the error status and interrupt, and the records before it are
-       correct
+       with the error status and interrupt, the records before it are
+       correct, and the snapshots and markers are checked as in
+       ``top_random``
+
+Long frames
+-----------
+
+The long-frame tests follow the envelope of the merger section. One
+1,522-byte frame of six-byte messages is taken at a time on any port, and the
+next one once 1,600 cycles have passed since the key of the previous one.
+Inside the envelope (``top_long_frame``, ``top_long_frame2`` and
+``top_long_frame8``) every record, counter and snapshot must match the model,
+with no late event, no skew exclusion and no drop.
+
+Beyond it (``top_long_overload`` and ``top_long_overload2``) the model does
+not predict which events are dropped, so the tests check instead that no
+assertion fires, that no event is late and no port is left out, that the
+records of each port are its sent messages in wire order with some left out,
+and that every message sent is either released as a record or covered by the
+port's FIFO drops counter. A count in that counter stands for one event, or
+for a frame dropped whole on arrival with all its messages.
+
+Results
+-------
+
+The figures below come from the top-level tests, run with seed 1 on the
+current design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 54
+
+   * - Measurement
+     - Result
+   * - measurement latency at full load, 6,000 measurements
+     - 79 to 90 cycles (limit 96)
+   * - its distribution in cycles (count)
+     - 79 (1,493), 80 (6), 81 (1,481), 82 (18), 83 (1,469), 84 (31),
+       85 (1,458), 86 (42), 88 (1), 90 (1)
+   * - alarms at the 3,000th, 5,000th and 5,990th A/B sample
+     - 85, 85 and 81 cycles
+   * - last message byte of the first alarm to ``irq_o``
+     - 88 cycles
+   * - host conversion under full load, request to ``irq_o``
+     - 65 cycles
+   * - tracked markers more than one bin from the scan
+     - none in 30 interval ends in each of the four random runs
 
 Cover points
 ------------
@@ -243,7 +375,15 @@ Cover points
    * - dead entries in both tables
      - ``top_aging``
    * - shadow apply at a boundary
-     - ``top_apply``
+     - ``top_apply``, ``top_tcp_apply``
+   * - carried TCP message across a rule change
+     - ``top_tcp_apply``
+   * - table lookups one unit below, at and above the age limit
+     - ``top_age_limit``
+   * - event FIFO drops under overload
+     - ``top_long_overload``
+   * - host conversion request, and one while busy
+     - ``top_conv_load``
    * - A win, B win, B-leads stream
      - ``top_feed_mix``
    * - seq-only event (unmapped type on a feed rule)
@@ -256,12 +396,16 @@ Cover points
      - every test at the 12-byte gap
    * - interval swap, snapshot, NumPy check
      - ``top_swap_inflight``, ``top_swap_load``
-   * - alarm record and interrupt
+   * - alarm record and interrupt, alarm late in a full-load run
      - ``top_full_load``
    * - power-of-two latency
      - ``top_pow2``
    * - negative latency from a time-base step
      - ``top_negative_step``
+   * - step shortly before a boundary
+     - ``top_step_boundary``
+   * - increment clamped under a slew
+     - ``top_slew_clamp``
    * - AXI backpressure, long write response, SLVERR
      - ``top_random``, ``top_random_errors``
    * - reset in mid-traffic, access in the first cycle after reset

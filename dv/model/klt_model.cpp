@@ -101,7 +101,21 @@ u64 Model::incr_at(i64 k) const {
   return value;
 }
 
-// sum of I(k) for k = -1 .. last
+// increment used in cycle m + 1 from I(m): the active slew added, and never below one unit
+u64 Model::slew_incr(i64 m, u64 incr) const {
+  i128 value = incr;
+  for (size_t i = 0; i < slews.size(); i++) {
+    const Slew &slew = slews[i];
+    if (!slew.fire || m + 1 < (i64)slew.fire || m + 1 >= (i64)slew.fire + (i64)slew.cycles) continue;
+    bool replaced = false;
+    for (const Slew &later : slews)
+      if (later.fire > slew.fire && (i64)later.fire <= m + 1) replaced = true;
+    if (!replaced) value += slew.offset;
+  }
+  return value < 1 ? 1 : (u64)value;
+}
+
+// sum of E(k + 1) for k = -1 .. last, E being I(k) with the slew and the floor of one unit
 i128 Model::incr_sum(i64 last) const {
   if (last < -1) return 0;
   std::vector<std::pair<i64, u64>> pieces = {{-1, 0x28F5C28F6ull}};
@@ -111,7 +125,23 @@ i128 Model::incr_sum(i64 last) const {
     i64 from = pieces[i].first;
     i64 to = i + 1 < pieces.size() ? pieces[i + 1].first - 1 : last;
     to = std::min(to, last);
-    if (to >= from) sum += (i128)pieces[i].second * (i128)(to - from + 1);
+    if (to < from) continue;
+    u64 floor_value = std::max<u64>(pieces[i].second, 1);
+    sum += (i128)floor_value * (i128)(to - from + 1);
+
+    // cycles under a slew, which a later slew cuts short
+    for (const Slew &slew : slews) {
+      if (!slew.fire) continue;
+      i64 end = (i64)slew.fire + (i64)slew.cycles - 2;
+      for (const Slew &other : slews)
+        if (other.fire > slew.fire) end = std::min<i64>(end, (i64)other.fire - 2);
+      i64 first = std::max<i64>(from, (i64)slew.fire - 1);
+      end = std::min(end, to);
+      if (end < first) continue;
+      i128 value = (i128)pieces[i].second + slew.offset;
+      i128 slewed = value < 1 ? 1 : value;
+      sum += (slewed - (i128)floor_value) * (i128)(end - first + 1);
+    }
   }
   return sum;
 }
@@ -154,6 +184,16 @@ i64 Model::first_reaching(i64 from, i128 time, i64 limit) const {
   return high;
 }
 
+void Model::compute_slews() {
+  std::sort(slews.begin(), slews.end(), [](const Slew &a, const Slew &b) { return a.arm_cycle < b.arm_cycle; });
+  for (Slew &slew : slews) slew.fire = 0;
+  for (Slew &slew : slews) {
+    i64 from = tb_cycle(slew.arm_cycle) + 2;
+    i64 fire = first_reaching(from, slew.at, from + (1ll << 40));
+    slew.fire = fire > 0 ? (u64)fire : 0;
+  }
+}
+
 void Model::compute_steps() {
   std::sort(steps.begin(), steps.end(), [](const Step &a, const Step &b) { return a.arm_cycle < b.arm_cycle; });
   for (Step &step : steps) step.fire = 0;
@@ -164,9 +204,11 @@ void Model::compute_steps() {
   }
 }
 
+// a negative age, seen by an event released late, is live
 bool Model::aged(u32 stamp, u64 key, u32 limit) const {
   u32 now = (u32)(key >> 10) & 0x3FFFFF;
   u32 age = (now - stamp) & 0x3FFFFF;
+  if (age & 0x200000) return false;
   return age > limit;
 }
 
@@ -362,6 +404,7 @@ void Model::make_event(const Rule &rule, int rule_index, const WireFrame &frame,
   event.ts = ts;
   event.step_cnt = step_cnt;
   event.frame_index = index;
+  event.last_byte = message_end_;
   u64 channel = read_field(message, available, profile.chan.offset, profile.chan.width, profile.chan.big_endian);
   event.channel = rule.action.channel_from_field ? (unsigned)(channel & 3) : rule.action.channel;
   if (profile.seq_per_packet) {
@@ -412,6 +455,7 @@ void Model::extract(const Rule &rule, int rule_index, const WireFrame &frame, u6
         framing();
         break;
       }
+      message_end_ = payload_offset + at + (size_t)msg_len - 1;
       make_event(rule, rule_index, frame, index, payload + at, (size_t)msg_len, msg_index,
                  column_ts(payload_offset + at), key, step_cnt, payload, length);
       msg_index++;
@@ -421,8 +465,11 @@ void Model::extract(const Rule &rule, int rule_index, const WireFrame &frame, u6
   }
 
   // tcp: one byte stream per rule, changed only by good segments
-  TcpState scratch = tcp_[rule_index];
-  TcpState &state = counting_only_ ? scratch : tcp_[rule_index];
+  // a rule changed at the apply starts a new generation at the boundary key
+  bool new_generation = key >= apply_key_ && rule_index < (int)changed_.size() && changed_[rule_index];
+  TcpState &kept = new_generation ? tcp_applied_[rule_index] : tcp_[rule_index];
+  TcpState scratch = kept;
+  TcpState &state = counting_only_ ? scratch : kept;
   auto tcp_count = [&](unsigned item) {
     if (!counting_only_) counters.add(KLT_CNT_PARSER(frame.port, item));
   };
@@ -466,6 +513,7 @@ void Model::extract(const Rule &rule, int rule_index, const WireFrame &frame, u6
     while (at < length) {
       i64 msg_len = message_length(profile, payload + at, length - at);
       if (msg_len <= 0 || (size_t)msg_len > length - at) break;
+      message_end_ = payload_offset + at + (size_t)msg_len - 1;
       make_event(rule, rule_index, frame, index, payload + at, (size_t)msg_len, 0, column_ts(payload_offset + at),
                  key, step_cnt, payload, length);
       at += (size_t)msg_len;
@@ -517,6 +565,7 @@ void Model::extract(const Rule &rule, int rule_index, const WireFrame &frame, u6
     } else if (total > 0 && seen == (size_t)total) {
       state.carry_valid = false;
       state.carry.clear();
+      message_end_ = payload_offset + at - 1;
       make_event(rule, rule_index, frame, index, joined.data(), joined.size(), 0, column_ts(payload_offset + skip),
                  key, step_cnt, payload, length);
     } else {
@@ -541,6 +590,7 @@ void Model::extract(const Rule &rule, int rule_index, const WireFrame &frame, u6
       state.carry_remaining = msg_len < 0 ? 0 : (unsigned)((size_t)msg_len - (length - at));
       break;
     }
+    message_end_ = payload_offset + at + (size_t)msg_len - 1;
     make_event(rule, rule_index, frame, index, payload + at, (size_t)msg_len, 0, column_ts(payload_offset + at), key,
                step_cnt, payload, length);
     at += (size_t)msg_len;
@@ -559,6 +609,50 @@ void Model::extract(const Rule &rule, int rule_index, const WireFrame &frame, u6
   held_.clear();
 }
 
+// rules whose definition, or the profile their new action names, differs in the applied set
+static bool same_field(const Field &a, const Field &b) {
+  return a.offset == b.offset && a.width == b.width && a.big_endian == b.big_endian;
+}
+
+static bool same_profile(const Profile &a, const Profile &b) {
+  bool same = a.first_offset == b.first_offset && same_field(a.len, b.len) && same_field(a.type, b.type) &&
+              same_field(a.chan, b.chan) && same_field(a.seq, b.seq) && same_field(a.oid, b.oid) &&
+              a.len_adjust == b.len_adjust && a.min_len == b.min_len && a.seq_per_packet == b.seq_per_packet &&
+              a.pkt_seq_offset == b.pkt_seq_offset && a.pkt_seq_width == b.pkt_seq_width &&
+              a.pkt_seq_big_endian == b.pkt_seq_big_endian;
+  for (size_t i = 0; i < a.type_map.size(); i++)
+    same = same && a.type_map[i].valid == b.type_map[i].valid && a.type_map[i].value == b.type_map[i].value &&
+           a.type_map[i].kind == b.type_map[i].kind;
+  return same;
+}
+
+static bool same_action(const Action &a, const Action &b) {
+  return a.role == b.role && a.profile == b.profile && a.channel == b.channel &&
+         a.channel_from_field == b.channel_from_field && a.line_b == b.line_b && a.session == b.session &&
+         a.inbound == b.inbound && a.stream_a_en == b.stream_a_en && a.stream_a == b.stream_a &&
+         a.stream_b_en == b.stream_b_en && a.stream_b == b.stream_b && a.stream_c_en == b.stream_c_en &&
+         a.stream_c == b.stream_c;
+}
+
+static bool same_rule(const Rule &a, const Rule &b) {
+  return a.valid == b.valid && a.port_mask == b.port_mask && a.vlan_en == b.vlan_en && a.vlan_id == b.vlan_id &&
+         a.src_ip == b.src_ip && a.src_plen == b.src_plen && a.dst_ip == b.dst_ip && a.dst_plen == b.dst_plen &&
+         a.proto == b.proto && a.sport_en == b.sport_en && a.sport == b.sport && a.dport_en == b.dport_en &&
+         a.dport == b.dport && same_action(a.action, b.action);
+}
+
+void Model::find_changed_rules() {
+  changed_.assign(cfg.rules.size(), false);
+  if (!apply_requested) return;
+  for (size_t r = 0; r < cfg.rules.size() && r < applied.rules.size(); r++) {
+    const Rule &next = applied.rules[r];
+    bool same = same_rule(cfg.rules[r], next);
+    if (next.action.profile < applied.profiles.size() && next.action.profile < cfg.profiles.size())
+      same = same && same_profile(cfg.profiles[next.action.profile], applied.profiles[next.action.profile]);
+    changed_[r] = !same;
+  }
+}
+
 // intervals
 
 void Model::compute_boundaries(i64 end) {
@@ -571,6 +665,7 @@ void Model::compute_boundaries(i64 end) {
     i64 cycle;
     bool step;
     u64 length;
+    bool early = false;  // a step whose boundary was computed from its arm on
   };
   std::vector<Recompute> recomputes;
   u64 length = 0;
@@ -581,8 +676,32 @@ void Model::compute_boundaries(i64 end) {
     if (entry.second != length) recomputes.push_back({entry.first, false, entry.second});
     length = entry.second;
   }
-  for (const Step &step : steps)
-    if (step.fire) recomputes.push_back({(i64)step.fire + TimeLag + 1, true, 0});
+  auto length_at = [&](i64 cycle) {
+    u64 value = 0;
+    i64 changed = 0;
+    for (const auto &entry : lengths) {
+      if (entry.first > cycle) break;
+      if (entry.second != value) changed = entry.first;
+      value = entry.second;
+    }
+    return std::make_pair(value, changed);
+  };
+  for (const Step &step : steps) {
+    if (!step.fire) continue;
+    i64 visible = (i64)step.fire + TimeLag + 1;
+    i64 armed = tb_cycle(step.arm_cycle);
+    auto [span, changed] = length_at(visible);
+    auto [span_before, changed_before] = length_at(visible - 1);
+    bool early = span != 0 && visible >= std::max(armed, changed) + 137 && span == span_before &&
+                 changed == changed_before && (i64)step.fire != armed + 2;
+    if (early) {
+      i128 target = (step.at + step.offset) >> 16;
+      i128 first = (target / (i128)span + 1) * (i128)span;
+      i128 whole = now(visible) >> 16;
+      early = first > whole || first + (i128)span > whole;
+    }
+    recomputes.push_back({visible, true, 0, early});
+  }
   std::stable_sort(recomputes.begin(), recomputes.end(), [](auto &a, auto &b) { return a.cycle < b.cycle; });
   recomputes.push_back({end, false, ~0ull});
 
@@ -615,7 +734,7 @@ void Model::compute_boundaries(i64 end) {
       i128 whole = now(event.cycle) >> 16;
       next = (whole / current + 1) * current;
       have_next = true;
-      compare_from = event.cycle + 69;
+      compare_from = event.cycle + (event.early ? 2 : 133);
     } else {
       have_next = false;
     }
@@ -923,17 +1042,20 @@ void Model::run(u64 end_cycle) {
   intervals.clear();
   alarms.clear();
   tcp_.clear();
+  tcp_applied_.clear();
   trackers_.clear();
   counters = Counters();
   for (auto &list : port_ts) list.clear();
   ring_.assign(4, std::vector<RingEntry>(cfg.ring_depth));
   order_.assign(cfg.order_sets, std::vector<OrderEntry>(cfg.order_ways));
   high_valid_.fill(false);
+  compute_slews();
   compute_steps();
   compute_boundaries(tb_cycle(end_cycle));
   apply_key_ = ~0ull;
   apply_boundary_ = ~(size_t)0;
   tracker_ = &cfg;
+  find_changed_rules();
   if (apply_requested) {
     for (size_t b = 0; b < boundary_cycles.size() && apply_boundary_ == ~(size_t)0; b++) {
       if (boundary_cycles[b] > tb_cycle(apply_cycle)) {

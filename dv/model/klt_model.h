@@ -174,6 +174,14 @@ struct Step {
   u64 fire = 0;       // time base cycle in which it fires (computed)
 };
 
+struct Slew {
+  u64 arm_cycle = 0;
+  i128 at = 0;      // 64.16 ns
+  i64 offset = 0;   // signed 0.32 ns, added to the increment per cycle
+  u32 cycles = 0;
+  u64 fire = 0;     // time base cycle in which it fires (computed)
+};
+
 // results
 
 struct Event {
@@ -190,6 +198,7 @@ struct Event {
   unsigned step_cnt = 0;
   Action action;
   u64 frame_index = 0;
+  size_t last_byte = 0;  // frame byte that completes the message
 };
 
 struct Record {
@@ -299,6 +308,7 @@ class Model {
   std::vector<std::pair<u64, u64>> incr_changes;      // harness cycle from which, increment 8.32
   std::vector<std::pair<u64, u64>> interval_changes;  // harness cycle from which, length in ns
   std::vector<Step> steps;
+  std::vector<Slew> slews;
 
   // shadow set applied at the first boundary after apply_cycle
   bool apply_requested = false;
@@ -310,7 +320,9 @@ class Model {
 
   // time base outputs in time base cycle n
   i128 now(i64 n) const { return fine(n) >> 16; }
-  i128 half_incr(i64 n) const { return n >= TimeLag ? (i128)(incr_at(n - TimeLag - 1) >> 17) : 0; }
+  i128 half_incr(i64 n) const {
+    return n >= TimeLag ? (i128)(slew_incr(n - TimeLag - 1, incr_at(n - TimeLag - 1)) >> 17) : 0;
+  }
   unsigned step_count(i64 n) const;
   i64 tb_cycle(u64 harness_cycle) const { return (i64)harness_cycle - (i64)cycle0; }
 
@@ -362,6 +374,8 @@ class Model {
 
   std::vector<WireFrame> frames_;
   std::map<int, TcpState> tcp_;
+  std::map<int, TcpState> tcp_applied_;  // new generation of a rule changed at the apply
+  std::vector<bool> changed_;
   std::vector<std::vector<RingEntry>> ring_;
   std::vector<std::vector<OrderEntry>> order_;
   std::array<bool, 4> high_valid_{};
@@ -370,6 +384,7 @@ class Model {
   i128 correction_ = 0;
   bool counting_only_ = false;
   bool holding_ = false;
+  size_t message_end_ = 0;
   std::vector<Event> held_;
   const Config *rules_ = &cfg;    // rule set in force for the frame being parsed
   const Config *tracker_ = &cfg;  // thresholds in force for the current interval
@@ -384,7 +399,10 @@ class Model {
                   size_t available, unsigned msg_index, i128 ts, u64 key, unsigned step_cnt, const u8 *packet_payload,
                   size_t packet_length);
 
+  void find_changed_rules();
   void compute_steps();
+  void compute_slews();
+  u64 slew_incr(i64 m, u64 incr) const;
   void compute_boundaries(i64 end);
   u64 incr_at(i64 k) const;
   i128 fine(i64 n) const;
