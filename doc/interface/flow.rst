@@ -4,7 +4,7 @@ Flow table
 The flow table holds the applied flow rules and extractor profiles and the TCP
 stream state of every rule. It serves one lookup per cycle for the eight
 parsers and takes their TCP state write-backs. Every answer appears exactly
-six cycles after its request is accepted, so answers to one port come back in
+seven cycles after its request is accepted, so answers to one port come back in
 request order.
 
 Ports
@@ -59,7 +59,7 @@ port at or after the one following the last port served wins. With all eight
 ports requesting, each is served once every eight cycles. While ``rst_ni`` is
 low no request is accepted.
 
-A request accepted in cycle t is answered in cycle t + 6 with ``rsp_valid_o``
+A request accepted in cycle t is answered in cycle t + 7 with ``rsp_valid_o``
 high for its port alone. The ``port`` field of the request is ignored and the
 answer carries the number of the port that was served.
 
@@ -111,19 +111,21 @@ matching rule wins. In the reduced configuration only rules 0 to 15 take part.
      - extractor profile ``action.profile`` of the same rule set, 0 on a miss or
        for a profile number beyond the configuration
    * - ``tcp``
-     - for a hit with protocol 6, the rule's TCP stream state, otherwise 0;
-       a state with ``valid`` = 0 is reported as all zero
+     - for a hit with protocol 6, the TCP stream state of the rule and of the
+       generation in ``gen``, otherwise 0; a state with ``valid`` = 0 is
+       reported as all zero
 
 TCP state and write-backs
 -------------------------
 
-Every rule has one TCP stream state and an 8-bit generation, both 0 after
-reset. A write-back is accepted when ``wb_valid_i`` and ``wb_ready_o`` of its
-port are high, one per cycle, round robin in the same way as lookups. A
-write-back replaces the whole state of rule ``wb.rule`` when ``wb.gen``
-equals the rule's current generation. Otherwise it is dropped without any
-indication, and the parser that sent it is expected to count it as a stale
-write-back.
+Every rule has an 8-bit generation and a TCP stream state for it, both 0
+after reset. While an outgoing set is kept (see below), a rule that changed at
+the apply also keeps the state of its outgoing generation. A write-back is
+accepted when ``wb_valid_i`` and ``wb_ready_o`` of its port are high, one per
+cycle, round robin in the same way as lookups. A write-back replaces the whole
+state of rule ``wb.rule`` for generation ``wb.gen`` when that is the rule's
+current generation, or its outgoing generation while the outgoing set is kept.
+Otherwise it is dropped without any indication.
 
 A lookup accepted in cycle t sees exactly the write-backs accepted in cycles
 before t. A write-back accepted in the same cycle as the lookup, or later, is
@@ -151,14 +153,25 @@ boundary pulse. A further applying boundary before the release replaces the
 outgoing set with the set applied at that moment.
 
 A rule whose definition changed at the apply (any field of ``klt_rule_t``, or
-any field of the profile that its new action names) gets generation + 1 (modulo
-256) and a TCP state with ``valid`` = 0 from cycle P + 2 on. A write-back
-accepted earlier that has not yet taken effect is then dropped. A lookup
-accepted in cycle P - 2 or earlier sees the generation and state from before
-the apply. A later lookup answered from the outgoing set on a changed rule
-carries the outgoing generation (the current one minus 1) and a zero TCP
-state, so its write-back is dropped. Unchanged rules keep their generation and
-state.
+any field of the profile that its new action names) gets generation + 1
+(modulo 256), and its new generation starts with a TCP state with ``valid`` =
+0. Unchanged rules keep their generation and state.
+
+The outgoing generation of a changed rule (the current one minus 1) keeps its
+state until the outgoing set is released. A lookup answered from the outgoing
+set on a changed rule carries the outgoing generation and the state of that
+generation, which holds every write-back of it accepted before the lookup,
+whether accepted before or after the apply. A lookup answered from the applied
+set carries the new generation and sees only write-backs of the new
+generation. The two states of the rule never mix. Once the outgoing set is
+released, write-backs of the outgoing generation are dropped.
+
+For example, a TCP session of rule 9 has a cut message in its committed state
+(generation 4) when rule 9 changes at a boundary with key K. A segment of that
+session with a key before K is answered with generation 4 and the committed
+state with the carry, completes the message, and its write-back updates the
+state of generation 4. A segment with a key at or after K is answered with
+generation 5 and ``tcp`` = 0, whatever generation 4 holds by then.
 
 Apply-now
 ---------

@@ -10,18 +10,25 @@ module klt_flow_arbiter #(
 );
 
   logic [IdxW-1:0] next_q;
+  logic [NumReq-1:0] upper;
   logic found;
+  logic upper_found;
 
-  // first requester at or after the pointer
+  // requesters at or after the pointer
+  always_comb begin
+    for (int unsigned index = 0; index < NumReq; index++) begin
+      upper[index] = req_i[index] && (IdxW'(index) >= next_q);
+    end
+  end
+
+  // lowest such requester, else the lowest of all
   always_comb begin
     grant_o = '0;
     grant_idx_o = '0;
     found = 1'b0;
-    for (int unsigned offset = 0; offset < NumReq; offset++) begin
-      int unsigned index;
-      index = 32'(next_q) + offset;
-      if (index >= NumReq) index = index - NumReq;
-      if (!found && req_i[index]) begin
+    upper_found = |upper;
+    for (int unsigned index = 0; index < NumReq; index++) begin
+      if (!found && (upper_found ? upper[index] : req_i[index])) begin
         found = 1'b1;
         grant_o[index] = 1'b1;
         grant_idx_o = IdxW'(index);
@@ -44,6 +51,8 @@ module klt_flow_arbiter #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) (grant_o & ~req_i) == '0);
   a_grant_when_requested :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (req_i != '0) |-> (grant_o != '0));
+  a_pointer_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(next_q) < NumReq);
 `endif
 
 endmodule

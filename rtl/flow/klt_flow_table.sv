@@ -27,8 +27,12 @@ module klt_flow_table
   localparam int unsigned PortIdxW = (NumPorts > 1) ? $clog2(NumPorts) : 1;
   localparam int unsigned RuleIdxW = $clog2(NumRules);
   localparam int unsigned ProfileIdxW = (NumProfiles > 1) ? $clog2(NumProfiles) : 1;
-  localparam int unsigned RamLatency = klt_ram_latency(NumRules, TcpDataW);
-  localparam int unsigned WbDelay = 4;
+  localparam int unsigned GroupSize = 8;
+  localparam int unsigned NumGroups = NumRules / GroupSize;
+  localparam int unsigned StateDepth = 2 * NumRules;
+  localparam int unsigned StateAddrW = RuleIdxW + 1;
+  localparam int unsigned RamLatency = klt_ram_latency(StateDepth, TcpDataW);
+  localparam int unsigned WbDelay = 5;
   localparam int unsigned HoldSettle = 3;
 
   typedef logic [TcpDataW-1:0] tcp_data_t;
@@ -42,7 +46,7 @@ module klt_flow_table
   logic bump_pending_q;
   logic [NumRules-1:0][GenW-1:0] gen_q;
   logic [NumRules-1:0] changed_q;
-  logic [NumRules-1:0] tcp_valid_q;
+  logic [1:0][NumRules-1:0] tcp_valid_q;
   klt_key_t [NumPorts-1:0] watermark_q;
   logic [NumPorts-1:0] passed_q;
 
@@ -73,37 +77,49 @@ module klt_flow_table
   logic [NumRules-1:0] s3_first;
   logic s3_hit;
   logic [RuleW-1:0] s3_rule;
-  logic [RuleIdxW-1:0] s3_index;
-  klt_action_t s3_action;
-  logic s3_fwd;
   logic s4_valid_q;
   logic s4_kill_q;
   logic s4_held_q;
+  logic s4_tcp_q;
   logic [PortW-1:0] s4_port_q;
+  logic [NumRules-1:0] s4_first_q;
   logic s4_hit_q;
   logic [RuleW-1:0] s4_rule_q;
-  logic [GenW-1:0] s4_gen_q;
-  klt_action_t s4_action_q;
-  logic s4_tcp_en_q;
-  logic s4_tcp_valid_q;
-  logic s4_fwd_q;
-  tcp_data_t s4_fwd_data_q;
-  klt_profile_t s4_profile;
+  klt_action_t s4_action;
+  logic [GenW-1:0] s4_gen;
+  logic s4_changed;
+  logic [1:0] s4_tcp_valid;
+  logic s4_outgoing;
+  logic [StateAddrW-1:0] s4_addr;
+  logic s4_fwd;
   logic s5_valid_q;
   logic s5_kill_q;
+  logic s5_held_q;
   logic [PortW-1:0] s5_port_q;
   logic s5_hit_q;
   logic [RuleW-1:0] s5_rule_q;
   logic [GenW-1:0] s5_gen_q;
   klt_action_t s5_action_q;
-  klt_profile_t s5_profile_q;
   logic s5_tcp_en_q;
   logic s5_tcp_valid_q;
   logic s5_fwd_q;
   tcp_data_t s5_fwd_data_q;
-  tcp_data_t s5_ram_data;
+  klt_profile_t s5_profile;
+  logic s6_valid_q;
+  logic s6_kill_q;
+  logic [PortW-1:0] s6_port_q;
+  logic s6_hit_q;
+  logic [RuleW-1:0] s6_rule_q;
+  logic [GenW-1:0] s6_gen_q;
+  klt_action_t s6_action_q;
+  klt_profile_t s6_profile_q;
+  logic s6_tcp_en_q;
+  logic s6_tcp_valid_q;
+  logic s6_fwd_q;
+  tcp_data_t s6_fwd_data_q;
+  tcp_data_t s6_ram_data;
   tcp_data_t ram_rdata;
-  klt_tcp_state_t s5_tcp;
+  klt_tcp_state_t s6_tcp;
 
   // write-back path
   logic [NumPorts-1:0] wb_grant;
@@ -111,6 +127,9 @@ module klt_flow_table
   logic [WbDelay-1:0] wb_valid_q;
   klt_tcp_wb_t [WbDelay-1:0] wb_q;
   klt_tcp_wb_t wb_apply;
+  logic [RuleIdxW-1:0] wb_index;
+  logic wb_current;
+  logic wb_outgoing;
   logic wb_write;
 
   assign boundary_apply = tb_i.boundary && tb_i.token.apply;
@@ -194,79 +213,89 @@ module klt_flow_table
     end
   end
 
-  // stage 3: lowest matching rule, its action, generation and state
+  // stage 3: lowest matching rule
+  // The pick runs in groups of eight so that no 64-bit priority chain forms.
   always_comb begin
+    logic [NumGroups-1:0] group_hit;
+    logic lower_hit;
+    for (int unsigned group = 0; group < NumGroups; group++) begin
+      group_hit[group] = |s3_match_q[GroupSize*group+:GroupSize];
+    end
     s3_first = '0;
-    s3_rule = '0;
-    s3_action = '0;
-    s3_hit = 1'b0;
-    for (int unsigned rule = 0; rule < NumRules; rule++) begin
-      if (s3_match_q[rule] && !s3_hit) begin
-        s3_hit = 1'b1;
-        s3_first[rule] = 1'b1;
-        s3_rule = RuleW'(rule);
+    for (int unsigned group = 0; group < NumGroups; group++) begin
+      lower_hit = 1'b0;
+      for (int unsigned lower = 0; lower < group; lower++) lower_hit = lower_hit | group_hit[lower];
+      for (int unsigned bit_index = 0; bit_index < GroupSize; bit_index++) begin
+        logic earlier;
+        earlier = 1'b0;
+        for (int unsigned prior = 0; prior < bit_index; prior++) begin
+          earlier = earlier | s3_match_q[GroupSize*group+prior];
+        end
+        s3_first[GroupSize*group+bit_index] = s3_match_q[GroupSize*group+bit_index] &&
+            !earlier && !lower_hit;
       end
     end
-    for (int rule = 0; rule < int'(NumRules); rule++) begin
-      if (s3_first[rule]) begin
-        s3_action = s3_held_q ? held_rules_q[rule].action : rules_i[rule].action;
-      end
+    s3_hit  = |group_hit;
+    s3_rule = '0;
+    for (int unsigned rule = 0; rule < NumRules; rule++) begin
+      s3_rule = s3_rule | (s3_first[rule] ? RuleW'(rule) : '0);
     end
   end
-
-  assign s3_index = s3_rule[RuleIdxW-1:0];
-  assign s3_fwd   = wb_write && (wb_apply.rule == s3_rule);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s4_valid_q <= 1'b0;
-      s4_kill_q <= 1'b0;
-      s4_held_q <= 1'b0;
-      s4_port_q <= '0;
-      s4_hit_q <= 1'b0;
-      s4_rule_q <= '0;
-      s4_gen_q <= '0;
-      s4_action_q <= '0;
-      s4_tcp_en_q <= 1'b0;
-      s4_tcp_valid_q <= 1'b0;
-      s4_fwd_q <= 1'b0;
-      s4_fwd_data_q <= '0;
+      s4_kill_q  <= 1'b0;
+      s4_held_q  <= 1'b0;
+      s4_tcp_q   <= 1'b0;
+      s4_port_q  <= '0;
+      s4_first_q <= '0;
+      s4_hit_q   <= 1'b0;
+      s4_rule_q  <= '0;
     end else begin
       s4_valid_q <= s3_valid_q;
-      s4_kill_q <= s3_kill_q || apply_now_i;
-      s4_held_q <= s3_held_q || boundary_apply;
-      s4_port_q <= s3_port_q;
-      s4_hit_q <= s3_hit;
-      s4_rule_q <= s3_rule;
-      s4_action_q <= s3_action;
-      s4_gen_q <= gen_q[s3_index] - GenW'(s3_held_q && changed_q[s3_index]);
-      s4_tcp_en_q <= s3_hit && s3_tcp_q && !(s3_held_q && changed_q[s3_index]);
-      s4_tcp_valid_q <= s3_fwd ? wb_apply.state.valid : tcp_valid_q[s3_index];
-      s4_fwd_q <= s3_fwd;
-      s4_fwd_data_q <= wb_apply.state[TcpDataW-1:0];
+      s4_kill_q  <= s3_kill_q || apply_now_i;
+      s4_held_q  <= s3_held_q || boundary_apply;
+      s4_tcp_q   <= s3_tcp_q;
+      s4_port_q  <= s3_port_q;
+      s4_first_q <= s3_first;
+      s4_hit_q   <= s3_hit;
+      s4_rule_q  <= s3_rule;
     end
   end
 
-  // stage 4: profile of the rule
+  // stage 4: action, generation and state of the rule, all read by the one-hot pick
   always_comb begin
-    s4_profile = '0;
-    for (int unsigned profile = 0; profile < NumProfiles; profile++) begin
-      if (s4_action_q.profile == ProfileW'(profile)) begin
-        s4_profile = s4_held_q ? held_profiles_q[profile] : profiles_i[profile];
+    s4_action = '0;
+    s4_gen = '0;
+    s4_changed = 1'b0;
+    s4_tcp_valid = '0;
+    for (int unsigned rule = 0; rule < NumRules; rule++) begin
+      if (s4_first_q[rule]) begin
+        s4_action = s4_held_q ? held_rules_q[rule].action : rules_i[rule].action;
+        s4_gen = gen_q[rule];
+        s4_changed = changed_q[rule];
+        s4_tcp_valid = {tcp_valid_q[1][rule], tcp_valid_q[0][rule]};
       end
     end
   end
+
+  // An outgoing lookup of a changed rule answers with the previous generation and reads that
+  // generation's own state, which sits in the other half of the state ram.
+  assign s4_outgoing = s4_held_q && s4_changed;
+  assign s4_addr = {s4_gen[0] ^ s4_outgoing, s4_rule_q[RuleIdxW-1:0]};
+  assign s4_fwd = wb_write && ({wb_apply.gen[0], wb_index} == s4_addr);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s5_valid_q <= 1'b0;
       s5_kill_q <= 1'b0;
+      s5_held_q <= 1'b0;
       s5_port_q <= '0;
       s5_hit_q <= 1'b0;
       s5_rule_q <= '0;
       s5_gen_q <= '0;
       s5_action_q <= '0;
-      s5_profile_q <= '0;
       s5_tcp_en_q <= 1'b0;
       s5_tcp_valid_q <= 1'b0;
       s5_fwd_q <= 1'b0;
@@ -274,24 +303,64 @@ module klt_flow_table
     end else begin
       s5_valid_q <= s4_valid_q;
       s5_kill_q <= s4_kill_q || apply_now_i;
+      s5_held_q <= s4_held_q || boundary_apply;
       s5_port_q <= s4_port_q;
       s5_hit_q <= s4_hit_q;
       s5_rule_q <= s4_rule_q;
-      s5_gen_q <= s4_gen_q;
-      s5_action_q <= s4_action_q;
-      s5_profile_q <= s4_profile;
-      s5_tcp_en_q <= s4_tcp_en_q;
-      s5_tcp_valid_q <= s4_tcp_valid_q;
-      s5_fwd_q <= s4_fwd_q;
-      s5_fwd_data_q <= s4_fwd_data_q;
+      s5_action_q <= s4_action;
+      s5_gen_q <= s4_gen - GenW'(s4_outgoing);
+      s5_tcp_en_q <= s4_hit_q && s4_tcp_q;
+      s5_tcp_valid_q <= s4_fwd ? wb_apply.state.valid : s4_tcp_valid[s4_addr[RuleIdxW]];
+      s5_fwd_q <= s4_fwd;
+      s5_fwd_data_q <= wb_apply.state[TcpDataW-1:0];
     end
   end
 
-  // stage 5: answer
+  // stage 5: profile of the rule
   always_comb begin
-    s5_tcp = '0;
-    if (s5_tcp_en_q && s5_tcp_valid_q) begin
-      s5_tcp = {1'b1, s5_fwd_q ? s5_fwd_data_q : s5_ram_data};
+    s5_profile = '0;
+    for (int unsigned profile = 0; profile < NumProfiles; profile++) begin
+      if (s5_action_q.profile == ProfileW'(profile)) begin
+        s5_profile = s5_held_q ? held_profiles_q[profile] : profiles_i[profile];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s6_valid_q <= 1'b0;
+      s6_kill_q <= 1'b0;
+      s6_port_q <= '0;
+      s6_hit_q <= 1'b0;
+      s6_rule_q <= '0;
+      s6_gen_q <= '0;
+      s6_action_q <= '0;
+      s6_profile_q <= '0;
+      s6_tcp_en_q <= 1'b0;
+      s6_tcp_valid_q <= 1'b0;
+      s6_fwd_q <= 1'b0;
+      s6_fwd_data_q <= '0;
+    end else begin
+      s6_valid_q <= s5_valid_q;
+      s6_kill_q <= s5_kill_q || apply_now_i;
+      s6_port_q <= s5_port_q;
+      s6_hit_q <= s5_hit_q;
+      s6_rule_q <= s5_rule_q;
+      s6_gen_q <= s5_gen_q;
+      s6_action_q <= s5_action_q;
+      s6_profile_q <= s5_profile;
+      s6_tcp_en_q <= s5_tcp_en_q;
+      s6_tcp_valid_q <= s5_tcp_valid_q;
+      s6_fwd_q <= s5_fwd_q;
+      s6_fwd_data_q <= s5_fwd_data_q;
+    end
+  end
+
+  // stage 6: answer
+  always_comb begin
+    s6_tcp = '0;
+    if (s6_tcp_en_q && s6_tcp_valid_q) begin
+      s6_tcp = {1'b1, s6_fwd_q ? s6_fwd_data_q : s6_ram_data};
     end
   end
 
@@ -302,41 +371,41 @@ module klt_flow_table
     end else begin
       rsp_valid_o <= '0;
       rsp_o <= '0;
-      if (s5_valid_q) begin
-        rsp_valid_o[s5_port_q] <= 1'b1;
-        rsp_o.port <= s5_port_q;
-        if (s5_hit_q && !s5_kill_q && !apply_now_i) begin
+      if (s6_valid_q) begin
+        rsp_valid_o[s6_port_q] <= 1'b1;
+        rsp_o.port <= s6_port_q;
+        if (s6_hit_q && !s6_kill_q && !apply_now_i) begin
           rsp_o.hit <= 1'b1;
-          rsp_o.rule <= s5_rule_q;
-          rsp_o.gen <= s5_gen_q;
-          rsp_o.action <= s5_action_q;
-          rsp_o.profile <= s5_profile_q;
-          rsp_o.tcp <= s5_tcp;
+          rsp_o.rule <= s6_rule_q;
+          rsp_o.gen <= s6_gen_q;
+          rsp_o.action <= s6_action_q;
+          rsp_o.profile <= s6_profile_q;
+          rsp_o.tcp <= s6_tcp;
         end
       end
     end
   end
 
-  // tcp state storage, valid bits in flops
+  // tcp state storage, one half per generation parity, valid bits in flops
   klt_ram_1r1w #(
-      .Depth(NumRules),
+      .Depth(StateDepth),
       .Width(TcpDataW)
   ) u_tcp_ram (
       .clk_i  (clk_i),
       .we_i   (wb_write),
-      .waddr_i(wb_apply.rule[RuleIdxW-1:0]),
+      .waddr_i({wb_apply.gen[0], wb_index}),
       .wdata_i(wb_apply.state[TcpDataW-1:0]),
-      .re_i   (s3_valid_q && s3_hit),
-      .raddr_i(s3_rule[RuleIdxW-1:0]),
+      .re_i   (s4_valid_q && s4_hit_q),
+      .raddr_i(s4_addr),
       .rdata_o(ram_rdata)
   );
 
   if (RamLatency == 1) begin : g_ram_align
     tcp_data_t ram_rdata_q;
     always_ff @(posedge clk_i) ram_rdata_q <= ram_rdata;
-    assign s5_ram_data = ram_rdata_q;
+    assign s6_ram_data = ram_rdata_q;
   end else begin : g_ram_direct
-    assign s5_ram_data = ram_rdata;
+    assign s6_ram_data = ram_rdata;
   end
 
   // write-backs are delayed so that a lookup sees exactly those accepted before it
@@ -350,9 +419,13 @@ module klt_flow_table
     end
   end
 
+  // the current generation, or the outgoing one of a changed rule until the release
   assign wb_apply = wb_q[WbDelay-1];
+  assign wb_index = wb_apply.rule[RuleIdxW-1:0];
+  assign wb_current = wb_apply.gen == gen_q[wb_index];
+  assign wb_outgoing = holding_q && changed_q[wb_index] && (wb_apply.gen == gen_q[wb_index] - 1'b1);
   assign wb_write = wb_valid_q[WbDelay-1] && (32'(wb_apply.rule) < NumRules) &&
-      (wb_apply.gen == gen_q[wb_apply.rule[RuleIdxW-1:0]]);
+      (wb_current || wb_outgoing);
 
   // change detection against the outgoing set
   for (genvar profile = 0; profile < NumProfiles; profile++) begin : g_profile_diff
@@ -367,7 +440,7 @@ module klt_flow_table
 
   // outgoing set and its release
   assign held_in_flight = (s1_valid_q && s1_before) || (s2_valid_q && s2_held_q) ||
-      (s3_valid_q && s3_held_q) || (s4_valid_q && s4_held_q);
+      (s3_valid_q && s3_held_q) || (s4_valid_q && s4_held_q) || (s5_valid_q && s5_held_q);
   assign hold_drop = holding_q && (hold_settle_q == '0) && (&passed_q) && !held_in_flight;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -419,7 +492,7 @@ module klt_flow_table
       tcp_valid_q <= '0;
     end else begin
       if (wb_write) begin
-        tcp_valid_q[wb_apply.rule[RuleIdxW-1:0]] <= wb_apply.state.valid;
+        tcp_valid_q[wb_apply.gen[0]][wb_index] <= wb_apply.state.valid;
       end
       if (apply_now_i) begin
         for (int rule = 0; rule < int'(NumRules); rule++) gen_q[rule] <= gen_q[rule] + 1'b1;
@@ -429,7 +502,7 @@ module klt_flow_table
         for (int rule = 0; rule < int'(NumRules); rule++) begin
           if (rule_diff[rule]) begin
             gen_q[rule] <= gen_q[rule] + 1'b1;
-            tcp_valid_q[rule] <= 1'b0;
+            tcp_valid_q[!gen_q[rule][0]][rule] <= 1'b0;
           end
         end
         changed_q <= rule_diff;
@@ -452,7 +525,7 @@ module klt_flow_table
   a_rsp_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(rsp_valid_o));
   a_fixed_latency :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (|req_ready_o) |-> ##6 (|rsp_valid_o));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (|req_ready_o) |-> ##7 (|rsp_valid_o));
   a_hit_rule_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_o.hit |-> 32'(rsp_o.rule) < NumRules);
   a_hold_settled :

@@ -5,7 +5,7 @@ module tb_flow;
   localparam int unsigned NumPorts = Cfg.NumPorts;
   localparam int unsigned NumRules = Cfg.NumRules;
   localparam int unsigned NumProfiles = Cfg.NumProfiles;
-  localparam int unsigned Latency = 6;
+  localparam int unsigned Latency = 7;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -94,7 +94,9 @@ module tb_flow;
   longint unsigned apply_cycle;
   logic [MaxRules-1:0][GenW-1:0] gen;
   logic [MaxRules-1:0] changed;
-  klt_tcp_state_t [MaxRules-1:0] tcp;
+  // one state per rule and generation parity: the current generation and, while the outgoing
+  // set is held, the outgoing generation of a changed rule
+  klt_tcp_state_t [1:0][MaxRules-1:0] tcp;
   bit kill_before_now;
   longint unsigned now_cycle;
 
@@ -103,7 +105,7 @@ module tb_flow;
     longint unsigned accepted;
     int port;
     klt_lookup_req_t request;
-    klt_tcp_state_t [MaxRules-1:0] tcp;
+    klt_tcp_state_t [1:0][MaxRules-1:0] tcp;
   } expect_t;
 
   expect_t expect_q[$];
@@ -144,11 +146,12 @@ module tb_flow;
           answer.profile = set.profiles[set.rules[rule].action.profile];
         end
         answer.gen = gen[rule] - GenW'(stale);
-        if (entry.request.proto == 8'd6 && entry.tcp[rule].valid) answer.tcp = entry.tcp[rule];
         if (from_out && changed[rule]) begin
           answer.gen = gen[rule] - 1'b1;
-          if (entry.accepted + 2 > apply_cycle) answer.tcp = '0;
           outgoing_changed++;
+        end
+        if (entry.request.proto == 8'd6 && entry.tcp[answer.gen[0]][rule].valid) begin
+          answer.tcp = entry.tcp[answer.gen[0]][rule];
         end
         if (from_out) outgoing_hits++;
         if (!from_out && changed[rule]) applied_changed++;
@@ -199,8 +202,9 @@ module tb_flow;
       end
       for (int port = 0; port < int'(NumPorts); port++) begin
         if (wb_valid[port] && wb_ready[port]) begin
-          if (32'(wb[port].rule) < NumRules && wb[port].gen == gen[wb[port].rule]) begin
-            tcp[wb[port].rule] <= wb[port].state;
+          if (32'(wb[port].rule) < NumRules && (wb[port].gen == gen[wb[port].rule] ||
+              (holding && changed[wb[port].rule] && wb[port].gen == gen[wb[port].rule] - 1'b1))) begin
+            tcp[wb[port].gen[0]][wb[port].rule] <= wb[port].state;
           end else begin
             dropped_wb++;
           end
@@ -370,15 +374,14 @@ module tb_flow;
     cur_set = next;
     holding = 1'b0;
     changed = '0;
-    for (int rule = 0; rule < int'(NumRules); rule++) begin
-      gen[rule] = gen[rule] + 1'b1;
-      tcp[rule] = '0;
-    end
+    for (int rule = 0; rule < int'(NumRules); rule++) gen[rule] = gen[rule] + 1'b1;
+    tcp = '0;
     @(negedge clk);
     apply_now = 1'b0;
   endtask
 
   task automatic do_boundary(rule_set_t next, klt_key_t key);
+    logic [MaxRules-1:0] diff;
     @(negedge clk);
     tb_out.boundary = 1'b1;
     tb_out.token.apply = 1'b1;
@@ -387,18 +390,23 @@ module tb_flow;
     out_set = cur_set;
     holding = 1'b1;
     hold_key = key;
+    changed = '0;
+    diff = set_diff(cur_set, next);
+
+    // the next generation of a changed rule starts from no state, seen by every lookup of the
+    // applied set
+    for (int rule = 0; rule < int'(NumRules); rule++) begin
+      if (diff[rule]) tcp[!gen[rule][0]][rule] = '0;
+    end
     @(negedge clk);
     tb_out.boundary = 1'b0;
     tb_out.token.apply = 1'b0;
     rules = next.rules;
     profiles = next.profiles;
-    changed = set_diff(cur_set, next);
+    changed = diff;
     cur_set = next;
     for (int rule = 0; rule < int'(NumRules); rule++) begin
-      if (changed[rule]) begin
-        gen[rule] = gen[rule] + 1'b1;
-        tcp[rule] = '0;
-      end
+      if (changed[rule]) gen[rule] = gen[rule] + 1'b1;
     end
   endtask
 
@@ -606,6 +614,103 @@ module tb_flow;
     drain();
   endtask
 
+
+  // a tcp rule redefined at a boundary: lookups before the boundary key keep its committed state;
+  // with a single requester every request and write-back is accepted in its first cycle
+  task automatic one_lookup(int port, klt_lookup_req_t request, logic [31:0] expected);
+    @(negedge clk);
+    req_valid[port] = 1'b1;
+    req[port] = request;
+    @(negedge clk);
+    req_valid[port] = 1'b0;
+    repeat (Latency - 1) @(negedge clk);
+    check(rsp_valid[port] && rsp.hit && rsp.tcp.valid == (expected != '0) &&
+          rsp.tcp.expected == expected, $sformatf(
+          "lookup with key %0h: state %0d/%0h, expected %0h", request.key, rsp.tcp.valid,
+          rsp.tcp.expected, expected));
+    repeat (3) @(negedge clk);
+  endtask
+
+  task automatic one_wb(int port, int rule, logic [GenW-1:0] generation, logic [31:0] expected);
+    @(negedge clk);
+    wb_valid[port] = 1'b1;
+    wb[port] = '0;
+    wb[port].rule = RuleW'(rule);
+    wb[port].gen = generation;
+    wb[port].state.valid = 1'b1;
+    wb[port].state.expected = expected;
+    wb[port].state.carry_valid = 1'b1;
+    wb[port].state.carry_len = 6'd5;
+    wb[port].state.carry_remaining = 16'd11;
+    wb[port].state.carry_bytes = {8{expected}};
+    @(negedge clk);
+    wb_valid[port] = 1'b0;
+  endtask
+
+  task automatic test_outgoing_state();
+    rule_set_t first = random_set();
+    rule_set_t second;
+    klt_lookup_req_t early;
+    klt_lookup_req_t late;
+    klt_key_t boundary_key;
+    int unsigned seen;
+    for (int rule = 0; rule < 9; rule++) first.rules[rule].valid = 1'b0;
+    first.rules[9] = '0;
+    first.rules[9].valid = 1'b1;
+    first.rules[9].port_mask = 8'h04;
+    first.rules[9].proto = 8'd6;
+    first.rules[9].dport_en = 1'b1;
+    first.rules[9].dport = 16'd6000;
+    first.rules[9].action.role = RoleOrder;
+    first.rules[9].action.profile = 3'd2;
+    start_block(first);
+    do_apply_now(first);
+    key_base = 32'h8000_0000;
+    boundary_key = key_base + 32'd1000;
+    watermark = {NumPorts{key_base}};
+    early = '0;
+    early.proto = 8'd6;
+    early.dport = 16'd6000;
+    early.key = boundary_key - 32'd10;
+    late = early;
+    late.key = boundary_key + 32'd10;
+
+    // committed state of the session, then the rule's stream changes at the boundary
+    one_wb(2, 9, gen[9], 32'h1111_0000);
+    one_lookup(2, early, 32'h1111_0000);
+    second = first;
+    second.rules[9].action.stream_a = first.rules[9].action.stream_a + 1'b1;
+    do_boundary(second, boundary_key);
+    repeat (4) @(negedge clk);
+    check(changed[9], "rule 9 changed");
+
+    // outgoing lookups see the committed state and the outgoing write-backs
+    seen = outgoing_changed;
+    one_lookup(2, early, 32'h1111_0000);
+    one_wb(2, 9, gen[9] - 1'b1, 32'h2222_0000);
+    repeat (2) @(negedge clk);
+    one_lookup(2, early, 32'h2222_0000);
+
+    // the applied set starts from no state and keeps its own write-backs apart
+    one_lookup(2, late, '0);
+    one_wb(2, 9, gen[9], 32'h3333_0000);
+    repeat (2) @(negedge clk);
+    one_lookup(2, late, 32'h3333_0000);
+    one_lookup(2, early, 32'h2222_0000);
+    check(outgoing_changed == seen + 3, $sformatf(
+          "%0d outgoing answers on the changed rule", outgoing_changed - seen));
+
+    // after the release the outgoing generation is dropped
+    watermark = {NumPorts{boundary_key}};
+    repeat (20) @(negedge clk);
+    holding = 1'b0;
+    one_wb(2, 9, gen[9] - 1'b1, 32'h4444_0000);
+    repeat (2) @(negedge clk);
+    one_lookup(2, late, 32'h3333_0000);
+    check(dropped_wb == 1, $sformatf("%0d write-backs dropped", dropped_wb));
+    check(answered == 7, $sformatf("%0d directed answers", answered));
+  endtask
+
   initial begin
     string test_name;
     int unsigned seed;
@@ -630,6 +735,7 @@ module tb_flow;
       "boundary": test_boundary();
       "apply_now": test_apply_now();
       "reset": test_reset();
+      "outgoing_state": test_outgoing_state();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     check(expect_q.size() == 0, "every lookup answered");
