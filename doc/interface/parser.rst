@@ -126,7 +126,9 @@ lookup of a frame is sent only once the frame is known to extend at least 4
 bytes past its payload start, or has ended.
 
 The lookup request carries the port, the frame key, the VLAN, the IPv4
-addresses, the protocol and both L4 ports. An answer with ``hit`` = 0 or with
+addresses, the protocol and both L4 ports. Lookups are sent in frame order,
+and at most four frames can have a lookup sent and not yet be committed or
+rolled back. A further lookup waits until the oldest of them retires. An answer with ``hit`` = 0 or with
 role ``RoleNone`` counts ``no_rule``, and the frame yields no events. The
 headers are counted at decision time, whatever the frame's CRC verdict.
 
@@ -292,8 +294,41 @@ may have been answered without it is still waiting. It relies on the flow
 table showing an accepted write-back to every lookup accepted more than 8
 cycles later. ``tcp_stale_wb`` counts a segment whose answer carries a
 generation other than that of the parser's copy of the same rule, which
-means the rule was redefined and the write-backs of the old generation are
-dropped by the flow table.
+means the rule was redefined. The copy of the rule of the last committed TCP
+segment is always kept.
+
+Rule change at an apply
+-----------------------
+
+A TCP rule that is redefined at an applying boundary with boundary key K has
+two generations for a while (see the flow table's rule sets at an apply).
+Every segment of the rule is handled with the state that its answer carries,
+as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Segment key
+     - Handling
+   * - before K
+     - answered from the outgoing set with the outgoing generation and the
+       state committed by the segments before it, carry included. The segment
+       is tracked as in normal operation, so a message carried into it is
+       completed and its event carries the outgoing rule's action. Its
+       write-back carries the outgoing generation and is seen by later
+       segments with keys before K.
+   * - K or after
+     - answered from the applied set with the new generation. The first such
+       segment gets a state with ``valid`` = 0 and is handled as "state not
+       valid" above, so any carry of the outgoing generation is lost and
+       the segment is parsed from its first payload byte. When the last TCP
+       segment that the port committed before it was of the same rule, it
+       counts ``tcp_stale_wb`` once.
+
+When the new definition names the same port, every segment of the session
+with a key before K is handled before its first segment at or after K,
+because the frames of one port are handled in key order.
 
 Watermark
 ---------

@@ -32,6 +32,8 @@ module klt_parser
   localparam int unsigned BufAddrW = $clog2(BufDepth);
   localparam int unsigned DescCountW = $clog2(NumDesc + 1);
   localparam int unsigned TagDepth = 4;
+  localparam int unsigned AnswerDepth = 4;
+  localparam int unsigned AnswerCountW = $clog2(AnswerDepth + 1);
 
   typedef logic [DescW-1:0] slot_t;
   typedef logic [BufAddrW:0] buf_ptr_t;
@@ -45,9 +47,11 @@ module klt_parser
     klt_tcp_state_t tcp;
   } answer_t;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     HeadIdle,
     HeadPlan,
+    HeadDecide,
+    HeadLaunch,
     HeadRun,
     HeadWait
   } head_state_e;
@@ -184,6 +188,9 @@ module klt_parser
   answer_t ans_head;
   logic ans_head_valid;
   logic ans_pop;
+  logic [AnswerCountW-1:0] answers_owed_q;
+  logic answer_credit;
+  logic ans_room;
 
   // A frame that ends, FCS excluded, before its payload start has a bad header. Its lookup waits
   // until the frame is known to reach that far, so none is sent for a short frame.
@@ -193,7 +200,8 @@ module klt_parser
   assign req_room = desc_overflow_q[req_ptr_q] ||
       (desc_complete_q[req_ptr_q] ? !req_short :
        (klt_off_t'({desc_words_q[req_ptr_q], 3'b000}) >= desc_hdr_q[req_ptr_q].need_bytes));
-  assign lk_req_valid_o = req_pending && (desc_hdr_q[req_ptr_q].cls == HdrOk) && req_room;
+  assign lk_req_valid_o = req_pending && (desc_hdr_q[req_ptr_q].cls == HdrOk) && req_room &&
+      answer_credit;
   assign req_skip = req_pending && ((desc_hdr_q[req_ptr_q].cls != HdrOk) || req_short);
   assign req_fire = lk_req_valid_o && lk_req_ready_i;
 
@@ -224,15 +232,27 @@ module klt_parser
           tcp: lk_rsp_i.tcp
       };
 
+  // Answers are few at a time: a lookup is sent only while its answer will find room, which
+  // counts the head frame's answer until the frame retires.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      answers_owed_q <= '0;
+    end else begin
+      answers_owed_q <= answers_owed_q + AnswerCountW'(req_fire) - AnswerCountW'(ans_pop);
+    end
+  end
+
+  assign answer_credit = answers_owed_q != AnswerCountW'(AnswerDepth);
+
   klt_fifo #(
       .Width($bits(answer_t)),
-      .Depth(NumDesc)
+      .Depth(AnswerDepth)
   ) u_answers (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .flush_i     (1'b0),
       .push_valid_i(ans_fire),
-      .push_ready_o(),
+      .push_ready_o(ans_room),
       .push_data_i (ans_in),
       .pop_valid_o (ans_head_valid),
       .pop_ready_i (ans_pop),
@@ -282,90 +302,151 @@ module klt_parser
   assign head_go = (head_state_q == HeadIdle) && desc_valid_q[head] && desc_ans_done_q[head];
   assign head_start = head_go && head_extract;
 
-  // tcp plan for the head segment
+  // tcp plan, first stage: differences of the head segment against the state
+  klt_off_t seg_len_q;
+  logic delta_zero_q;
+  logic delta_neg_q;
+  logic [31:0] overlap_q;
+  klt_off_t carry_start_q;
+  klt_off_t carry_end_q;
+  klt_off_t udp_start_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seg_len_q <= '0;
+      delta_zero_q <= 1'b0;
+      delta_neg_q <= 1'b0;
+      overlap_q <= '0;
+      carry_start_q <= '0;
+      carry_end_q <= '0;
+      udp_start_q <= '0;
+    end else if (head_state_q == HeadPlan) begin
+      logic [31:0] delta;
+      delta = plan_hdr_q.tcp_seq - state_q.expected;
+      seg_len_q <= plan_hdr_q.payload_end - plan_hdr_q.payload_start;
+      delta_zero_q <= delta == '0;
+      delta_neg_q <= delta[31];
+      overlap_q <= state_q.expected - plan_hdr_q.tcp_seq;
+      carry_start_q <= plan_hdr_q.payload_start - klt_off_t'(state_q.carry_len);
+      carry_end_q <= plan_hdr_q.payload_start + klt_off_t'(state_q.carry_remaining);
+      udp_start_q <= plan_hdr_q.payload_start + klt_off_t'(ans_head.profile.first_offset);
+    end
+  end
+
+  // second stage: the decision and the extractor context
+  klt_off_t skip_bytes;
+  logic use_carry;
+  logic use_carry_q;
+  logic plan_resync;
+  logic resync_q;
+  logic skip_q;
+  klt_off_t start_pos_q;
+  klt_off_t first_new_q;
+  klt_off_t forced_end_q;
+  logic plan_retrans_q;
+  logic plan_gap_q;
+  logic plan_carry_drop_q;
+
   always_comb begin
-    klt_off_t pstart;
-    klt_off_t pend;
-    klt_off_t seg_len;
-    klt_off_t first_new;
-    logic [31:0] delta;
-    logic [31:0] overlap;
     logic real_carry;
     logic resync_pending;
-    logic use_carry;
-    logic resync;
+    logic overlap_covers;
 
-    pstart = plan_hdr_q.payload_start;
-    pend = plan_hdr_q.payload_end;
-    seg_len = pend - pstart;
-    delta = plan_hdr_q.tcp_seq - state_q.expected;
-    overlap = -delta;
     real_carry = state_q.carry_valid && (state_q.carry_len != '0);
     resync_pending = state_q.carry_valid && (state_q.carry_len == '0);
-    first_new = pstart;
+    overlap_covers = (overlap_q[31:OffW] != '0) || (overlap_q[OffW-1:0] >= seg_len_q);
+    skip_bytes = '0;
     use_carry = 1'b0;
-    resync = 1'b0;
+    plan_resync = 1'b0;
     plan_skip = 1'b0;
     plan_retrans = 1'b0;
     plan_gap = 1'b0;
     plan_carry_drop = 1'b0;
-    plan_expected = plan_hdr_q.tcp_seq + 32'(seg_len);
+    plan_expected = plan_hdr_q.tcp_seq + 32'(seg_len_q);
 
     if (plan_hdr_q.syn) begin
       plan_carry_drop = real_carry;
-      plan_expected   = plan_hdr_q.tcp_seq + 32'(seg_len) + 32'd1;
+      plan_expected   = plan_hdr_q.tcp_seq + 32'(seg_len_q) + 32'd1;
     end else if (!state_q.valid) begin
-      plan_expected = plan_hdr_q.tcp_seq + 32'(seg_len);
-    end else if (seg_len == '0) begin
+      plan_expected = plan_hdr_q.tcp_seq + 32'(seg_len_q);
+    end else if (seg_len_q == '0) begin
       plan_skip = 1'b1;
-    end else if (delta == '0) begin
-      use_carry = real_carry;
-      resync = resync_pending;
-    end else if (delta[31]) begin
+    end else if (delta_zero_q) begin
+      use_carry   = real_carry;
+      plan_resync = resync_pending;
+    end else if (delta_neg_q) begin
       plan_retrans = 1'b1;
-      if (overlap >= 32'(seg_len)) begin
+      if (overlap_covers) begin
         plan_skip = 1'b1;
       end else begin
-        first_new = pstart + klt_off_t'(overlap);
-        use_carry = real_carry;
-        resync = resync_pending;
+        skip_bytes  = overlap_q[OffW-1:0];
+        use_carry   = real_carry;
+        plan_resync = resync_pending;
       end
     end else begin
       plan_gap = 1'b1;
       plan_carry_drop = real_carry;
-      resync = 1'b1;
+      plan_resync = 1'b1;
     end
+  end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      use_carry_q <= 1'b0;
+      resync_q <= 1'b0;
+      skip_q <= 1'b0;
+      start_pos_q <= '0;
+      first_new_q <= '0;
+      forced_end_q <= '0;
+      plan_retrans_q <= 1'b0;
+      plan_gap_q <= 1'b0;
+      plan_carry_drop_q <= 1'b0;
+      expected_next_q <= '0;
+    end else if (head_state_q == HeadDecide) begin
+      use_carry_q <= use_carry;
+      resync_q <= plan_resync;
+      skip_q <= plan_hdr_q.tcp && plan_skip;
+      first_new_q <= plan_hdr_q.tcp ? plan_hdr_q.payload_start + skip_bytes : plan_hdr_q.payload_start;
+      if (!plan_hdr_q.tcp) start_pos_q <= udp_start_q;
+      else if (use_carry) start_pos_q <= carry_start_q + skip_bytes;
+      else start_pos_q <= plan_hdr_q.payload_start + skip_bytes;
+      forced_end_q <= carry_end_q + skip_bytes;
+      plan_retrans_q <= plan_retrans;
+      plan_gap_q <= plan_gap;
+      plan_carry_drop_q <= plan_carry_drop;
+      expected_next_q <= plan_expected;
+    end
+  end
+
+  // the wide fields come from the answer and the state, both held until the frame retires
+  always_comb begin
     ctx_d = '0;
-    ctx_d.payload_start = pstart;
-    ctx_d.payload_end = pend;
+    ctx_d.payload_start = plan_hdr_q.payload_start;
+    ctx_d.payload_end = plan_hdr_q.payload_end;
     ctx_d.profile = ans_head.profile;
     ctx_d.action = ans_head.action;
     ctx_d.rule = ans_head.rule;
     ctx_d.key = desc_key_q[head];
     ctx_d.step_cnt = desc_step_q[head];
     ctx_d.half_incr = desc_half_q[head];
+    ctx_d.first_new = first_new_q;
+    ctx_d.start_pos = start_pos_q;
+    ctx_d.first_word = klt_widx_t'(first_new_q >> 3);
     if (plan_hdr_q.tcp) begin
       ctx_d.tcp = 1'b1;
-      ctx_d.resync = resync;
-      ctx_d.first_new = first_new;
-      if (use_carry) begin
+      ctx_d.resync = resync_q;
+      if (use_carry_q) begin
         ctx_d.carry_len = state_q.carry_len;
         ctx_d.carry_bytes = state_q.carry_bytes;
         ctx_d.forced = state_q.carry_len == CarryLenW'(CarryMax);
-        ctx_d.forced_end = first_new + klt_off_t'(state_q.carry_remaining);
+        ctx_d.forced_end = forced_end_q;
       end
-      ctx_d.start_pos = first_new - klt_off_t'(ctx_d.carry_len);
-    end else begin
-      ctx_d.first_new = pstart;
-      ctx_d.start_pos = pstart + klt_off_t'(ans_head.profile.first_offset);
     end
-    ctx_d.first_word = klt_widx_t'((plan_hdr_q.tcp ? first_new : pstart) >> 3);
   end
 
   // extractor
 
-  assign ext_start = (head_state_q == HeadPlan) && !(plan_hdr_q.tcp && plan_skip);
+  assign ext_start = (head_state_q == HeadLaunch) && !skip_q;
 
   klt_parser_extract #(
       .Cfg (Cfg),
@@ -373,9 +454,13 @@ module klt_parser
   ) u_extract (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
+      .read_start_i    (head_start),
+      .read_base_i     (desc_base_q[head][BufAddrW-1:0]),
+      .read_word_i     (klt_widx_t'(head_hdr.payload_start >> 3)),
+      .read_end_i      (head_hdr.payload_end),
+      .read_stop_i     ((head_state_q == HeadLaunch) && skip_q),
       .start_i         (ext_start),
       .ctx_i           (ctx_d),
-      .base_i          (desc_base_q[head][BufAddrW-1:0]),
       .frame_words_i   (head_words_q),
       .frame_complete_i(head_complete_q),
       .frame_end_i     (head_end_q),
@@ -498,7 +583,6 @@ module klt_parser
       state_q <= '0;
       plan_hdr_q <= '0;
       post_q <= '0;
-      expected_next_q <= '0;
       extracted_q <= 1'b0;
       chain_fail_q <= 1'b0;
       tcp_frame_q <= 1'b0;
@@ -521,12 +605,17 @@ module klt_parser
           end
         end
         HeadPlan: begin
+          head_state_q <= HeadDecide;
+        end
+        HeadDecide: begin
+          head_state_q <= HeadLaunch;
+        end
+        HeadLaunch: begin
           extracted_q <= ext_start;
           tcp_frame_q <= plan_hdr_q.tcp;
-          retrans_q <= plan_retrans;
-          gap_q <= plan_gap;
-          carry_drop_q <= plan_carry_drop;
-          expected_next_q <= plan_expected;
+          retrans_q <= plan_retrans_q;
+          gap_q <= plan_gap_q;
+          carry_drop_q <= plan_carry_drop_q;
           post_q <= state_q;
           head_state_q <= ext_start ? HeadRun : HeadWait;
         end
@@ -799,6 +888,11 @@ module klt_parser
   assert property (@(posedge clk_i) disable iff (!rst_ni) verdict_valid_i |-> tag_valid);
   a_verdict_tags_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sof |-> tag_room);
+  a_answers_owed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      answers_owed_q <= AnswerCountW'(AnswerDepth));
+  a_answer_has_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ans_fire |-> ans_room);
   a_answer_fifo_matches :
   assert property (@(posedge clk_i) disable iff (!rst_ni) head_start |-> ans_head_valid);
   a_commit_before_next_events :

@@ -9,9 +9,13 @@ module klt_parser_extract
 ) (
     input  logic                           clk_i,
     input  logic                           rst_ni,
+    input  logic                           read_start_i,
+    input  logic            [BufAddrW-1:0] read_base_i,
+    input  klt_widx_t                      read_word_i,
+    input  klt_off_t                       read_end_i,
+    input  logic                           read_stop_i,
     input  logic                           start_i,
     input  klt_ext_ctx_t                   ctx_i,
-    input  logic            [BufAddrW-1:0] base_i,
     input  klt_widx_t                      frame_words_i,
     input  logic                           frame_complete_i,
     input  klt_off_t                       frame_end_i,
@@ -30,6 +34,9 @@ module klt_parser_extract
 
   localparam int unsigned PrefetchDepth = 4;
   localparam int unsigned OverlayBytes = CarryMax + 8;
+  localparam int unsigned OverlayWords = OverlayBytes / 8;
+  localparam int unsigned RingWords = 8;
+  localparam int unsigned RingW = 3;
 
   typedef struct packed {
     klt_widx_t idx;
@@ -56,12 +63,16 @@ module klt_parser_extract
   klt_ext_ctx_t ctx_q;
   logic [BufAddrW-1:0] base_q;
   logic active_q;
+  klt_off_t end_q;
   klt_off_t payload_end;
 
-  assign payload_end = (frame_complete_i && (frame_end_i < ctx_q.payload_end)) ?
-      frame_end_i : ctx_q.payload_end;
+  assign payload_end = (frame_complete_i && (frame_end_i < end_q)) ? frame_end_i : end_q;
 
   // buffer reader
+  // The reader starts with the frame, ahead of the message loop, and fills the prefetch fifo
+  // while the segment is planned. Words ahead of the first new byte are dropped at the window.
+  logic rd_active_q;
+  logic rd_flush;
   klt_widx_t rd_word_q;
   klt_widx_t last_word;
   logic readable;
@@ -77,6 +88,8 @@ module klt_parser_extract
   fetched_t prefetch_head;
   logic returned;
   logic take;
+  logic skip_word;
+  logic consume;
   logic in_valid;
   fetched_t in_word;
 
@@ -91,34 +104,48 @@ module klt_parser_extract
   // word has come or the frame end is known.
   assign readable = frame_complete_i ? (rd_word_q < frame_words_i) :
       ((rd_word_q + 1'b1) < frame_words_i);
-  assign rd_en_o = active_q && !flush && (rd_word_q <= last_word) && readable &&
+  assign rd_flush = flush || read_stop_i;
+  assign rd_en_o = rd_active_q && (rd_word_q <= last_word) && readable &&
       ((prefetch_count + inflight) < 3'(PrefetchDepth));
   assign rd_addr_o = base_q + BufAddrW'(rd_word_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      rd_active_q <= 1'b0;
+      base_q <= '0;
+      end_q <= '0;
       rd_word_q <= '0;
       rd_pipe_valid_q <= '0;
       rd_pipe_idx_q <= '0;
     end else begin
-      if (start_i) rd_word_q <= ctx_i.first_word;
-      else if (rd_en_o) rd_word_q <= rd_word_q + 1'b1;
-      rd_pipe_valid_q[0] <= rd_en_o && !flush;
+      if (read_start_i) begin
+        rd_active_q <= 1'b1;
+        base_q <= read_base_i;
+        end_q <= read_end_i;
+        rd_word_q <= read_word_i;
+      end else begin
+        if (rd_flush) rd_active_q <= 1'b0;
+        if (rd_en_o) rd_word_q <= rd_word_q + 1'b1;
+      end
+      rd_pipe_valid_q[0] <= rd_en_o && !rd_flush;
       rd_pipe_idx_q[0]   <= rd_word_q;
       for (int unsigned i = 1; i < BufLatency; i++) begin
-        rd_pipe_valid_q[i] <= rd_pipe_valid_q[i-1] && !flush;
+        rd_pipe_valid_q[i] <= rd_pipe_valid_q[i-1] && !rd_flush;
         rd_pipe_idx_q[i]   <= rd_pipe_idx_q[i-1];
       end
     end
   end
 
-  // a returning word goes straight to the window when nothing waits ahead of it
-  assign returned = rd_pipe_valid_q[BufLatency-1] && !flush;
+  // A returning word goes straight to the window when nothing waits ahead of it. The window may
+  // take a word in the cycle that ends the frame, which keeps the message decision off the read
+  // and take enables, and the next start reloads the window anyway.
+  assign returned = rd_pipe_valid_q[BufLatency-1];
   assign prefetch_in = '{idx: rd_pipe_idx_q[BufLatency-1], word: rd_data_i};
   assign in_valid = prefetch_valid || returned;
   assign in_word = prefetch_valid ? prefetch_head : prefetch_in;
-  assign prefetch_pop = take && prefetch_valid;
-  assign prefetch_push = returned && !(take && !prefetch_valid);
+  assign consume = take || skip_word;
+  assign prefetch_pop = consume && prefetch_valid;
+  assign prefetch_push = returned && !(consume && !prefetch_valid);
 
   klt_fifo #(
       .Width($bits(fetched_t)),
@@ -126,7 +153,7 @@ module klt_parser_extract
   ) u_prefetch (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .flush_i     (flush || start_i),
+      .flush_i     (rd_flush || read_start_i),
       .push_valid_i(prefetch_push),
       .push_ready_o(),
       .push_data_i (prefetch_in),
@@ -142,20 +169,18 @@ module klt_parser_extract
   klt_widx_t overlay_word_q;
   logic [OverlayBytes-1:0][7:0] overlay_d;
   logic [OverlayBytes-1:0] overlay_mask_d;
+  logic [CarryMax-1:0][7:0] carry_kept;
+  logic [CarryMax-1:0] carry_mask;
   klt_widx_t start_base;
   klt_widx_t preload;
 
   always_comb begin
-    for (int unsigned j = 0; j < OverlayBytes; j++) begin
-      int k;
-      k = int'(j) - int'(ctx_i.start_pos[2:0]);
-      overlay_d[j] = '0;
-      overlay_mask_d[j] = 1'b0;
-      if ((k >= 0) && (k < int'(ctx_i.carry_len)) && (k < int'(CarryMax))) begin
-        overlay_d[j] = ctx_i.carry_bytes[8*k+:8];
-        overlay_mask_d[j] = 1'b1;
-      end
+    for (int unsigned k = 0; k < CarryMax; k++) begin
+      carry_mask[k] = (CarryLenW'(k) < ctx_i.carry_len);
+      carry_kept[k] = carry_mask[k] ? ctx_i.carry_bytes[8*k+:8] : 8'h00;
     end
+    overlay_d = (8 * OverlayBytes)'(carry_kept) << (8 * ctx_i.start_pos[2:0]);
+    overlay_mask_d = OverlayBytes'(carry_mask) << ctx_i.start_pos[2:0];
   end
 
   // words wholly made of carried bytes are loaded at start and never read
@@ -176,13 +201,22 @@ module klt_parser_extract
   end
 
   // byte window
-  logic [WinWords-1:0][63:0] win_data_q;
-  klt_time_t [WinWords-1:0] win_ts_q;
-  klt_widx_t win_base_q;
-  logic [2:0] win_cnt_q;
+  // Words sit in a ring at their word index modulo 8, so a message decision only moves pos_q and
+  // never shifts the window. The view starts at the word of pos_q.
+  logic [RingWords-1:0][63:0] ring_data_q;
+  klt_time_t [RingWords-1:0] ring_ts_q;
+  klt_widx_t win_end_q;
+  logic [WinWords-1:0][63:0] win_view;
   logic [8*WinBytes-1:0] win_bytes;
+  klt_off_t pos_q;
 
-  assign win_bytes = win_data_q;
+  always_comb begin
+    for (int unsigned j = 0; j < WinWords; j++) begin
+      win_view[j] = ring_data_q[RingW'(pos_q[RingW+2:3]+RingW'(j))];
+    end
+  end
+
+  assign win_bytes = win_view;
 
   // packet sequence field, taken from the words as they pass
   logic [63:0] pkt_seq_q;
@@ -205,13 +239,13 @@ module klt_parser_extract
   );
 
   // message loop: one message decided per cycle
-  klt_off_t pos_q;
   logic first_q;
   logic [MsgIdxLocW-1:0] msg_idx_q;
   klt_widx_t pos_word;
   klt_off_t limit;
   klt_widx_t need_last;
-  klt_widx_t need_rel;
+  klt_widx_t win_span;
+  logic win_full;
   logic pkt_ok;
   logic ready;
   logic [2:0] s;
@@ -230,7 +264,6 @@ module klt_parser_extract
   klt_off_t pos_next;
   klt_ext_result_t result_d;
   klt_off_t ts_pos;
-  klt_widx_t ts_rel;
   logic [8*WinBytes-1:0] msg_bytes;
 
   assign pos_word = klt_widx_t'(pos_q >> 3);
@@ -238,10 +271,11 @@ module klt_parser_extract
   // the word of the first new byte must be in as well, since a carried message takes its time
   assign need_last = (klt_widx_t'((limit - 1'b1) >> 3) < klt_widx_t'(ts_pos >> 3)) ?
       klt_widx_t'(ts_pos >> 3) : klt_widx_t'((limit - 1'b1) >> 3);
-  assign need_rel = need_last - pos_word;
-  assign pkt_ok = !ctx_q.profile.seq_per_packet || pkt_seq_done_q || (win_cnt_q == 3'(WinWords)) ||
-      ((win_base_q + klt_widx_t'(win_cnt_q)) > last_word);
-  assign ready = (win_base_q == pos_word) && (klt_widx_t'(win_cnt_q) > need_rel) && pkt_ok;
+  assign win_span = win_end_q - pos_word;
+  assign win_full = !win_span[FrameWordW-1] && (win_span >= klt_widx_t'(WinWords));
+  assign pkt_ok = !ctx_q.profile.seq_per_packet || pkt_seq_done_q || win_full ||
+      (win_end_q > last_word);
+  assign ready = (need_last < win_end_q) && pkt_ok;
   assign s = pos_q[2:0];
   assign avail = payload_end - pos_q;
 
@@ -324,58 +358,42 @@ module klt_parser_extract
 
   // message view and the column of its first byte (first new byte for a carried message)
   assign ts_pos = (pos_q < ctx_q.first_new) ? ctx_q.first_new : pos_q;
-  assign ts_rel = klt_widx_t'(ts_pos >> 3) - win_base_q;
 
   always_comb begin
     msg_bytes = '0;
     for (int unsigned i = 0; i < WinBytes - 8; i++) msg_bytes[8*i+:8] = win_bytes[8*(int'(s)+i)+:8];
   end
 
-  // window refill and drop
-  // A word is taken whenever the window had room before this cycle's drop, and the drop then
-  // applies to the window with the new word appended, so the message loop only drives the final shift.
-  klt_widx_t target_word;
-  logic [2:0] shift;
-  logic [2:0] joined_cnt;
-  logic [WinWords:0][63:0] joined_data;
-  klt_time_t [WinWords:0] joined_ts;
-  logic [WinWords-1:0][63:0] win_data_d;
-  klt_time_t [WinWords-1:0] win_ts_d;
-  klt_widx_t win_base_d;
-  logic [2:0] win_cnt_d;
+  // window refill
+  // A word is taken while the window holds fewer than six words from the word of pos_q on, so a
+  // slot is never written while a message can still read it.
   logic [63:0] incoming;
+  logic [RingWords-1:0][63:0] preload_data;
 
-  assign target_word = klt_widx_t'((emit ? pos_next : pos_q) >> 3);
-  assign take = active_q && in_valid && (win_cnt_q != 3'(WinWords));
+  assign skip_word = active_q && in_valid && (in_word.idx < win_end_q);
+  assign take = active_q && in_valid && !skip_word && !win_full;
 
   always_comb begin
     klt_widx_t rel;
     incoming = in_word.word.data;
     rel = in_word.idx - overlay_word_q;
-    for (int unsigned b = 0; b < 8; b++) begin
-      if ((rel < klt_widx_t'(OverlayBytes / 8)) && overlay_mask_q[8*int'(rel)+b]) begin
-        incoming[8*b+:8] = overlay_q[8*int'(rel)+b];
+    for (int unsigned w = 0; w < OverlayWords; w++) begin
+      for (int unsigned b = 0; b < 8; b++) begin
+        if ((rel == klt_widx_t'(w)) && overlay_mask_q[8*w+b]) incoming[8*b+:8] = overlay_q[8*w+b];
       end
     end
-
-    joined_data = {64'h0, win_data_q};
-    joined_ts   = {80'h0, win_ts_q};
-    if (take) begin
-      joined_data[win_cnt_q] = incoming;
-      joined_ts[win_cnt_q]   = in_word.word.ts;
-    end
-    joined_cnt = win_cnt_q + 3'(take);
   end
 
+  // carried words rotated to their ring slots at start
   always_comb begin
-    if (target_word >= win_base_q + klt_widx_t'(joined_cnt)) shift = joined_cnt;
-    else shift = 3'(target_word - win_base_q);
-    for (int unsigned i = 0; i < WinWords; i++) begin
-      win_data_d[i] = joined_data[i+int'(shift)];
-      win_ts_d[i]   = joined_ts[i+int'(shift)];
+    for (int unsigned slot = 0; slot < RingWords; slot++) begin
+      logic [RingW-1:0] word;
+      word = RingW'(slot) - start_base[RingW-1:0];
+      preload_data[slot] = '0;
+      for (int unsigned w = 0; w < OverlayWords; w++) begin
+        if (word == RingW'(w)) preload_data[slot] = overlay_d[8*w+:8];
+      end
     end
-    win_base_d = win_base_q + klt_widx_t'(shift);
-    win_cnt_d  = joined_cnt - shift;
   end
 
   assign flush = active_q && finish;
@@ -383,35 +401,27 @@ module klt_parser_extract
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ctx_q <= '0;
-      base_q <= '0;
       active_q <= 1'b0;
       pos_q <= '0;
       first_q <= 1'b0;
       msg_idx_q <= '0;
-      win_data_q <= '0;
-      win_ts_q <= '0;
-      win_base_q <= '0;
-      win_cnt_q <= '0;
+      ring_data_q <= '0;
+      ring_ts_q <= '0;
+      win_end_q <= '0;
       pkt_seq_q <= '0;
       pkt_seq_done_q <= 1'b0;
       pkt_prev_q <= '0;
     end else if (start_i) begin
       ctx_q <= ctx_i;
-      base_q <= base_i;
       active_q <= 1'b1;
       pos_q <= ctx_i.start_pos;
       first_q <= 1'b1;
       msg_idx_q <= '0;
-      win_base_q <= start_base;
-      win_cnt_q <= 3'(preload);
-      for (int unsigned i = 0; i < OverlayBytes / 8; i++) win_data_q[i] <= overlay_d[8*i+:8];
+      win_end_q <= ctx_i.first_word;
+      ring_data_q <= preload_data;
       pkt_seq_q <= '0;
       pkt_seq_done_q <= ctx_i.profile.pkt_seq_width == '0;
     end else if (active_q) begin
-      win_data_q <= win_data_d;
-      win_ts_q   <= win_ts_d;
-      win_base_q <= win_base_d;
-      win_cnt_q  <= win_cnt_d;
       if (emit) begin
         pos_q <= pos_next;
         first_q <= 1'b0;
@@ -419,6 +429,9 @@ module klt_parser_extract
       end
       if (finish) active_q <= 1'b0;
       if (take) begin
+        ring_data_q[in_word.idx[RingW-1:0]] <= incoming;
+        ring_ts_q[in_word.idx[RingW-1:0]] <= in_word.word.ts;
+        win_end_q <= win_end_q + 1'b1;
         pkt_prev_q <= in_word.word.data;
         if (!pkt_seq_done_q && (in_word.idx == pkt_seq_last)) begin
           pkt_seq_q <= pkt_seq_value;
@@ -445,7 +458,7 @@ module klt_parser_extract
       s1_done_q  <= flush;
       if (emit) begin
         s1_q.bytes <= msg_bytes;
-        s1_q.ts <= (ts_rel < klt_widx_t'(WinWords)) ? win_ts_q[ts_rel] : '0;
+        s1_q.ts <= ring_ts_q[ts_pos[RingW+2:3]];
         s1_q.upper_lanes <= ts_pos[2];
         s1_q.index <= msg_idx_q;
       end
@@ -581,10 +594,17 @@ module klt_parser_extract
 
 `ifndef SYNTHESIS
   a_window_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take |-> in_word.idx == win_end_q);
+  a_window_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      take |-> in_word.idx == win_base_q + klt_widx_t'(win_cnt_q));
+      active_q && !win_span[FrameWordW-1] |-> win_span <= klt_widx_t'(WinWords));
   a_position_advances :
   assert property (@(posedge clk_i) disable iff (!rst_ni) emit |-> msg_len != '0);
+  a_read_start_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) read_start_i |-> !rd_active_q);
+  a_start_while_reading :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      start_i |-> rd_active_q && (ctx_i.payload_end == end_q));
   a_no_start_while_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !busy_o);
   a_carry_fits :

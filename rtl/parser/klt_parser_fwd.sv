@@ -44,8 +44,7 @@ module klt_parser_fwd
   logic [FwdW-1:0] entry;
   logic entry_ok;
   logic wb_valid_q;
-  klt_tcp_wb_t wb_q;
-  logic [FwdW-1:0] wb_entry_q;
+  logic [NumFwd-1:0] wb_entry_q;
   logic wb_accept;
 
   // head lookup
@@ -85,8 +84,15 @@ module klt_parser_fwd
 
   assign ready_o = !wb_valid_q && entry_ok;
   assign wb_valid_o = wb_valid_q;
-  assign wb_o = wb_q;
   assign wb_accept = wb_valid_q && wb_ready_i;
+
+  // the write-back is read from its entry, which no commit changes while it waits
+  always_comb begin
+    wb_o = '0;
+    for (int unsigned e = 0; e < NumFwd; e++) begin
+      if (wb_entry_q[e]) wb_o = '{rule: rule_q[e], gen: gen_q[e], state: state_q[e]};
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -98,7 +104,6 @@ module klt_parser_fwd
       pin_q <= '0;
       guard_q <= '0;
       wb_valid_q <= 1'b0;
-      wb_q <= '0;
       wb_entry_q <= '0;
     end else begin
       for (int unsigned e = 0; e < NumFwd; e++) begin
@@ -111,7 +116,7 @@ module klt_parser_fwd
           guard_q[e] <= guard_q[e] - 1'b1;
           pin = pin | req_i;
         end
-        if (wb_accept && (wb_entry_q == FwdW'(e))) begin
+        if (wb_accept && wb_entry_q[e]) begin
           for (int unsigned d = 0; d < NumDesc; d++) begin
             if ((waiting_i[d] || req_i[d]) && (!answered_i[d] ||
                 (slot_tcp_i[d] && (slot_rule_i[d] == rule_q[e]) && (slot_gen_i[d] == gen_q[e]))))
@@ -137,8 +142,7 @@ module klt_parser_fwd
         state_q[entry] <= commit_state_i;
         wb_pend_q[entry] <= 1'b1;
         wb_valid_q <= 1'b1;
-        wb_q <= '{rule: rule_i, gen: gen_i, state: commit_state_i};
-        wb_entry_q <= entry;
+        wb_entry_q <= NumFwd'(1) << entry;
       end
     end
   end

@@ -405,6 +405,35 @@ task automatic test_perf();
       latency_n, real'(latency_sum) / real'(latency_n), latency_max);
 endtask
 
+// ten tcp rules in turn with an unmatched frame in the same descriptor slot every eighth frame;
+// that frame is answered but never started, so only its answer can release its forwarding pins
+task automatic test_fwd_pins();
+  int tcp_rules[10];
+  int sent_to[MaxRules];
+  int turn = 0;
+  for (int i = 0; i < 10; i++) begin
+    tcp_rules[i] = 9 + i;
+    model.set_rule(tcp_rules[i], 6, 6100 + i, model.act(RoleOrder, 0, 0, 0, 20 + i, 0, 40),
+                   model.profile_order());
+    model.tcp_open(tcp_rules[i], $urandom, 1);
+    sent_to[tcp_rules[i]] = 0;
+  end
+  for (int i = 0; i < 6; i++) model.udp_frame(RuleFeedA, model.feed_payload(1, 8, 8), 1, 1);
+  for (int round = 0; round < 60; round++) begin
+    for (int k = 0; k < 7; k++) begin
+      int r = tcp_rules[turn % 10];
+      int from = sent_to[r];
+      turn++;
+      model.append(model.tcp_stream[r], model.order_msgs($urandom_range(1, 2), 16, 24));
+      model.tcp_seg(r, from, model.tcp_stream[r].size(), 1, 1);
+      sent_to[r] = model.tcp_stream[r].size();
+    end
+    model.add_frame(model.build_frame(model.spec_default(17, 7777), model.feed_payload(1, 8, 8)),
+                    1, 1);
+  end
+  run_frames();
+endtask
+
 task automatic run_test(string name);
   case (name)
     "basic": test_basic();
@@ -417,6 +446,7 @@ task automatic run_test(string name);
     "reset": test_reset();
     "perf": test_perf();
     "short_frame": test_short_frame();
+    "fwd_pins": test_fwd_pins();
     default: begin
       model.check(0, {"unknown test ", name});
     end
