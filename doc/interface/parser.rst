@@ -338,8 +338,8 @@ port that is not yet committed or rolled back, the key of the oldest committed
 frame whose events have not all reached the FIFO output stage, and the floor.
 The floor is ``tb_i.tap`` of the previous cycle less 2 x ``Cfg.FePipeDepth``
 + 2 columns (98 in the shipped configurations), which covers frames still in
-the front end. The watermark never decreases and is updated one cycle after
-its inputs change. In the first cycle after reset it is set to the floor.
+the front end. The watermark never decreases and is updated two cycles after
+its inputs change. In the first two cycles after reset it is set to the floor.
 
 Counters
 --------

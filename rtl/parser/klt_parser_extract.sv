@@ -61,7 +61,7 @@ module klt_parser_extract
   } stage2_t;
 
   klt_ext_ctx_t ctx_q;
-  logic [BufAddrW-1:0] base_q;
+  logic [BufAddrW-1:0] rd_addr_q;
   logic active_q;
   klt_off_t end_q;
   klt_off_t payload_end;
@@ -73,6 +73,7 @@ module klt_parser_extract
   // while the segment is planned. Words ahead of the first new byte are dropped at the window.
   logic rd_active_q;
   logic rd_flush;
+  logic s1_done_q;
   klt_widx_t rd_word_q;
   klt_widx_t last_word;
   logic readable;
@@ -104,15 +105,17 @@ module klt_parser_extract
   // word has come or the frame end is known.
   assign readable = frame_complete_i ? (rd_word_q < frame_words_i) :
       ((rd_word_q + 1'b1) < frame_words_i);
-  assign rd_flush = flush || read_stop_i;
+  // the reader stops one cycle after the frame ends, which keeps the message decision off the
+  // reader and its prefetch fifo
+  assign rd_flush = s1_done_q || read_stop_i;
   assign rd_en_o = rd_active_q && (rd_word_q <= last_word) && readable &&
       ((prefetch_count + inflight) < 3'(PrefetchDepth));
-  assign rd_addr_o = base_q + BufAddrW'(rd_word_q);
+  assign rd_addr_o = rd_addr_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_active_q <= 1'b0;
-      base_q <= '0;
+      rd_addr_q <= '0;
       end_q <= '0;
       rd_word_q <= '0;
       rd_pipe_valid_q <= '0;
@@ -120,12 +123,15 @@ module klt_parser_extract
     end else begin
       if (read_start_i) begin
         rd_active_q <= 1'b1;
-        base_q <= read_base_i;
         end_q <= read_end_i;
         rd_word_q <= read_word_i;
+        rd_addr_q <= read_base_i + BufAddrW'(read_word_i);
       end else begin
         if (rd_flush) rd_active_q <= 1'b0;
-        if (rd_en_o) rd_word_q <= rd_word_q + 1'b1;
+        if (rd_en_o) begin
+          rd_word_q <= rd_word_q + 1'b1;
+          rd_addr_q <= rd_addr_q + 1'b1;
+        end
       end
       rd_pipe_valid_q[0] <= rd_en_o && !rd_flush;
       rd_pipe_idx_q[0]   <= rd_word_q;
@@ -251,7 +257,6 @@ module klt_parser_extract
   logic [2:0] s;
   klt_off_t avail;
   logic [63:0] len_raw;
-  logic signed [MsgLenW+1:0] len_signed;
   logic len_known;
   logic len_valid;
   klt_off_t msg_len;
@@ -279,36 +284,75 @@ module klt_parser_extract
   assign s = pos_q[2:0];
   assign avail = payload_end - pos_q;
 
+  // Per-frame bounds are set at start so that the message decision compares the raw length
+  // field against them and against the bytes left, with no adder before the compares.
+  logic signed [MsgLenW+1:0] len_low_q;
+  logic signed [MsgLenW+1:0] len_high_q;
+  klt_off_t len_end_q;
+  logic signed [MsgLenW+1:0] len_raw_signed;
+  logic signed [MsgLenW+1:0] avail_adjusted;
+  logic ends;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      len_low_q  <= '0;
+      len_high_q <= '0;
+      len_end_q  <= '0;
+    end else if (start_i) begin
+      len_low_q <= $signed(
+          {2'b00, 16'((ctx_i.profile.min_len == '0) ? 8'd1 : ctx_i.profile.min_len)}
+      ) - (MsgLenW + 2)'(ctx_i.profile.len_adjust);
+      len_high_q <= $signed(
+          (MsgLenW + 2)'(1 << MsgLenW)
+      ) - (MsgLenW + 2)'(ctx_i.profile.len_adjust);
+      len_end_q <= klt_off_t'(ctx_i.profile.len_field.offset) +
+          klt_off_t'(ctx_i.profile.len_field.width);
+    end
+  end
+
+  // both ends less the adjustment are formed beside the end select, then the position is taken off
   always_comb begin
-    klt_off_t  len_end;
-    int signed min_len;
-    len_end = klt_off_t'(ctx_q.profile.len_field.offset) + klt_off_t'(ctx_q.profile.len_field.width);
-    min_len = (ctx_q.profile.min_len == '0) ? 1 : int'(ctx_q.profile.min_len);
+    logic signed [MsgLenW+1:0] frame_end_adjusted;
+    logic signed [MsgLenW+1:0] end_adjusted;
+    frame_end_adjusted = $signed({2'b00, frame_end_i}) - (MsgLenW + 2)'(ctx_q.profile.len_adjust);
+    end_adjusted = $signed({2'b00, end_q}) - (MsgLenW + 2)'(ctx_q.profile.len_adjust);
+    avail_adjusted = ((frame_complete_i && (frame_end_i < end_q)) ? frame_end_adjusted :
+        end_adjusted) - $signed({2'b00, pos_q});
+  end
+
+  always_comb begin
     len_raw = field_value(
       win_bytes,
       int'(s) + int'(ctx_q.profile.len_field.offset),
       ctx_q.profile.len_field.width,
       ctx_q.profile.len_field.big_endian
     );
-    len_signed = $signed({2'b00, len_raw[MsgLenW-1:0]}) + (MsgLenW + 2)'(ctx_q.profile.len_adjust);
+    len_raw_signed = $signed({2'b00, len_raw[MsgLenW-1:0]});
     len_known = 1'b1;
     len_valid = 1'b1;
     msg_len = '0;
+    fits = 1'b0;
+    ends = 1'b0;
     if (ctx_q.forced && first_q) begin
       msg_len = ctx_q.forced_end - pos_q;
+      fits = ctx_q.forced_end <= payload_end;
+      ends = ctx_q.forced_end == payload_end;
     end else if (ctx_q.profile.len_field.width == '0) begin
-      msg_len   = klt_off_t'(ctx_q.profile.min_len);
+      msg_len = klt_off_t'(ctx_q.profile.min_len);
       len_valid = ctx_q.profile.min_len != '0;
-    end else if (avail < len_end) begin
+      fits = msg_len <= avail;
+      ends = msg_len == avail;
+    end else if (avail < len_end_q) begin
       len_known = 1'b0;
     end else begin
-      msg_len = klt_off_t'(len_signed);
-      len_valid = (len_raw[63:MsgLenW] == '0) && (int'(len_signed) >= min_len) &&
-          (len_signed < (MsgLenW + 2)'(1 << MsgLenW));
+      msg_len = klt_off_t'(len_raw[MsgLenW-1:0]) + klt_off_t'(ctx_q.profile.len_adjust);
+      len_valid = (len_raw[63:MsgLenW] == '0) && (len_raw_signed >= len_low_q) &&
+          (len_raw_signed < len_high_q);
+      fits = len_raw_signed <= avail_adjusted;
+      ends = len_raw_signed == avail_adjusted;
     end
   end
 
-  assign fits = msg_len <= avail;
   assign pos_next = pos_q + msg_len;
 
   always_comb begin
@@ -327,7 +371,7 @@ module klt_parser_extract
       end else if (ready) begin
         if (len_known && len_valid && fits) begin
           emit   = 1'b1;
-          finish = pos_next == payload_end;
+          finish = ends;
         end else begin
           finish = 1'b1;
           if (ctx_q.tcp && ctx_q.resync) chain_fail = 1'b1;
@@ -345,14 +389,8 @@ module klt_parser_extract
     result_d.chain_fail = chain_fail;
     result_d.cut = cut;
     result_d.carry_len = (avail < klt_off_t'(CarryMax)) ? CarryLenW'(avail) : CarryLenW'(CarryMax);
-    result_d.carry_remaining = len_known ? 16'(msg_len - avail) : '0;
     for (int unsigned i = 0; i < CarryMax; i++) begin
       if (klt_off_t'(i) < avail) result_d.carry_bytes[8*i+:8] = win_bytes[8*(int'(s)+i)+:8];
-    end
-    if (!cut) begin
-      result_d.carry_len = '0;
-      result_d.carry_remaining = '0;
-      result_d.carry_bytes = '0;
     end
   end
 
@@ -443,9 +481,11 @@ module klt_parser_extract
 
   // stage 1: fields of the message
   logic s1_valid_q;
-  logic s1_done_q;
   stage1_t s1_q;
   klt_ext_result_t s1_result_q;
+  logic s1_len_known_q;
+  klt_off_t s1_msg_len_q;
+  klt_off_t s1_avail_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -453,21 +493,38 @@ module klt_parser_extract
       s1_done_q <= 1'b0;
       s1_q <= '0;
       s1_result_q <= '0;
+      s1_len_known_q <= 1'b0;
+      s1_msg_len_q <= '0;
+      s1_avail_q <= '0;
     end else begin
       s1_valid_q <= emit;
-      s1_done_q  <= flush;
-      if (emit) begin
-        s1_q.bytes <= msg_bytes;
-        s1_q.ts <= ring_ts_q[ts_pos[RingW+2:3]];
-        s1_q.upper_lanes <= ts_pos[2];
-        s1_q.index <= msg_idx_q;
-      end
-      if (flush) s1_result_q <= result_d;
+      s1_done_q <= flush;
+
+      // These are taken every cycle and read only where s1_valid_q or s1_done_q says so, which
+      // keeps the message decision off their enables.
+      s1_q.bytes <= msg_bytes;
+      s1_q.ts <= ring_ts_q[ts_pos[RingW+2:3]];
+      s1_q.upper_lanes <= ts_pos[2];
+      s1_q.index <= msg_idx_q;
+      s1_result_q <= result_d;
+      s1_len_known_q <= len_known;
+      s1_msg_len_q <= msg_len;
+      s1_avail_q <= avail;
     end
   end
 
   assign finish_o = s1_done_q;
-  assign result_o = s1_result_q;
+  // a cut message's carry, with its rest subtracted after the register
+  always_comb begin
+    result_o = s1_result_q;
+    result_o.carry_remaining = '0;
+    if (!s1_result_q.cut) begin
+      result_o.carry_len   = '0;
+      result_o.carry_bytes = '0;
+    end else if (s1_len_known_q) begin
+      result_o.carry_remaining = 16'(s1_msg_len_q - s1_avail_q);
+    end
+  end
 
   logic s2_valid_q;
   logic s2_done_q;

@@ -330,19 +330,18 @@ module klt_parser_hdr
         if (d1_sof_q) decided_q <= 1'b0;
         if (decide) decided_q <= 1'b1;
       end
-      if (decide) begin
-        snap_q.truncated <= truncated;
-        snap_q.l2_done <= l2_done_q && (d1_idx_q >= FrameWordW'(2));
-        snap_q.ipv4 <= ipv4_q;
-        snap_q.version <= version_q;
-        snap_q.ihl <= ihl_q;
-        snap_q.l3_off <= l3_off_q;
-        snap_q.vlan_valid <= vlan_valid_q;
-        snap_q.vlan_id <= vlan_id_q;
-        snap_q.csum <= csum_part;
-        snap_q.lanes <= lanes;
-        snap_q.acc <= acc_d;
-      end
+      // read only where snap_valid_q says so, so the decision stays off the enable
+      snap_q.truncated <= truncated;
+      snap_q.l2_done <= l2_done_q && (d1_idx_q >= FrameWordW'(2));
+      snap_q.ipv4 <= ipv4_q;
+      snap_q.version <= version_q;
+      snap_q.ihl <= ihl_q;
+      snap_q.l3_off <= l3_off_q;
+      snap_q.vlan_valid <= vlan_valid_q;
+      snap_q.vlan_id <= vlan_id_q;
+      snap_q.csum <= csum_part;
+      snap_q.lanes <= lanes;
+      snap_q.acc <= acc_d;
     end
   end
 
