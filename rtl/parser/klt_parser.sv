@@ -232,8 +232,8 @@ module klt_parser
           tcp: lk_rsp_i.tcp
       };
 
-  // Answers are few at a time: a lookup is sent only while its answer will find room, which
-  // counts the head frame's answer until the frame retires.
+  // A lookup is sent only while its answer will find room. The head frame keeps its answer
+  // until it retires.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       answers_owed_q <= '0;

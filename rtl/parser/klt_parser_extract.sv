@@ -105,8 +105,7 @@ module klt_parser_extract
   // word has come or the frame end is known.
   assign readable = frame_complete_i ? (rd_word_q < frame_words_i) :
       ((rd_word_q + 1'b1) < frame_words_i);
-  // the reader stops one cycle after the frame ends, which keeps the message decision off the
-  // reader and its prefetch fifo
+  // the reader stops one cycle after the frame ends, to keep the message decision off its enables
   assign rd_flush = s1_done_q || read_stop_i;
   assign rd_en_o = rd_active_q && (rd_word_q <= last_word) && readable &&
       ((prefetch_count + inflight) < 3'(PrefetchDepth));
@@ -142,9 +141,9 @@ module klt_parser_extract
     end
   end
 
-  // A returning word goes straight to the window when nothing waits ahead of it. The window may
-  // take a word in the cycle that ends the frame, which keeps the message decision off the read
-  // and take enables, and the next start reloads the window anyway.
+  // A returning word goes straight to the window when nothing waits ahead of it. A word may be
+  // taken in the cycle that ends the frame, which is harmless because the next start reloads the
+  // window.
   assign returned = rd_pipe_valid_q[BufLatency-1];
   assign prefetch_in = '{idx: rd_pipe_idx_q[BufLatency-1], word: rd_data_i};
   assign in_valid = prefetch_valid || returned;
@@ -310,7 +309,7 @@ module klt_parser_extract
     end
   end
 
-  // both ends less the adjustment are formed beside the end select, then the position is taken off
+  // bytes left less the length adjustment
   always_comb begin
     logic signed [MsgLenW+1:0] frame_end_adjusted;
     logic signed [MsgLenW+1:0] end_adjusted;
@@ -500,8 +499,8 @@ module klt_parser_extract
       s1_valid_q <= emit;
       s1_done_q <= flush;
 
-      // These are taken every cycle and read only where s1_valid_q or s1_done_q says so, which
-      // keeps the message decision off their enables.
+      // taken every cycle and read only with s1_valid_q or s1_done_q, to keep the message
+      // decision off the enables
       s1_q.bytes <= msg_bytes;
       s1_q.ts <= ring_ts_q[ts_pos[RingW+2:3]];
       s1_q.upper_lanes <= ts_pos[2];

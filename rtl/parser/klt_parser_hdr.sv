@@ -330,7 +330,7 @@ module klt_parser_hdr
         if (d1_sof_q) decided_q <= 1'b0;
         if (decide) decided_q <= 1'b1;
       end
-      // read only where snap_valid_q says so, so the decision stays off the enable
+      // taken every cycle and read only with snap_valid_q
       snap_q.truncated <= truncated;
       snap_q.l2_done <= l2_done_q && (d1_idx_q >= FrameWordW'(2));
       snap_q.ipv4 <= ipv4_q;

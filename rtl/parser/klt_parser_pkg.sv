@@ -94,12 +94,10 @@ package klt_parser_pkg;
                                               logic [3:0] width, logic big_endian);
     logic [7:0][7:0] picked;
     logic [63:0] value;
-    logic [8*WinBytes-1:0] shifted;
 
     // a shift past the end gives zero bytes
-    shifted = bytes >> (8 * start);
-    picked  = shifted[63:0];
-    value   = '0;
+    picked = 64'(bytes >> (8 * start));
+    value  = '0;
     for (int unsigned i = 0; i < 8; i++) begin
       if (i < width) begin
         if (big_endian) value = {value[55:0], picked[i]};
