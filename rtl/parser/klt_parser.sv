@@ -795,50 +795,62 @@ module klt_parser
   // The oldest frame still to commit or still leaving the event ram bounds it, and so does the
   // earliest key that the front end can still deliver.
   klt_key_t wm_floor_q;
-  klt_key_t wm_inner_q;
-  logic wm_inner_valid_q;
+  klt_key_t wm_frames_q;
+  klt_key_t wm_leaving_q;
+  logic wm_frames_valid_q;
+  logic wm_leaving_valid_q;
   klt_key_t wm_candidate_q;
+  logic wm_frames_first;
+  logic wm_leaving_first;
   klt_key_t watermark_q;
   logic wm_primed_q;
   logic watermark_init_q;
   klt_key_t leaving_key;
   logic leaving_valid;
-  logic leaving_first;
 
   assign leaving_valid = pend_commit_q || ev_transit;
   assign leaving_key = (pend_commit_q && (!ev_transit || ($signed(
       pend_key_q - ev_transit_key
   ) < 0))) ? pend_key_q : ev_transit_key;
 
-  // the older of the head frame and the leaving frame is taken before the register
-  assign leaving_first = leaving_valid && (!desc_valid_q[head] || ($signed(
-      leaving_key - desc_key_q[head]
+  // Two cycles of lag are safe because a frame that arrives meanwhile has a key at or above the
+  // floor. The oldest key is registered before the watermark compare, and its three candidates
+  // are compared side by side.
+  assign wm_frames_first = wm_frames_valid_q && ($signed(wm_frames_q - wm_floor_q) < 0);
+  assign wm_leaving_first = wm_leaving_valid_q && (wm_frames_first ? ($signed(
+      wm_leaving_q - wm_frames_q
+  ) < 0) : ($signed(
+      wm_leaving_q - wm_floor_q
   ) < 0));
 
-  // Two cycles of lag are safe because a frame that arrives meanwhile has a key at or above the
-  // floor. The oldest key is registered before the watermark compare to keep two 32-bit compares
-  // out of one cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wm_candidate_q <= '0;
+    end else if (wm_leaving_first) begin
+      wm_candidate_q <= wm_leaving_q;
+    end else if (wm_frames_first) begin
+      wm_candidate_q <= wm_frames_q;
     end else begin
       wm_candidate_q <= wm_floor_q;
-      if (wm_inner_valid_q && ($signed(wm_inner_q - wm_floor_q) < 0)) wm_candidate_q <= wm_inner_q;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wm_floor_q <= '0;
-      wm_inner_q <= '0;
-      wm_inner_valid_q <= 1'b0;
+      wm_frames_q <= '0;
+      wm_leaving_q <= '0;
+      wm_frames_valid_q <= 1'b0;
+      wm_leaving_valid_q <= 1'b0;
       watermark_q <= '0 - KeyW'(2 * Cfg.FePipeDepth + 2);
       wm_primed_q <= 1'b0;
       watermark_init_q <= 1'b0;
     end else begin
       wm_floor_q <= tb_i.tap - KeyW'(2 * Cfg.FePipeDepth + 2);
-      wm_inner_q <= leaving_first ? leaving_key : desc_key_q[head];
-      wm_inner_valid_q <= desc_valid_q[head] || leaving_valid;
+      wm_frames_q <= desc_key_q[head];
+      wm_frames_valid_q <= desc_valid_q[head];
+      wm_leaving_q <= leaving_key;
+      wm_leaving_valid_q <= leaving_valid;
       wm_primed_q <= 1'b1;
       watermark_init_q <= wm_primed_q;
       if (!watermark_init_q) watermark_q <= tb_i.tap - KeyW'(2 * Cfg.FePipeDepth + 2);
