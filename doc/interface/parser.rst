@@ -128,9 +128,10 @@ bytes past its payload start, or has ended.
 The lookup request carries the port, the frame key, the VLAN, the IPv4
 addresses, the protocol and both L4 ports. Lookups are sent in frame order,
 and at most four frames can have a lookup sent and not yet be committed or
-rolled back. A further lookup waits until the oldest of them retires. An answer with ``hit`` = 0 or with
-role ``RoleNone`` counts ``no_rule``, and the frame yields no events. The
-headers are counted at decision time, whatever the frame's CRC verdict.
+rolled back. A further lookup waits until the oldest of them retires. An
+answer with ``hit`` = 0 or with role ``RoleNone`` counts ``no_rule``, and the
+frame yields no events. The headers are counted at decision time, whatever
+the frame's CRC verdict.
 
 Messages
 --------
