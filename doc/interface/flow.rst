@@ -137,7 +137,8 @@ Rule sets at an apply
 ---------------------
 
 The applied set on ``rules_i`` and ``profiles_i`` changes in the cycle after
-a boundary pulse with ``token.apply`` = 1 (cycle P). From then on the table
+a boundary pulse with ``token.apply`` = 1, and the pulse is high in cycle P.
+From then on the table
 keeps the set that was applied before, the outgoing set, and answers a
 lookup whose key precedes the boundary key ``token.key`` (difference modulo
 2^32 negative) from the outgoing set and every other lookup from the applied
