@@ -877,7 +877,7 @@ module klt_parser
       cnt_q.messages <= ext_ev_valid && !ev_drop;
       cnt_q.framing_err <= ext_framing_err;
       cnt_q.unmapped <= ext_unmapped;
-      cnt_q.fifo_drop <= ev_drop || overflow_now || desc_drop;
+      cnt_q.fifo_drop <= 2'(ev_drop) + 2'(overflow_now || desc_drop);
       cnt_q.rollback <= retire && extracted_q && !commit_good;
       cnt_q.tcp_retrans <= retire && tcp_frame_q && commit_good && retrans_q;
       cnt_q.tcp_gap <= retire && tcp_frame_q && commit_good && gap_q;

@@ -657,7 +657,8 @@ package klt_pkg;
     logic messages;
     logic framing_err;
     logic unmapped;
-    logic fifo_drop;
+    // an event drop and a whole-frame drop can meet in one cycle
+    logic [1:0] fifo_drop;
     logic rollback;
     logic tcp_retrans;
     logic tcp_gap;
