@@ -574,6 +574,8 @@ CASES = {name[5:]: fn for name, fn in globals().items() if name.startswith("case
 
 
 def main():
+    import klt_stim_paths
+    CASES.update(klt_stim_paths.CASES)
     parser = argparse.ArgumentParser()
     parser.add_argument("case", choices=sorted(CASES))
     parser.add_argument("--name")

@@ -1642,6 +1642,8 @@ void test_random(Env &env, bool errors) {
   check_markers(env, marker_checks, marker_misses);
 }
 
+#include "tb_top_paths.cpp"
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -1698,6 +1700,7 @@ int main(int argc, char **argv) {
       {"random", [&] { test_random(env, false); }},
       {"random_errors", [&] { test_random(env, true); }},
   };
+  add_path_tests(tests, env);
   auto found = tests.find(env.test);
   if (found == tests.end())
     env.check.check(false, "unknown test %s", env.test.c_str());

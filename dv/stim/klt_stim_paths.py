@@ -1,0 +1,127 @@
+"""Pcaps of the top-level path tests, in the format of klt_stim."""
+import math
+import struct
+
+from scapy.layers.inet import IP, UDP
+from scapy.layers.l2 import Dot1AD, Dot1Q, Ether
+from scapy.packet import Raw
+
+from klt_stim import (ACK, FILL, FEED_GROUP, FEED_SRC, HEARTBEAT, ORDER, Session, feed_frame,
+                      feed_traffic, order_msg, pad, update_msg)
+
+PACKET_DPORT = {"A": 6003, "B": 6004}
+VLAN_DPORT = 6005
+SET_BITS = 12
+
+
+def order_set(session, order_id, salt=0):
+    key = ((session << 64) | order_id) ^ (((salt & 0x3F) << 64) | ((salt & 0xFFFFFFFF) << 32) | (salt & 0xFFFFFFFF))
+    index = 0
+    while key:
+        index ^= key & ((1 << SET_BITS) - 1)
+        key >>= SET_BITS
+    return index
+
+
+def case_overflow(case):
+    # six orders in one set of four ways, then acks, fills, a repeat and a seventh order
+    session = Session(0, case.rng)
+    case.add(2, 500, session.syn("out"))
+    case.add(3, 500, session.syn("in"))
+    case.add(0, 1000, feed_frame("A", update_msg(0, 1)))
+    crowded = [low | (high << SET_BITS) for high, low in ((0, 5), (1, 4), (3, 6), (2, 7), (4, 1), (5, 0))]
+    assert len({order_set(0, oid) for oid in crowded + [2 | (7 << SET_BITS)]}) == 1 and order_set(0, 9) != order_set(0, 5)
+
+    now = 2000
+    for oid in crowded + [9, crowded[1]]:
+        session.queue("out", order_msg(ORDER, 0, 1, oid))
+        case.add(2, now, session.send("out"))
+        now += 500
+    for kind, oid in ((ACK, crowded[4]), (ACK, crowded[0]), (FILL, crowded[0]), (ACK, crowded[0]), (ACK, 9)):
+        session.queue("in", order_msg(kind, 0, 0, oid))
+        case.add(3, now, session.send("in"))
+        now += 500
+    session.queue("out", order_msg(ORDER, 0, 1, 2 | (7 << SET_BITS)))
+    case.add(2, now, session.send("out"))
+
+
+def case_conv(case):
+    # A/B pairs with B copies 20 ns to 5 us behind, log-uniform
+    for n in range(300):
+        t = 1000 + 600 * n
+        delay = int(20 * math.exp(case.rng.uniform(0, math.log(250))))
+        case.add(0, t, feed_frame("A", update_msg(0, 100 + n)))
+        case.add(1, t + delay, feed_frame("B", update_msg(0, 100 + n)))
+
+
+def packet(line, first, messages):
+    payload = struct.pack(">IHH", first, len(messages), 0) + b"".join(messages)
+    return feed_frame(line, payload, dport=PACKET_DPORT[line])
+
+
+def case_packet_seq(case):
+    # packet sequence plus message index, with a gap, a heartbeat and a repeated packet
+    upd = update_msg(2, 0xDEAD)
+    beat = update_msg(2, 0xBEEF, kind=HEARTBEAT)
+    case.add(4, 1000, packet("A", 100, [upd, upd, upd]))
+    case.add(5, 1400, packet("B", 100, [upd, upd, upd]))
+    case.add(4, 2000, packet("A", 103, [upd, beat, upd]))
+    case.add(4, 3000, packet("A", 111, [upd, upd]))
+    case.add(5, 3300, packet("B", 111, [upd, upd]))
+    case.add(4, 4000, packet("A", 103, [upd, beat, upd]))
+
+
+def vlan_frame(tags, seq):
+    pkt = Ether(src="02:00:00:00:0a:01", dst="01:00:5e:01:01:01")
+    for ethertype, vlan in tags:
+        pkt = pkt / (Dot1AD(vlan=vlan) if ethertype == 0x88A8 else Dot1Q(vlan=vlan))
+    pkt = pkt / IP(src=FEED_SRC["A"], dst=FEED_GROUP["A"], ttl=8) / \
+        UDP(sport=5000, dport=VLAN_DPORT, chksum=0) / Raw(update_msg(3, seq))
+    return pad(bytes(pkt))
+
+
+VLAN_FRAMES = (
+    [(0x8100, 100)],
+    [(0x88A8, 200), (0x8100, 100)],
+    [(0x8100, 200)],
+    [(0x88A8, 300), (0x8100, 100)],
+    [],
+    [(0x8100, 100), (0x8100, 100), (0x8100, 100)],
+    [(0x8100, 100), (0x8100, 200)],
+)
+
+
+def case_vlan(case):
+    for n, tags in enumerate(VLAN_FRAMES):
+        case.add(6, 1000 + 1000 * n, vlan_frame(tags, 700 + n))
+
+
+def ring_phase(case, phase):
+    feed_traffic(case, 1000, 150, seq_base=10000 * phase)
+
+
+def case_ring_phase1(case):
+    ring_phase(case, 1)
+
+
+def case_ring_phase2(case):
+    ring_phase(case, 2)
+
+
+def case_ring_phase3(case):
+    ring_phase(case, 3)
+
+
+def case_ring_phase4(case):
+    ring_phase(case, 4)
+
+
+def case_ring_alarm(case):
+    # A/B pairs for two alarms far apart, then quiet until the boundary
+    for n in range(200):
+        t = 1000 + 400 * n
+        case.add(0, t, feed_frame("A", update_msg(0, 100 + n)))
+        case.add(1, t + 150, feed_frame("B", update_msg(0, 100 + n)))
+
+
+CASES = {name[5:]: fn for name, fn in globals().items() if name.startswith("case_")}

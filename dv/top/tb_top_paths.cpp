@@ -1,0 +1,463 @@
+// included inside the anonymous namespace of tb_top.cpp, whose helpers it uses
+
+constexpr unsigned PacketProfile = 2, PacketRuleA = 4, PacketRuleB = 5;
+constexpr unsigned VlanRuleOuter100 = 4, VlanRuleOuter200 = 5;
+constexpr unsigned SnapshotBeats = 2 + 133 * 64;
+
+void compare_counters_except(Env &env, const std::set<unsigned> &excluded) {
+  std::set<unsigned> skipped = {KLT_CNT_HIST_PROBES, KLT_CNT_TRACKER_MISS, KLT_CNT_TRACKER_ALARM,
+                                KLT_CNT_ORDER(KLT_CNT_ORDER_SCRUBBED)};
+  skipped.insert(excluded.begin(), excluded.end());
+  for (unsigned n = 0; n < 8; n++) {
+    skipped.insert(KLT_CNT_FE(n, KLT_CNT_FE_LINK_FAULT));
+    skipped.insert(KLT_CNT_PARSER(n, KLT_CNT_PARSER_TCP_STALE_WB));
+  }
+  for (unsigned ch = 0; ch < 4; ch++) skipped.insert(KLT_CNT_FEED(ch, KLT_CNT_FEED_SCRUBBED));
+  for (unsigned index : counter_indices(8, env.cfg.num_streams)) {
+    if (skipped.count(index)) continue;
+    u64 expected = env.model.counters.get(index);
+    u32 value = read_counter(*env.h, index);
+    env.check.check(value == expected, "counter %u (%s) = %u, model %llu", index, counter_name(index).c_str(), value,
+                    (unsigned long long)expected);
+  }
+}
+
+bool same_record(const HostRecord &got, const kltm::Record &want) {
+  bool same = got.kind == (unsigned)want.kind && got.outcome == (unsigned)want.outcome &&
+              got.port == (unsigned)want.port && got.rule == (unsigned)want.rule && got.ident == want.ident &&
+              got.ts == (u64)want.ts && got.meas_valid == want.meas_valid;
+  if (want.outcome == kltm::OutMeasured || want.outcome == kltm::OutNegative) same = same && got.latency == want.latency;
+  return same;
+}
+
+u32 ring_status_resp(u32 status) { return (status & KLT_RING_STATUS_RESP_MASK) >> KLT_RING_STATUS_RESP_SHIFT; }
+
+// order table overflow
+
+void test_order_overflow(Env &env) {
+  TrafficOptions options;
+  options.extra = [](Env &e, std::vector<HostRecord> &host) {
+    const unsigned inserts[] = {kltm::InsInserted, kltm::InsInserted, kltm::InsInserted,  kltm::InsInserted,
+                                kltm::InsOverflow, kltm::InsOverflow, kltm::InsInserted,  kltm::InsDuplicate,
+                                kltm::InsOverflow};
+    const int replies[][2] = {{kltm::KindAck, kltm::OutUnmatched},
+                              {kltm::KindAck, kltm::OutMeasured},
+                              {kltm::KindFill, kltm::OutMeasured},
+                              {kltm::KindAck, kltm::OutDuplicate},
+                              {kltm::KindAck, kltm::OutMeasured}};
+    std::vector<const HostRecord *> orders, answers;
+    for (const HostRecord &r : host) {
+      if (r.kind == kltm::KindOrder) orders.push_back(&r);
+      if (r.kind == kltm::KindAck || r.kind == kltm::KindFill) answers.push_back(&r);
+    }
+    e.check.check(orders.size() == 9 && answers.size() == 5, "%zu orders and %zu answers, expected 9 and 5",
+                  orders.size(), answers.size());
+    for (size_t i = 0; i < orders.size() && i < 9; i++)
+      e.check.check(orders[i]->ins == inserts[i], "order %zu (id %llu): insert status %u, expected %u", i,
+                    (unsigned long long)orders[i]->ident, orders[i]->ins, inserts[i]);
+    for (size_t i = 0; i < answers.size() && i < 5; i++)
+      e.check.check((int)answers[i]->kind == replies[i][0] && (int)answers[i]->outcome == replies[i][1],
+                    "answer %zu (id %llu): %s %s", i, (unsigned long long)answers[i]->ident,
+                    kltm::kind_name(answers[i]->kind), kltm::outcome_name(answers[i]->outcome));
+
+    const unsigned counts[][2] = {{KLT_CNT_ORDER_INSERTED, 5}, {KLT_CNT_ORDER_DUP_ORDER, 1},
+                                  {KLT_CNT_ORDER_OVERFLOW, 3}, {KLT_CNT_ORDER_ACK_MEASURED, 2},
+                                  {KLT_CNT_ORDER_FILL_MEASURED, 1}, {KLT_CNT_ORDER_DUP_ACK, 1},
+                                  {KLT_CNT_ORDER_UNMATCHED, 1}};
+    for (const auto &count : counts) {
+      u32 value = read_counter(*e.h, KLT_CNT_ORDER(count[0]));
+      e.check.check(value == count[1], "%s = %u, expected %u", counter_name(KLT_CNT_ORDER(count[0])).c_str(), value,
+                    count[1]);
+    }
+  };
+  traffic_test(env, "overflow", options);
+}
+
+// host conversion of the live markers once the traffic has stopped
+
+void test_host_conv(Env &env) {
+  TrafficOptions options;
+  options.extra = [](Env &e, std::vector<HostRecord> &) {
+    Harness &h = *e.h;
+    const kltm::Interval &current = e.model.intervals.back();
+    auto found = current.streams.find(StreamAb);
+    if (!e.check.check(found != current.streams.end() && found->second.stats.count == 300,
+                       "stream %u does not hold the 300 pairs sent", StreamAb))
+      return;
+    const kltm::StreamInterval &si = found->second;
+    h.write32(KLT_IRQ_ENABLE, KLT_IRQ_CONV_DONE);
+
+    // percentiles 0 to 2 of the A/B stream, then an empty stream
+    for (unsigned n = 0; n < 4; n++) {
+      unsigned stream = n < 3 ? StreamAb : 5, pct = n < 3 ? n : 0;
+      h.write32(KLT_IRQ_STATUS, KLT_IRQ_CONV_DONE);
+      h.write32(KLT_CONV_REQ, (pct << KLT_CONV_REQ_PCT_SHIFT) | stream);
+      bool done = h.run_until([&] { return (h.read32(KLT_CONV_STATUS) & KLT_CONV_STATUS_DONE) != 0; }, 2000);
+      if (!e.check.check(done, "stream %u p%u: no DONE within 2,000 cycles", stream, pct)) continue;
+      e.check.check((h.read32(KLT_IRQ_STATUS) & KLT_IRQ_CONV_DONE) && h.top->irq_o, "stream %u p%u: no CONV_DONE",
+                    stream, pct);
+      u64 raw = h.read32(KLT_CONV_VALUE_LO) | ((u64)(h.read32(KLT_CONV_VALUE_HI) & KLT_CONV_VALUE_HI_MASK) << 32);
+      u32 flags = h.read32(KLT_CONV_FLAGS);
+      double value = (double)raw / 65536.0;
+      if (stream != StreamAb) {
+        e.check.check(flags == KLT_CONV_FLAGS_EMPTY && raw == 0, "empty stream %u: flags 0x%x value %.4f ns", stream,
+                      flags, value);
+        continue;
+      }
+      kltm::PctResult want = kltm::percentile(si.bins, si.stats.count, e.model.cfg.q[pct]);
+      e.check.check(flags == 0 && std::fabs(value - want.value_ns) <= 1e-3 * want.value_ns,
+                    "stream %u p%u: %.4f ns flags 0x%x, model bin %u %.4f ns", stream, pct, value, flags, want.bin,
+                    want.value_ns);
+      std::printf("host conversion of stream %u p%u: %.4f ns, model %.4f ns (bin %u)\n", stream, pct, value,
+                  want.value_ns, want.bin);
+    }
+  };
+  traffic_test(env, "conv", options);
+}
+
+// a slew of +0.25 ns per cycle over 10,000 cycles among A/B pairs 100 ns apart
+
+void test_slew(Env &env) {
+  constexpr u32 SlewOffset = 0x40000000, SlewCycles = 10000;
+  auto samples = std::make_shared<std::vector<TimeSample>>();
+  TrafficOptions options;
+  options.during = [samples](Env &e) {
+    Harness &h = *e.h;
+    TimeSample now = read_time(h);
+    i128 at = now.time + ((i128)30000 << 16);
+    h.write32(KLT_TB_SLEW_OFFSET, SlewOffset);
+    h.write32(KLT_TB_SLEW_CYCLES, SlewCycles);
+    for (unsigned w = 0; w < 3; w++)
+      h.write32(KLT_TB_SLEW_AT(w), (u32)(at >> (32 * w)) & (w == 2 ? 0xFFFFu : 0xFFFFFFFFu));
+    h.write32(KLT_TB_ARM, KLT_TB_ARM_SLEW);
+    e.check.check(h.read32(KLT_TB_STATUS) == KLT_TB_STATUS_SLEW_PENDING, "TB_STATUS 0x%x after the arm",
+                  h.read32(KLT_TB_STATUS));
+
+    // two readings under the slew and two after it
+    bool active = h.run_until([&] { return (h.read32(KLT_TB_STATUS) & KLT_TB_STATUS_SLEW_ACTIVE) != 0; }, 20000);
+    if (!e.check.check(active, "slew not active within 20,000 cycles")) return;
+    h.run(20);
+    samples->push_back(read_time(h));
+    h.run(4000);
+    samples->push_back(read_time(h));
+    e.check.check(h.read32(KLT_TB_STATUS) == KLT_TB_STATUS_SLEW_ACTIVE, "TB_STATUS 0x%x under the slew",
+                  h.read32(KLT_TB_STATUS));
+    h.run(SlewCycles);
+    e.check.check(h.read32(KLT_TB_STATUS) == 0, "TB_STATUS 0x%x after the slew", h.read32(KLT_TB_STATUS));
+    samples->push_back(read_time(h));
+    h.run(4000);
+    samples->push_back(read_time(h));
+  };
+  options.extra = [samples](Env &e, std::vector<HostRecord> &host) {
+    const kltm::Model &m = e.model;
+    if (!e.check.check(samples->size() == 4 && !m.slews.empty() && m.slews.front().fire, "slew not seen")) return;
+
+    // time against cycles times the increment, one unit of rounding
+    for (unsigned pair = 0; pair < 2; pair++) {
+      const TimeSample &first = (*samples)[2 * pair], &second = (*samples)[2 * pair + 1];
+      u64 cycles = (u32)(second.tap - first.tap) / 2;
+      i128 rate = (i128)m.cfg.incr + (pair == 0 ? (i128)SlewOffset : 0);
+      i128 expected = ((i128)cycles * rate) >> 16;
+      i128 moved = second.time - first.time;
+      e.check.check(moved >= expected - 1 && moved <= expected + 1,
+                    "%s the slew: time moved %lld/65536 ns over %llu cycles, expected %lld", pair ? "after" : "under",
+                    (long long)moved, (unsigned long long)cycles, (long long)expected);
+    }
+
+    // pairs wholly under the slew measure about 9.8% more
+    std::vector<const kltm::Record *> sent;
+    for (const auto &record : m.records)
+      if (m.record_enabled(record)) sent.push_back(&record);
+    if (!e.check.check(sent.size() == host.size(), "record counts differ")) return;
+    kltm::i64 first = (kltm::i64)m.slews.front().fire + kltm::TimeLag + 1;
+    kltm::i64 last = (kltm::i64)m.slews.front().fire + SlewCycles + kltm::TimeLag;
+    unsigned under = 0, outside = 0;
+    for (size_t i = 0; i < host.size(); i++) {
+      const HostRecord &r = host[i];
+      if (r.outcome != kltm::OutMeasured) continue;
+      kltm::i64 closing = (kltm::i64)(sent[i]->key / 2), opening = closing - 45;
+      double ns = (double)r.latency / 65536.0;
+      if (opening >= first && closing <= last) {
+        under++;
+        e.check.check(ns > 107.0 && ns < 112.5, "pair %llu under the slew measures %.3f ns",
+                      (unsigned long long)r.ident, ns);
+      } else if (closing < first || opening > last) {
+        outside++;
+        e.check.check(ns > 97.5 && ns < 102.5, "pair %llu outside the slew measures %.3f ns",
+                      (unsigned long long)r.ident, ns);
+      }
+    }
+    e.check.check(under > 20 && outside > 20, "%u pairs under the slew and %u outside", under, outside);
+    std::printf("slew fires in cycle %llu: %u pairs under it, %u outside\n", (unsigned long long)m.slews.front().fire,
+                under, outside);
+  };
+  traffic_test(env, "slew_clamp", options);
+}
+
+// sequence numbers from the packet header plus the message index
+
+void test_packet_seq(Env &env) {
+  TrafficOptions options;
+  options.tune = [](Env &e) {
+    kltm::Profile profile = e.cfg.profiles[0];
+    profile.first_offset = 8;
+    profile.seq_per_packet = true;
+    profile.pkt_seq_offset = 0;
+    profile.pkt_seq_width = 4;
+    profile.pkt_seq_big_endian = true;
+    e.cfg.profiles[PacketProfile] = profile;
+    for (unsigned line = 0; line < 2; line++) {
+      kltm::Rule rule = e.cfg.rules[line];
+      rule.port_mask = line ? 0x20 : 0x10;
+      rule.dport = line ? 6004 : 6003;
+      rule.action.profile = PacketProfile;
+      e.cfg.rules[line ? PacketRuleB : PacketRuleA] = rule;
+    }
+  };
+  options.extra = [](Env &e, std::vector<HostRecord> &host) {
+    const u64 line_a[] = {100, 101, 102, 103, 104, 105, 111, 112, 103, 104, 105};
+    const u64 line_b[] = {100, 101, 102, 111, 112};
+    std::vector<u64> seen_a, seen_b;
+    for (const HostRecord &r : host) {
+      if (r.rule == PacketRuleA) seen_a.push_back(r.ident);
+      if (r.rule == PacketRuleB) seen_b.push_back(r.ident);
+      if (r.rule == PacketRuleA || r.rule == PacketRuleB)
+        e.check.check(r.kind == (r.ident == 104 ? (unsigned)kltm::KindSeqOnly : (unsigned)kltm::KindUpdate) &&
+                          r.channel == 2,
+                      "sequence %llu: kind %s channel %u", (unsigned long long)r.ident, kltm::kind_name(r.kind),
+                      r.channel);
+    }
+    e.check.check(seen_a == std::vector<u64>(std::begin(line_a), std::end(line_a)), "line A sequence numbers differ");
+    e.check.check(seen_b == std::vector<u64>(std::begin(line_b), std::end(line_b)), "line B sequence numbers differ");
+
+    const unsigned counts[][2] = {{KLT_CNT_FEED_STORED, 8},   {KLT_CNT_FEED_AB_MEASURED, 5}, {KLT_CNT_FEED_GAP, 1},
+                                  {KLT_CNT_FEED_MISSING, 5}, {KLT_CNT_FEED_DUPLICATE, 3},   {KLT_CNT_FEED_STALE, 0}};
+    for (const auto &count : counts) {
+      u32 value = read_counter(*e.h, KLT_CNT_FEED(2, count[0]));
+      e.check.check(value == count[1], "%s = %u, expected %u", counter_name(KLT_CNT_FEED(2, count[0])).c_str(), value,
+                    count[1]);
+    }
+    e.check.check(read_counter(*e.h, KLT_CNT_PARSER(4, KLT_CNT_PARSER_UNMAPPED)) == 2, "unmapped heartbeats on port 4");
+  };
+  traffic_test(env, "packet_seq", options);
+}
+
+// rules on the outer vlan id, frames with one and two tags
+
+void test_vlan(Env &env) {
+  TrafficOptions options;
+  options.tune = [](Env &e) {
+    for (unsigned n = 0; n < 2; n++) {
+      kltm::Rule rule = e.cfg.rules[0];
+      rule.port_mask = 0x40;
+      rule.dport = 6005;
+      rule.vlan_en = true;
+      rule.vlan_id = n ? 200 : 100;
+      e.cfg.rules[n ? VlanRuleOuter200 : VlanRuleOuter100] = rule;
+    }
+  };
+  options.extra = [](Env &e, std::vector<HostRecord> &host) {
+    // sequence 700 + n is frame n of the stimulus, and 703 to 705 must match no rule
+    const std::map<u64, unsigned> expected = {
+        {700, VlanRuleOuter100}, {701, VlanRuleOuter200}, {702, VlanRuleOuter200}, {706, VlanRuleOuter100}};
+    std::map<u64, unsigned> seen;
+    for (const HostRecord &r : host)
+      if (r.port == 6) seen[r.ident] = r.rule;
+    e.check.check(seen == expected, "port 6 gave %zu records, expected rules for 700, 701, 702 and 706", seen.size());
+    for (const auto &entry : seen)
+      std::printf("sequence %llu matched rule %u\n", (unsigned long long)entry.first, entry.second);
+    Harness &h = *e.h;
+    e.check.check(read_counter(h, KLT_CNT_PARSER(6, KLT_CNT_PARSER_NO_RULE)) == 2, "port 6 frames without a rule: %u",
+                  read_counter(h, KLT_CNT_PARSER(6, KLT_CNT_PARSER_NO_RULE)));
+    e.check.check(read_counter(h, KLT_CNT_PARSER(6, KLT_CNT_PARSER_NON_IP)) == 1, "port 6 non-IP frames: %u",
+                  read_counter(h, KLT_CNT_PARSER(6, KLT_CNT_PARSER_NON_IP)));
+  };
+  traffic_test(env, "vlan", options);
+}
+
+// record ring stopped by SLVERR and restarted, then disabled and enabled again
+
+void test_ring_restart(Env &env) {
+  Harness &h = *env.h;
+  Checker &c = env.check;
+  bring_up(env);
+  h.write32(KLT_IRQ_ENABLE, KLT_IRQ_RING_ERROR(KLT_RING_RECORDS));
+  h.memory.error_on_burst = (long)h.memory.bursts + 3;
+
+  std::vector<u64> starts;
+  std::vector<u32> producer, drops;
+  auto phase = [&](unsigned n) {
+    starts.push_back(h.cycle + 50);
+    load_case(h, "ring_phase" + std::to_string(n), env.test + "_" + std::to_string(n), env.seed, starts.back());
+    drain(env);
+    producer.push_back(h.read32(KLT_RING_PRODUCER(KLT_RING_RECORDS)));
+    drops.push_back(read_counter(h, KLT_CNT_EXPORT_DROP(KLT_RING_RECORDS)));
+  };
+  auto wait_idle = [&] {
+    return c.check(h.run_until([&] { return (h.read32(KLT_STATUS) & KLT_STATUS_DMA_IDLE) != 0; }, 5000),
+                   "DMA_IDLE not set within 5,000 cycles");
+  };
+
+  phase(1);
+  u32 status = h.read32(KLT_RING_STATUS(KLT_RING_RECORDS));
+  c.check((status & KLT_RING_STATUS_STOPPED) && ring_status_resp(status) == 2, "record ring status 0x%x after SLVERR",
+          status);
+  c.check((h.read32(KLT_IRQ_STATUS) & KLT_IRQ_RING_ERROR(KLT_RING_RECORDS)) && h.top->irq_o, "no RING_ERROR(0)");
+  c.check(h.memory.errors_sent == 1, "%llu error responses", (unsigned long long)h.memory.errors_sent);
+
+  // restart as the host must: disable, wait for idle, enable
+  h.write32(KLT_RING_CTRL(KLT_RING_RECORDS), 0);
+  status = h.read32(KLT_RING_STATUS(KLT_RING_RECORDS));
+  c.check(!(status & KLT_RING_STATUS_STOPPED) && ring_status_resp(status) == 2,
+          "record ring status 0x%x while disabled", status);
+  wait_idle();
+  h.write32(KLT_RING_CTRL(KLT_RING_RECORDS), KLT_RING_CTRL_ENABLE);
+  phase(2);
+  status = h.read32(KLT_RING_STATUS(KLT_RING_RECORDS));
+  c.check(!(status & KLT_RING_STATUS_STOPPED) && ring_status_resp(status) == 2, "record ring status 0x%x after restart",
+          status);
+
+  // a disabled ring discards without counting
+  h.write32(KLT_RING_CTRL(KLT_RING_RECORDS), 0);
+  wait_idle();
+  phase(3);
+  h.write32(KLT_RING_CTRL(KLT_RING_RECORDS), KLT_RING_CTRL_ENABLE);
+  phase(4);
+  run_model(env);
+
+  // model records of each phase, by the key of the phase start
+  std::vector<std::vector<const kltm::Record *>> expected(4);
+  for (const auto &record : env.model.records) {
+    if (!env.model.record_enabled(record)) continue;
+    unsigned n = 0;
+    while (n + 1 < 4 && record.key >= 2 * (starts[n + 1] - env.model.cycle0)) n++;
+    expected[n].push_back(&record);
+  }
+  size_t sizes[4] = {expected[0].size(), expected[1].size(), expected[2].size(), expected[3].size()};
+  std::printf("records per phase %zu %zu %zu %zu, producer %u %u %u %u, drops %u %u %u %u\n", sizes[0], sizes[1],
+              sizes[2], sizes[3], producer[0], producer[1], producer[2], producer[3], drops[0], drops[1], drops[2],
+              drops[3]);
+  c.check(sizes[0] > 100 && producer[0] > 0 && producer[0] < sizes[0], "record ring did not stop in phase 1");
+  c.check(drops[0] > 0 && drops[0] <= sizes[0] - producer[0], "%u records dropped while stopped", drops[0]);
+  c.check(producer[1] == producer[0] + sizes[1], "producer %u after phase 2, expected %llu", producer[1],
+          (unsigned long long)(producer[0] + sizes[1]));
+  c.check(producer[2] == producer[1] && drops[2] == drops[0] && drops[1] == drops[0],
+          "disabled ring moved: producer %u to %u, drops %u to %u", producer[1], producer[2], drops[0], drops[2]);
+  c.check(producer[3] == producer[2] + sizes[3], "producer %u after phase 4, expected %llu", producer[3],
+          (unsigned long long)(producer[2] + sizes[3]));
+  c.check(drops[3] == drops[0], "drops after phase 4: %u", drops[3]);
+
+  // ring contents: phase 1 up to the stop, then phases 2 and 4
+  std::vector<const kltm::Record *> want(expected[0].begin(), expected[0].begin() + std::min<size_t>(producer[0], sizes[0]));
+  want.insert(want.end(), expected[1].begin(), expected[1].end());
+  want.insert(want.end(), expected[3].begin(), expected[3].end());
+  auto beats = read_ring(h, KLT_RING_RECORDS);
+  c.check(beats.size() == want.size(), "record ring holds %zu entries, expected %zu", beats.size(), want.size());
+  u64 differ = 0;
+  for (size_t i = 0; i < beats.size() && i < want.size(); i++) {
+    HostRecord got = decode_record(beats[i]);
+    if (!same_record(got, *want[i]) && ++differ <= 5)
+      c.note("entry %zu: %s %s ident %llu, model %s %s ident %llu", i, kltm::kind_name(got.kind),
+             kltm::outcome_name(got.outcome), (unsigned long long)got.ident, kltm::kind_name(want[i]->kind),
+             kltm::outcome_name(want[i]->outcome), (unsigned long long)want[i]->ident);
+  }
+  c.check(differ == 0, "%llu ring entries differ from the model", (unsigned long long)differ);
+
+  u32 written = read_counter(h, KLT_CNT_EXPORT_WRITE(KLT_RING_RECORDS));
+  c.check(written > producer[3] && written <= producer[3] + 16 * 16, "%u record beats written, producer %u", written,
+          producer[3]);
+  compare_counters_except(env, {KLT_CNT_EXPORT_DROP(KLT_RING_RECORDS), KLT_CNT_EXPORT_WRITE(KLT_RING_RECORDS),
+                                KLT_CNT_EXPORT_WRITE(KLT_RING_SNAPSHOTS), KLT_CNT_EXPORT_WRITE(KLT_RING_ALARMS)});
+}
+
+// SLVERR on the alarm ring and on the snapshot ring
+
+void test_ring_errors(Env &env) {
+  Harness &h = *env.h;
+  Checker &c = env.check;
+
+  // records are filtered out, so every burst belongs to the alarm or the snapshot ring
+  env.cfg.kind_en = 0;
+  env.cfg.interval_len = 300000;
+  const u32 min_counts[2] = {20, 150};
+  for (unsigned p = 0; p < 2; p++) {
+    env.cfg.thresh[StreamAb][p] = {true, 0, 0, min_counts[p]};
+    env.cfg.alarm_en[StreamAb][p] = true;
+  }
+  bring_up(env);
+  h.write32(KLT_IRQ_ENABLE, KLT_IRQ_RING_ERROR(KLT_RING_SNAPSHOTS) | KLT_IRQ_RING_ERROR(KLT_RING_ALARMS));
+  h.memory.error_on_burst = (long)h.memory.bursts;
+  load_case(h, "ring_alarm", env.test, env.seed, env.traffic_start);
+  drain(env);
+
+  // alarm ring: the first alarm's burst fails, the second alarm is dropped
+  c.check(h.read32(KLT_TB_INTERVAL_NUM) == 0, "boundary reached before the alarm checks");
+  u32 status = h.read32(KLT_RING_STATUS(KLT_RING_ALARMS));
+  c.check((status & KLT_RING_STATUS_STOPPED) && ring_status_resp(status) == 2, "alarm ring status 0x%x after SLVERR",
+          status);
+  c.check((h.read32(KLT_IRQ_STATUS) & KLT_IRQ_RING_ERROR(KLT_RING_ALARMS)) && h.top->irq_o, "no RING_ERROR(2)");
+  c.check(h.read32(KLT_RING_PRODUCER(KLT_RING_ALARMS)) == 0, "alarm producer %u",
+          h.read32(KLT_RING_PRODUCER(KLT_RING_ALARMS)));
+  c.check(read_counter(h, KLT_CNT_EXPORT_WRITE(KLT_RING_ALARMS)) == 1 &&
+              read_counter(h, KLT_CNT_EXPORT_DROP(KLT_RING_ALARMS)) == 1,
+          "alarm ring wrote %u and dropped %u, expected 1 and 1", read_counter(h, KLT_CNT_EXPORT_WRITE(KLT_RING_ALARMS)),
+          read_counter(h, KLT_CNT_EXPORT_DROP(KLT_RING_ALARMS)));
+  h.write32(KLT_IRQ_STATUS, KLT_IRQ_RING_ERROR(KLT_RING_ALARMS));
+
+  // snapshot ring: the third burst of the first snapshot fails
+  h.memory.error_on_burst = (long)h.memory.bursts + 2;
+  bool swapped = h.run_until([&] { return h.read32(KLT_TB_INTERVAL_NUM) == 1; }, 300000);
+  c.check(swapped, "no boundary within 300,000 cycles");
+  h.run(60000);
+  drain(env);
+  run_model(env);
+
+  status = h.read32(KLT_RING_STATUS(KLT_RING_SNAPSHOTS));
+  c.check((status & KLT_RING_STATUS_STOPPED) && ring_status_resp(status) == 2,
+          "snapshot ring status 0x%x after SLVERR", status);
+  u32 irq = h.read32(KLT_IRQ_STATUS);
+  c.check((irq & KLT_IRQ_RING_ERROR(KLT_RING_SNAPSHOTS)) && !(irq & KLT_IRQ_RING_ERROR(KLT_RING_ALARMS)) &&
+              h.top->irq_o,
+          "IRQ_STATUS 0x%x after the snapshot error", irq);
+  c.check(h.memory.errors_sent == 2, "%llu error responses", (unsigned long long)h.memory.errors_sent);
+
+  // entries below the producer are the start of the snapshot, the rest written, dropped or still queued
+  u32 producer = h.read32(KLT_RING_PRODUCER(KLT_RING_SNAPSHOTS));
+  u32 written = read_counter(h, KLT_CNT_EXPORT_WRITE(KLT_RING_SNAPSHOTS));
+  u32 dropped = read_counter(h, KLT_CNT_EXPORT_DROP(KLT_RING_SNAPSHOTS));
+  std::printf("snapshot ring: producer %u, %u beats written, %u dropped\n", producer, written, dropped);
+  c.check(producer >= 2 && producer <= 32 && written > producer, "snapshot producer %u, %u beats written", producer,
+          written);
+  c.check(written + dropped <= SnapshotBeats && written + dropped + 32 >= SnapshotBeats,
+          "%u snapshot beats written and %u dropped of %u", written, dropped, SnapshotBeats);
+  c.check(read_counter(h, KLT_CNT_HIST_SNAP_TRUNCATED) == 0, "snapshot truncated");
+  const kltm::Model &m = env.model;
+  auto beats = read_ring(h, KLT_RING_SNAPSHOTS);
+  if (c.check(!beats.empty() && m.intervals.size() >= 2, "no snapshot entry or no finished interval")) {
+    c.check(beats[0].field(224, 32) == 0x4B4C5448 && beats[0].field(0, 32) == 0, "first snapshot entry is no header");
+    auto found = m.intervals[0].streams.find(StreamAb);
+    kltm::StreamInterval empty;
+    const kltm::StreamInterval &si = found == m.intervals[0].streams.end() ? empty : found->second;
+    u64 differ = 0;
+    for (size_t w = 1; w < beats.size() && w <= 128; w++)
+      for (unsigned i = 0; i < 8; i++) differ += beats[w].field(32 * i, 32) != si.bins[8 * (w - 1) + i];
+    c.check(differ == 0, "%llu bins of stream 0 differ below the producer", (unsigned long long)differ);
+  }
+
+  c.check(read_counter(h, KLT_CNT_TRACKER_ALARM) == m.alarms.size() && m.alarms.size() == 2,
+          "%u alarm records sent, model %zu", read_counter(h, KLT_CNT_TRACKER_ALARM), m.alarms.size());
+  std::vector<HostRecord> host;
+  compare_records(env, host);
+  compare_counters_except(env, {KLT_CNT_EXPORT_DROP(KLT_RING_SNAPSHOTS), KLT_CNT_EXPORT_DROP(KLT_RING_ALARMS),
+                                KLT_CNT_EXPORT_WRITE(KLT_RING_SNAPSHOTS), KLT_CNT_EXPORT_WRITE(KLT_RING_ALARMS)});
+}
+
+void add_path_tests(std::map<std::string, std::function<void()>> &tests, Env &env) {
+  tests["order_overflow"] = [&] { test_order_overflow(env); };
+  tests["host_conv"] = [&] { test_host_conv(env); };
+  tests["slew"] = [&] { test_slew(env); };
+  tests["packet_seq"] = [&] { test_packet_seq(env); };
+  tests["vlan"] = [&] { test_vlan(env); };
+  tests["ring_restart"] = [&] { test_ring_restart(env); };
+  tests["ring_errors"] = [&] { test_ring_errors(env); };
+}
