@@ -97,7 +97,7 @@ def case_vlan(case):
 
 
 def ring_phase(case, phase):
-    feed_traffic(case, 1000, 150, seq_base=10000 * phase)
+    feed_traffic(case, 1000, 80, seq_base=10000 * phase)
 
 
 def case_ring_phase1(case):
@@ -116,10 +116,18 @@ def case_ring_phase4(case):
     ring_phase(case, 4)
 
 
+def case_ring_phase6(case):
+    ring_phase(case, 6)
+
+
+def case_ring_single(case):
+    case.add(0, 1000, feed_frame("A", update_msg(3, 50)))
+
+
 def case_ring_alarm(case):
     # A/B pairs for two alarms far apart, then quiet until the boundary
     for n in range(200):
-        t = 1000 + 400 * n
+        t = 1000 + 200 * n
         case.add(0, t, feed_frame("A", update_msg(0, 100 + n)))
         case.add(1, t + 150, feed_frame("B", update_msg(0, 100 + n)))
 

@@ -111,6 +111,17 @@ void test_host_conv(Env &env) {
       std::printf("host conversion of stream %u p%u: %.4f ns, model %.4f ns (bin %u)\n", stream, pct, value,
                   want.value_ns, want.bin);
     }
+
+    // percentile 3 is ignored
+    u32 before = h.read32(KLT_CONV_STATUS);
+    h.write32(KLT_IRQ_STATUS, KLT_IRQ_CONV_DONE);
+    h.write32(KLT_CONV_REQ, (3u << KLT_CONV_REQ_PCT_SHIFT) | StreamAb);
+    u32 after = h.read32(KLT_CONV_STATUS);
+    h.run(500);
+    e.check.check(after == before && h.read32(KLT_CONV_STATUS) == before &&
+                      !(h.read32(KLT_IRQ_STATUS) & KLT_IRQ_CONV_DONE),
+                  "request for percentile 3: CONV_STATUS 0x%x then 0x%x, was 0x%x", after, h.read32(KLT_CONV_STATUS),
+                  before);
   };
   traffic_test(env, "conv", options);
 }
@@ -323,14 +334,35 @@ void test_ring_restart(Env &env) {
   phase(3);
   h.write32(KLT_RING_CTRL(KLT_RING_RECORDS), KLT_RING_CTRL_ENABLE);
   phase(4);
+
+  // an error answer to the one burst of a ring disabled meanwhile raises the interrupt but does not stop it
+  h.write32(KLT_IRQ_STATUS, KLT_IRQ_RING_ERROR(KLT_RING_RECORDS));
+  h.memory.b_latency_min = h.memory.b_latency_max = 400;
+  h.memory.error_on_burst = (long)h.memory.bursts;
+  starts.push_back(h.cycle + 50);
+  load_case(h, "ring_single", env.test + "_5", env.seed, starts.back());
+  bool issued = h.run_until([&] { return h.memory.bursts > (u64)h.memory.error_on_burst; }, 20000);
+  c.check(issued, "no burst for the single record");
+  h.write32(KLT_RING_CTRL(KLT_RING_RECORDS), 0);
+  drain(env);
+  producer.push_back(h.read32(KLT_RING_PRODUCER(KLT_RING_RECORDS)));
+  drops.push_back(read_counter(h, KLT_CNT_EXPORT_DROP(KLT_RING_RECORDS)));
+  c.check(h.memory.errors_sent == 2, "%llu error responses", (unsigned long long)h.memory.errors_sent);
+  c.check(h.read32(KLT_IRQ_STATUS) & KLT_IRQ_RING_ERROR(KLT_RING_RECORDS), "no RING_ERROR(0) for the disabled ring");
+  h.memory.b_latency_min = h.memory.b_latency_max = 2;
+  h.write32(KLT_RING_CTRL(KLT_RING_RECORDS), KLT_RING_CTRL_ENABLE);
+  status = h.read32(KLT_RING_STATUS(KLT_RING_RECORDS));
+  c.check(!(status & KLT_RING_STATUS_STOPPED) && ring_status_resp(status) == 2,
+          "record ring status 0x%x after an error while disabled", status);
+  phase(6);
   run_model(env);
 
   // model records of each phase, by the key of the phase start
-  std::vector<std::vector<const kltm::Record *>> expected(4);
+  std::vector<std::vector<const kltm::Record *>> expected(starts.size());
   for (const auto &record : env.model.records) {
     if (!env.model.record_enabled(record)) continue;
     unsigned n = 0;
-    while (n + 1 < 4 && record.key >= 2 * (starts[n + 1] - env.model.cycle0)) n++;
+    while (n + 1 < starts.size() && record.key >= 2 * (starts[n + 1] - env.model.cycle0)) n++;
     expected[n].push_back(&record);
   }
   size_t sizes[4] = {expected[0].size(), expected[1].size(), expected[2].size(), expected[3].size()};
@@ -346,11 +378,17 @@ void test_ring_restart(Env &env) {
   c.check(producer[3] == producer[2] + sizes[3], "producer %u after phase 4, expected %llu", producer[3],
           (unsigned long long)(producer[2] + sizes[3]));
   c.check(drops[3] == drops[0], "drops after phase 4: %u", drops[3]);
+  c.check(expected[4].size() == 1 && producer[4] == producer[3] && drops[4] == drops[0],
+          "single record: %zu sent, producer %u to %u, drops %u", expected[4].size(), producer[3], producer[4], drops[4]);
+  c.check(producer[5] == producer[4] + expected[5].size() && drops[5] == drops[0],
+          "producer %u after phase 6, expected %llu, drops %u", producer[5],
+          (unsigned long long)(producer[4] + expected[5].size()), drops[5]);
 
   // ring contents: phase 1 up to the stop, then phases 2 and 4
   std::vector<const kltm::Record *> want(expected[0].begin(), expected[0].begin() + std::min<size_t>(producer[0], sizes[0]));
   want.insert(want.end(), expected[1].begin(), expected[1].end());
   want.insert(want.end(), expected[3].begin(), expected[3].end());
+  want.insert(want.end(), expected[5].begin(), expected[5].end());
   auto beats = read_ring(h, KLT_RING_RECORDS);
   c.check(beats.size() == want.size(), "record ring holds %zu entries, expected %zu", beats.size(), want.size());
   u64 differ = 0;
@@ -364,8 +402,8 @@ void test_ring_restart(Env &env) {
   c.check(differ == 0, "%llu ring entries differ from the model", (unsigned long long)differ);
 
   u32 written = read_counter(h, KLT_CNT_EXPORT_WRITE(KLT_RING_RECORDS));
-  c.check(written > producer[3] && written <= producer[3] + 16 * 16, "%u record beats written, producer %u", written,
-          producer[3]);
+  c.check(written > producer[5] + 1 && written <= producer[5] + 16 * 16, "%u record beats written, producer %u", written,
+          producer[5]);
   compare_counters_except(env, {KLT_CNT_EXPORT_DROP(KLT_RING_RECORDS), KLT_CNT_EXPORT_WRITE(KLT_RING_RECORDS),
                                 KLT_CNT_EXPORT_WRITE(KLT_RING_SNAPSHOTS), KLT_CNT_EXPORT_WRITE(KLT_RING_ALARMS)});
 }
@@ -378,7 +416,7 @@ void test_ring_errors(Env &env) {
 
   // records are filtered out, so every burst belongs to the alarm or the snapshot ring
   env.cfg.kind_en = 0;
-  env.cfg.interval_len = 300000;
+  env.cfg.interval_len = 150000;
   const u32 min_counts[2] = {20, 150};
   for (unsigned p = 0; p < 2; p++) {
     env.cfg.thresh[StreamAb][p] = {true, 0, 0, min_counts[p]};
@@ -408,7 +446,7 @@ void test_ring_errors(Env &env) {
   h.memory.error_on_burst = (long)h.memory.bursts + 2;
   bool swapped = h.run_until([&] { return h.read32(KLT_TB_INTERVAL_NUM) == 1; }, 300000);
   c.check(swapped, "no boundary within 300,000 cycles");
-  h.run(60000);
+  h.run(20000);
   drain(env);
   run_model(env);
 
