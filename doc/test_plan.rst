@@ -46,10 +46,10 @@ harness contains these components.
        and the cycle of every ``alarm_set`` pulse of the tracker. It reads no
        state of a unit and drives nothing.
 
-Stimulus is written by ``dv/stim/klt_stim.py`` (scapy) into
-``dv/tests/cases/`` when a test starts. A pcap packet's time is the earliest
-start of its frame in ns after the start of traffic. The message format is
-defined by the test's extractor profiles.
+Stimulus is written by ``dv/stim/klt_stim.py`` and ``dv/stim/klt_stim_paths.py``
+(scapy) into ``dv/tests/cases/`` when a test starts. A pcap packet's time is
+the earliest start of its frame in ns after the start of traffic. The message
+format is defined by the test's extractor profiles.
 
 .. list-table::
    :header-rows: 1
@@ -313,6 +313,57 @@ Tests
        with the error status and interrupt, the records before it are
        correct, and the snapshots and markers are checked as in
        ``top_random``
+   * - ``top_path_order_overflow``
+     - six orders whose keys share one set of the order table, then an order
+       in another set, a repeated order, acks and a fill, and a seventh order
+       in the full set. The first four are inserted and the others in that set
+       overflow, also after acks, which leave their entries live. The ack of an
+       overflowed order is unmatched. Insert status, outcomes and order table
+       counters are checked against values worked out from the set index rule.
+   * - ``top_path_host_conv``
+     - 300 A/B pairs with log-uniform differences from 20 ns to 5 us, then
+       ``CONV_REQ`` for percentiles 0 to 2 of the A/B stream once the traffic
+       has stopped. Each answer must be within 0.1% of the model's
+       interpolated percentile of the current interval, with no flag and with
+       ``DONE`` and the ``CONV_DONE`` interrupt. A request for an empty stream
+       answers ``empty`` and 0, and a request for percentile 3 changes
+       nothing.
+   * - ``top_path_slew``
+     - A/B pairs 100 ns apart, and a slew of +0.25 ns per cycle for 10,000
+       cycles scheduled 30 us ahead. ``TB_STATUS`` shows the slew pending,
+       active and done. ``TB_TIME`` moves by the cycle count times the
+       increment plus the offset under the slew and by the increment after it,
+       within one unit of 2^-16 ns. Pairs wholly under the slew measure
+       between 107 and 112.5 ns and the others between 97.5 and 102.5 ns.
+   * - ``top_path_packet_seq``
+     - a profile with a 4-byte packet sequence number ahead of the first
+       message on both lines, with a heartbeat inside a packet, a gap of five
+       and a repeated packet. Every message gets the packet sequence plus its
+       index, and channel 2 counts 8 stored, 5 A/B measured, one gap of 5
+       missing and 3 duplicates.
+   * - ``top_path_vlan``
+     - rules on outer VLAN 100 and 200 and seven frames: one tag 100, tags
+       0x88A8 200 and 0x8100 100, one tag 200, tags 300 and 100, no tag,
+       three tags, and two 0x8100 tags 100 and 200. The first, second, third
+       and last frames match by their outer tag, the fourth and fifth count
+       ``no_rule`` and the sixth ``non_ip``.
+   * - ``top_path_ring_restart``
+     - SLVERR on the fourth record burst: the ring stops with the error status
+       and interrupt, and ``stopped`` reads 0 once ``enable`` is cleared. After
+       ``DMA_IDLE`` the ring is enabled again and the next traffic is written
+       from the old producer index over the failed entries. Records offered to
+       the disabled ring are discarded without a count, and a SLVERR on the
+       one burst of a ring disabled while it is outstanding raises the
+       interrupt but leaves the ring free to restart. Every entry below the
+       producer is compared with the model.
+   * - ``top_path_ring_errors``
+     - records filtered out, alarms at the 20th and 150th A/B sample and a
+       150 us interval. The alarm burst gets SLVERR, so the alarm ring stops
+       with the error status and interrupt and the second alarm is dropped and
+       counted. The third burst of the first snapshot gets SLVERR. The
+       snapshot ring stops, the entries below its producer are the header and
+       bins of the model's snapshot, and the beats written and dropped account
+       for all 8,514 beats within the 32-entry queue.
 
 Long frames
 -----------
@@ -344,8 +395,8 @@ Cover points
    * - every record outcome (stored, measured, negative, expired, missing,
        stale, unmatched, duplicate, subsequent fill, late fill)
      - ``top_feed_mix``, ``top_orders``, ``top_seq_wrap``, ``top_negative_step``
-   * - every insert status but overflow
-     - ``top_orders``
+   * - every insert status
+     - ``top_orders``, ``top_path_order_overflow``
    * - dead entries in both tables
      - ``top_aging``
    * - shadow apply at a boundary
@@ -382,5 +433,9 @@ Cover points
      - ``top_slew_clamp``
    * - AXI backpressure, long write response, SLVERR
      - ``top_random``, ``top_random_errors``
+   * - SLVERR on each ring, restart of a stopped or disabled ring
+     - ``top_path_ring_restart``, ``top_path_ring_errors``
+   * - slew, packet sequence numbers, one and two VLAN tags
+     - ``top_path_slew``, ``top_path_packet_seq``, ``top_path_vlan``
    * - reset in mid-traffic, access in the first cycle after reset
      - ``top_reset_traffic``, ``top_regs``
