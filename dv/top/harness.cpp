@@ -195,7 +195,7 @@ void HostMemory::commit(u64 cycle, const In &in) {
     if (burst.beat > burst.len) {
       unsigned span = b_latency_max > b_latency_min ? b_latency_max - b_latency_min + 1 : 1;
       unsigned latency = b_latency_min + (unsigned)(rng_() % span);
-      responses_.push_back({cycle + latency, burst.id, burst.error ? 2u : 0u});
+      responses_.push_back({cycle + latency, burst.id, burst.error ? error_resp : 0u});
       if (burst.error) errors_sent++;
       bursts_open_.pop_front();
     }

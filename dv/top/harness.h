@@ -65,6 +65,7 @@ class HostMemory {
   unsigned b_latency_max = 2;
   double error_prob = 0.0;
   long error_on_burst = -1;  // inject SLVERR on this burst number
+  unsigned error_resp = 2;   // response sent for an injected error
   unsigned max_outstanding = 16;
 
   std::vector<AxiWrite> writes;
