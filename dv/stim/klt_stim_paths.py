@@ -55,7 +55,8 @@ def case_conv(case):
 
 
 def packet(line, first, messages):
-    payload = struct.pack(">IHH", first, len(messages), 0) + b"".join(messages)
+    # line B carries its packet sequence little-endian
+    payload = struct.pack(">IHH" if line == "A" else "<IHH", first, len(messages), 0) + b"".join(messages)
     return feed_frame(line, payload, dport=PACKET_DPORT[line])
 
 

@@ -1,6 +1,6 @@
 // included inside the anonymous namespace of tb_top.cpp, whose helpers it uses
 
-constexpr unsigned PacketProfile = 2, PacketRuleA = 4, PacketRuleB = 5;
+constexpr unsigned PacketProfile = 2, PacketProfileLittle = 3, PacketRuleA = 4, PacketRuleB = 5;
 constexpr unsigned VlanRuleOuter100 = 4, VlanRuleOuter200 = 5;
 constexpr unsigned SnapshotBeats = 2 + 133 * 64;
 
@@ -217,11 +217,13 @@ void test_packet_seq(Env &env) {
     profile.pkt_seq_width = 4;
     profile.pkt_seq_big_endian = true;
     e.cfg.profiles[PacketProfile] = profile;
+    profile.pkt_seq_big_endian = false;
+    e.cfg.profiles[PacketProfileLittle] = profile;
     for (unsigned line = 0; line < 2; line++) {
       kltm::Rule rule = e.cfg.rules[line];
       rule.port_mask = line ? 0x20 : 0x10;
       rule.dport = line ? 6004 : 6003;
-      rule.action.profile = PacketProfile;
+      rule.action.profile = line ? PacketProfileLittle : PacketProfile;
       e.cfg.rules[line ? PacketRuleB : PacketRuleA] = rule;
     }
   };
@@ -335,10 +337,11 @@ void test_ring_restart(Env &env) {
   h.write32(KLT_RING_CTRL(KLT_RING_RECORDS), KLT_RING_CTRL_ENABLE);
   phase(4);
 
-  // an error answer to the one burst of a ring disabled meanwhile raises the interrupt but does not stop it
+  // DECERR on the one burst of a ring disabled meanwhile is kept and raises the interrupt, but does not stop it
   h.write32(KLT_IRQ_STATUS, KLT_IRQ_RING_ERROR(KLT_RING_RECORDS));
   h.memory.b_latency_min = h.memory.b_latency_max = 400;
   h.memory.error_on_burst = (long)h.memory.bursts;
+  h.memory.error_resp = 3;
   starts.push_back(h.cycle + 50);
   load_case(h, "ring_single", env.test + "_5", env.seed, starts.back());
   bool issued = h.run_until([&] { return h.memory.bursts > (u64)h.memory.error_on_burst; }, 20000);
@@ -352,8 +355,8 @@ void test_ring_restart(Env &env) {
   h.memory.b_latency_min = h.memory.b_latency_max = 2;
   h.write32(KLT_RING_CTRL(KLT_RING_RECORDS), KLT_RING_CTRL_ENABLE);
   status = h.read32(KLT_RING_STATUS(KLT_RING_RECORDS));
-  c.check(!(status & KLT_RING_STATUS_STOPPED) && ring_status_resp(status) == 2,
-          "record ring status 0x%x after an error while disabled", status);
+  c.check(!(status & KLT_RING_STATUS_STOPPED) && ring_status_resp(status) == 3,
+          "record ring status 0x%x after DECERR while disabled", status);
   phase(6);
   run_model(env);
 
@@ -408,7 +411,7 @@ void test_ring_restart(Env &env) {
                                 KLT_CNT_EXPORT_WRITE(KLT_RING_SNAPSHOTS), KLT_CNT_EXPORT_WRITE(KLT_RING_ALARMS)});
 }
 
-// SLVERR on the alarm ring and on the snapshot ring
+// EXOKAY on the alarm ring and SLVERR on the snapshot ring
 
 void test_ring_errors(Env &env) {
   Harness &h = *env.h;
@@ -425,13 +428,14 @@ void test_ring_errors(Env &env) {
   bring_up(env);
   h.write32(KLT_IRQ_ENABLE, KLT_IRQ_RING_ERROR(KLT_RING_SNAPSHOTS) | KLT_IRQ_RING_ERROR(KLT_RING_ALARMS));
   h.memory.error_on_burst = (long)h.memory.bursts;
+  h.memory.error_resp = 1;
   load_case(h, "ring_alarm", env.test, env.seed, env.traffic_start);
   drain(env);
 
-  // alarm ring: the first alarm's burst fails, the second alarm is dropped
+  // alarm ring: EXOKAY on the first alarm's burst, the second alarm dropped
   c.check(h.read32(KLT_TB_INTERVAL_NUM) == 0, "boundary reached before the alarm checks");
   u32 status = h.read32(KLT_RING_STATUS(KLT_RING_ALARMS));
-  c.check((status & KLT_RING_STATUS_STOPPED) && ring_status_resp(status) == 2, "alarm ring status 0x%x after SLVERR",
+  c.check((status & KLT_RING_STATUS_STOPPED) && ring_status_resp(status) == 1, "alarm ring status 0x%x after EXOKAY",
           status);
   c.check((h.read32(KLT_IRQ_STATUS) & KLT_IRQ_RING_ERROR(KLT_RING_ALARMS)) && h.top->irq_o, "no RING_ERROR(2)");
   c.check(h.read32(KLT_RING_PRODUCER(KLT_RING_ALARMS)) == 0, "alarm producer %u",
@@ -444,6 +448,7 @@ void test_ring_errors(Env &env) {
 
   // snapshot ring: the third burst of the first snapshot fails
   h.memory.error_on_burst = (long)h.memory.bursts + 2;
+  h.memory.error_resp = 2;
   bool swapped = h.run_until([&] { return h.read32(KLT_TB_INTERVAL_NUM) == 1; }, 300000);
   c.check(swapped, "no boundary within 300,000 cycles");
   h.run(20000);
