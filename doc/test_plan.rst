@@ -335,10 +335,18 @@ Tests
        increment plus the offset under the slew and by the increment after it,
        within one unit of 2^-16 ns. Pairs wholly under the slew measure
        between 107 and 112.5 ns and the others between 97.5 and 102.5 ns.
+   * - ``top_path_slew_replace``
+     - a slew of +0.25 ns per cycle for 20,000 cycles, a slew of -0.125 ns
+       per cycle for 3,000 cycles fired under it, and then a slew of zero
+       cycles. ``TB_TIME`` moves at the increment plus the offset in force
+       over 2,000 cycles under each slew, and at the plain increment once the
+       second slew has ended, although the first one's cycles have not run
+       out, and after the zero-cycle slew. ``TB_STATUS`` shows no active slew
+       at those times.
    * - ``top_path_packet_seq``
      - a profile with a 4-byte packet sequence number ahead of the first
-       message on both lines, with a heartbeat inside a packet, a gap of five
-       and a repeated packet. Every message gets the packet sequence plus its
+       message, big-endian on line A and little-endian on line B, with a
+       heartbeat inside a packet, a gap of five and a repeated packet. Every message gets the packet sequence plus its
        index, and channel 2 counts 8 stored, 5 A/B measured, one gap of 5
        missing and 3 duplicates.
    * - ``top_path_vlan``
@@ -352,13 +360,14 @@ Tests
        and interrupt, and ``stopped`` reads 0 once ``enable`` is cleared. After
        ``DMA_IDLE`` the ring is enabled again and the next traffic is written
        from the old producer index over the failed entries. Records offered to
-       the disabled ring are discarded without a count, and a SLVERR on the
-       one burst of a ring disabled while it is outstanding raises the
-       interrupt but leaves the ring free to restart. Every entry below the
+       the disabled ring are discarded without a count. A DECERR on the one
+       burst of a ring disabled while it is outstanding is kept in the error
+       status and raises the interrupt, but the ring is not stopped when it is
+       enabled again. Every entry below the
        producer is compared with the model.
    * - ``top_path_ring_errors``
      - records filtered out, alarms at the 20th and 150th A/B sample and a
-       150 us interval. The alarm burst gets SLVERR, so the alarm ring stops
+       150 us interval. The alarm burst gets EXOKAY, so the alarm ring stops
        with the error status and interrupt and the second alarm is dropped and
        counted. The third burst of the first snapshot gets SLVERR. The
        snapshot ring stops, the entries below its producer are the header and
@@ -433,9 +442,10 @@ Cover points
      - ``top_slew_clamp``
    * - AXI backpressure, long write response, SLVERR
      - ``top_random``, ``top_random_errors``
-   * - SLVERR on each ring, restart of a stopped or disabled ring
+   * - error responses on each ring, restart of a stopped or disabled ring
      - ``top_path_ring_restart``, ``top_path_ring_errors``
-   * - slew, packet sequence numbers, one and two VLAN tags
-     - ``top_path_slew``, ``top_path_packet_seq``, ``top_path_vlan``
+   * - slew, slew replaced, packet sequence numbers, one and two VLAN tags
+     - ``top_path_slew``, ``top_path_slew_replace``, ``top_path_packet_seq``,
+       ``top_path_vlan``
    * - reset in mid-traffic, access in the first cycle after reset
      - ``top_reset_traffic``, ``top_regs``

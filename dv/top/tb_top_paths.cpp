@@ -126,6 +126,14 @@ void test_host_conv(Env &env) {
   traffic_test(env, "conv", options);
 }
 
+void arm_slew(Harness &h, i128 at, u32 offset, u32 cycles) {
+  h.write32(KLT_TB_SLEW_OFFSET, offset);
+  h.write32(KLT_TB_SLEW_CYCLES, cycles);
+  for (unsigned w = 0; w < 3; w++)
+    h.write32(KLT_TB_SLEW_AT(w), (u32)(at >> (32 * w)) & (w == 2 ? 0xFFFFu : 0xFFFFFFFFu));
+  h.write32(KLT_TB_ARM, KLT_TB_ARM_SLEW);
+}
+
 // a slew of +0.25 ns per cycle over 10,000 cycles among A/B pairs 100 ns apart
 
 void test_slew(Env &env) {
@@ -136,11 +144,7 @@ void test_slew(Env &env) {
     Harness &h = *e.h;
     TimeSample now = read_time(h);
     i128 at = now.time + ((i128)30000 << 16);
-    h.write32(KLT_TB_SLEW_OFFSET, SlewOffset);
-    h.write32(KLT_TB_SLEW_CYCLES, SlewCycles);
-    for (unsigned w = 0; w < 3; w++)
-      h.write32(KLT_TB_SLEW_AT(w), (u32)(at >> (32 * w)) & (w == 2 ? 0xFFFFu : 0xFFFFFFFFu));
-    h.write32(KLT_TB_ARM, KLT_TB_ARM_SLEW);
+    arm_slew(h, at, SlewOffset, SlewCycles);
     e.check.check(h.read32(KLT_TB_STATUS) == KLT_TB_STATUS_SLEW_PENDING, "TB_STATUS 0x%x after the arm",
                   h.read32(KLT_TB_STATUS));
 
@@ -201,6 +205,67 @@ void test_slew(Env &env) {
     e.check.check(under > 20 && outside > 20, "%u pairs under the slew and %u outside", under, outside);
     std::printf("slew fires in cycle %llu: %u pairs under it, %u outside\n", (unsigned long long)m.slews.front().fire,
                 under, outside);
+  };
+  traffic_test(env, "slew_clamp", options);
+}
+
+// a second slew fired under the first replaces it for good, and a slew of zero cycles does nothing
+
+void test_slew_replace(Env &env) {
+  constexpr u32 FirstOffset = 0x40000000, SecondOffset = 0xE0000000, SecondCycles = 3000;
+  struct Span {
+    TimeSample first, second;
+    kltm::i64 offset;
+    const char *name;
+  };
+  auto spans = std::make_shared<std::vector<Span>>();
+  TrafficOptions options;
+  options.during = [=](Env &e) {
+    Harness &h = *e.h;
+    auto pending = [&] { return (h.read32(KLT_TB_STATUS) & KLT_TB_STATUS_SLEW_PENDING) != 0; };
+    auto span = [&](kltm::i64 offset, const char *name) {
+      Span item;
+      item.first = read_time(h);
+      h.run(2000);
+      item.second = read_time(h);
+      item.offset = offset;
+      item.name = name;
+      spans->push_back(item);
+    };
+
+    arm_slew(h, read_time(h).time + ((i128)20000 << 16), FirstOffset, 20000);
+    bool fired = h.run_until([&] { return !pending(); }, 20000);
+    if (!e.check.check(fired, "first slew did not fire")) return;
+    h.run(20);
+    span((int32_t)FirstOffset, "first slew");
+
+    arm_slew(h, read_time(h).time + ((i128)3000 << 16), SecondOffset, SecondCycles);
+    fired = h.run_until([&] { return !pending(); }, 20000);
+    if (!e.check.check(fired, "second slew did not fire")) return;
+    h.run(20);
+    span((int32_t)SecondOffset, "second slew");
+    h.run(SecondCycles);
+    e.check.check(h.read32(KLT_TB_STATUS) == 0, "TB_STATUS 0x%x after the second slew, inside the first one's cycles",
+                  h.read32(KLT_TB_STATUS));
+    span(0, "after the second slew");
+
+    arm_slew(h, read_time(h).time + ((i128)1000 << 16), FirstOffset, 0);
+    fired = h.run_until([&] { return !pending(); }, 20000);
+    if (!e.check.check(fired, "zero-cycle slew did not fire")) return;
+    e.check.check(h.read32(KLT_TB_STATUS) == 0, "TB_STATUS 0x%x after a zero-cycle slew", h.read32(KLT_TB_STATUS));
+    span(0, "after a zero-cycle slew");
+  };
+  options.extra = [=](Env &e, std::vector<HostRecord> &) {
+    e.check.check(spans->size() == 4 && e.model.slews.size() == 3, "%zu time spans, model %zu slews", spans->size(),
+                  e.model.slews.size());
+    for (const Span &item : *spans) {
+      u64 cycles = (u32)(item.second.tap - item.first.tap) / 2;
+      i128 expected = ((i128)cycles * ((i128)e.model.cfg.incr + item.offset)) >> 16;
+      i128 moved = item.second.time - item.first.time;
+      e.check.check(moved >= expected - 1 && moved <= expected + 1,
+                    "%s: time moved %lld/65536 ns over %llu cycles, expected %lld", item.name, (long long)moved,
+                    (unsigned long long)cycles, (long long)expected);
+    }
   };
   traffic_test(env, "slew_clamp", options);
 }
@@ -499,6 +564,7 @@ void add_path_tests(std::map<std::string, std::function<void()>> &tests, Env &en
   tests["order_overflow"] = [&] { test_order_overflow(env); };
   tests["host_conv"] = [&] { test_host_conv(env); };
   tests["slew"] = [&] { test_slew(env); };
+  tests["slew_replace"] = [&] { test_slew_replace(env); };
   tests["packet_seq"] = [&] { test_packet_seq(env); };
   tests["vlan"] = [&] { test_vlan(env); };
   tests["ring_restart"] = [&] { test_ring_restart(env); };
