@@ -320,6 +320,12 @@ Tests
        overflow, also after acks, which leave their entries live. The ack of an
        overflowed order is unmatched. Insert status, outcomes and order table
        counters are checked against values worked out from the set index rule.
+   * - ``top_path_order_reuse``
+     - age limits of 5 units, four orders filling one set, and 16 us later two
+       more orders in that set and acks of five of them. The new orders are
+       inserted in ways 0 and 1, so the acks of the first two old orders are
+       unmatched, the ack of the third is expired and the acks of the new
+       orders are measured.
    * - ``top_path_host_conv``
      - 300 A/B pairs with log-uniform differences from 20 ns to 5 us, then
        ``CONV_REQ`` for percentiles 0 to 2 of the A/B stream once the traffic
@@ -404,8 +410,8 @@ Cover points
    * - every record outcome (stored, measured, negative, expired, missing,
        stale, unmatched, duplicate, subsequent fill, late fill)
      - ``top_feed_mix``, ``top_orders``, ``top_seq_wrap``, ``top_negative_step``
-   * - every insert status
-     - ``top_orders``, ``top_path_order_overflow``
+   * - every insert status, reuse of dead ways
+     - ``top_orders``, ``top_path_order_overflow``, ``top_path_order_reuse``
    * - dead entries in both tables
      - ``top_aging``
    * - shadow apply at a boundary

@@ -45,6 +45,31 @@ def case_overflow(case):
     case.add(2, now, session.send("out"))
 
 
+def case_order_reuse(case):
+    # run with age limits of 5 units: a full set ages out and takes two new orders
+    session = Session(0, case.rng)
+    case.add(2, 500, session.syn("out"))
+    case.add(3, 500, session.syn("in"))
+    case.add(0, 1000, feed_frame("A", update_msg(0, 1)))
+    crowded = [low | (high << SET_BITS) for high, low in ((0, 5), (1, 4), (3, 6), (2, 7), (4, 1), (5, 0))]
+    assert len({order_set(0, oid) for oid in crowded}) == 1
+
+    now = 2000
+    for oid in crowded[:4]:
+        session.queue("out", order_msg(ORDER, 0, 1, oid))
+        case.add(2, now, session.send("out"))
+        now += 500
+    now = 20000
+    for oid in crowded[4:]:
+        session.queue("out", order_msg(ORDER, 0, 1, oid))
+        case.add(2, now, session.send("out"))
+        now += 500
+    for oid in (crowded[0], crowded[1], crowded[2], crowded[4], crowded[5]):
+        session.queue("in", order_msg(ACK, 0, 0, oid))
+        case.add(3, now, session.send("in"))
+        now += 500
+
+
 def case_conv(case):
     # A/B pairs with B copies 20 ns to 5 us behind, log-uniform
     for n in range(300):

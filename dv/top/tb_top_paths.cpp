@@ -73,6 +73,34 @@ void test_order_overflow(Env &env) {
   traffic_test(env, "overflow", options);
 }
 
+// a full set whose entries have aged out takes new orders in its lowest ways
+
+void test_order_reuse(Env &env) {
+  TrafficOptions options;
+  options.tune = [](Env &e) {
+    e.cfg.feed_age_limit = 5;
+    e.cfg.order_age_limit = 5;
+  };
+  options.extra = [](Env &e, std::vector<HostRecord> &host) {
+    const int acks[] = {kltm::OutUnmatched, kltm::OutUnmatched, kltm::OutExpired, kltm::OutMeasured,
+                        kltm::OutMeasured};
+    std::vector<const HostRecord *> orders, answers;
+    for (const HostRecord &r : host) {
+      if (r.kind == kltm::KindOrder) orders.push_back(&r);
+      if (r.kind == kltm::KindAck) answers.push_back(&r);
+    }
+    e.check.check(orders.size() == 6 && answers.size() == 5, "%zu orders and %zu acks, expected 6 and 5",
+                  orders.size(), answers.size());
+    for (const HostRecord *r : orders)
+      e.check.check(r->ins == kltm::InsInserted, "order %llu: insert status %u", (unsigned long long)r->ident, r->ins);
+    for (size_t i = 0; i < answers.size() && i < 5; i++)
+      e.check.check((int)answers[i]->outcome == acks[i], "ack %zu (id %llu): %s, expected %s", i,
+                    (unsigned long long)answers[i]->ident, kltm::outcome_name(answers[i]->outcome),
+                    kltm::outcome_name(acks[i]));
+  };
+  traffic_test(env, "order_reuse", options);
+}
+
 // host conversion of the live markers once the traffic has stopped
 
 void test_host_conv(Env &env) {
@@ -562,6 +590,7 @@ void test_ring_errors(Env &env) {
 
 void add_path_tests(std::map<std::string, std::function<void()>> &tests, Env &env) {
   tests["order_overflow"] = [&] { test_order_overflow(env); };
+  tests["order_reuse"] = [&] { test_order_reuse(env); };
   tests["host_conv"] = [&] { test_host_conv(env); };
   tests["slew"] = [&] { test_slew(env); };
   tests["slew_replace"] = [&] { test_slew_replace(env); };
