@@ -351,16 +351,17 @@ Tests
        at those times.
    * - ``top_path_packet_seq``
      - a profile with a 4-byte packet sequence number ahead of the first
-       message, big-endian on line A and little-endian on line B, with a
-       heartbeat inside a packet, a gap of five and a repeated packet. Every message gets the packet sequence plus its
+       message, big-endian at offset 0 on line A and little-endian at offset 2
+       on line B, with a heartbeat inside a packet, a gap of five and a
+       repeated packet. Every message gets the packet sequence plus its
        index, and channel 2 counts 8 stored, 5 A/B measured, one gap of 5
        missing and 3 duplicates.
    * - ``top_path_vlan``
-     - rules on outer VLAN 100 and 200 and seven frames: one tag 100, tags
+     - rules on outer VLAN 100 and 200 and eight frames: one tag 100, tags
        0x88A8 200 and 0x8100 100, one tag 200, tags 300 and 100, no tag,
-       three tags, and two 0x8100 tags 100 and 200. The first, second, third
-       and last frames match by their outer tag, the fourth and fifth count
-       ``no_rule`` and the sixth ``non_ip``.
+       three tags, two 0x8100 tags 100 and 200, and one 0x88A8 tag 100. The
+       fourth and fifth frames count ``no_rule``, the sixth ``non_ip``, and
+       the others match by their outer tag.
    * - ``top_path_ring_restart``
      - SLVERR on the fourth record burst: the ring stops with the error status
        and interrupt, and ``stopped`` reads 0 once ``enable`` is cleared. After
@@ -378,7 +379,8 @@ Tests
        counted. The third burst of the first snapshot gets SLVERR. The
        snapshot ring stops, the entries below its producer are the header and
        bins of the model's snapshot, and the beats written and dropped account
-       for all 8,514 beats within the 32-entry queue.
+       for all 8,514 beats within the 32-entry queue. The results window still
+       holds the interval's conversion results.
 
 Long frames
 -----------

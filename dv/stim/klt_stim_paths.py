@@ -80,8 +80,12 @@ def case_conv(case):
 
 
 def packet(line, first, messages):
-    # line B carries its packet sequence little-endian
-    payload = struct.pack(">IHH" if line == "A" else "<IHH", first, len(messages), 0) + b"".join(messages)
+    # line B carries its packet sequence little-endian after a 2-byte count
+    if line == "A":
+        header = struct.pack(">IHH", first, len(messages), 0)
+    else:
+        header = struct.pack("<HIH", len(messages), first, 0)
+    payload = header + b"".join(messages)
     return feed_frame(line, payload, dport=PACKET_DPORT[line])
 
 
@@ -114,6 +118,7 @@ VLAN_FRAMES = (
     [],
     [(0x8100, 100), (0x8100, 100), (0x8100, 100)],
     [(0x8100, 100), (0x8100, 200)],
+    [(0x88A8, 100)],
 )
 
 

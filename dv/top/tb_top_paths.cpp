@@ -311,6 +311,7 @@ void test_packet_seq(Env &env) {
     profile.pkt_seq_big_endian = true;
     e.cfg.profiles[PacketProfile] = profile;
     profile.pkt_seq_big_endian = false;
+    profile.pkt_seq_offset = 2;
     e.cfg.profiles[PacketProfileLittle] = profile;
     for (unsigned line = 0; line < 2; line++) {
       kltm::Rule rule = e.cfg.rules[line];
@@ -365,11 +366,12 @@ void test_vlan(Env &env) {
   options.extra = [](Env &e, std::vector<HostRecord> &host) {
     // sequence 700 + n is frame n of the stimulus, and 703 to 705 must match no rule
     const std::map<u64, unsigned> expected = {
-        {700, VlanRuleOuter100}, {701, VlanRuleOuter200}, {702, VlanRuleOuter200}, {706, VlanRuleOuter100}};
+        {700, VlanRuleOuter100}, {701, VlanRuleOuter200}, {702, VlanRuleOuter200},
+        {706, VlanRuleOuter100}, {707, VlanRuleOuter100}};
     std::map<u64, unsigned> seen;
     for (const HostRecord &r : host)
       if (r.port == 6) seen[r.ident] = r.rule;
-    e.check.check(seen == expected, "port 6 gave %zu records, expected rules for 700, 701, 702 and 706", seen.size());
+    e.check.check(seen == expected, "port 6 gave %zu records, expected rules for 700, 701, 702, 706 and 707", seen.size());
     for (const auto &entry : seen)
       std::printf("sequence %llu matched rule %u\n", (unsigned long long)entry.first, entry.second);
     Harness &h = *e.h;
@@ -582,6 +584,7 @@ void test_ring_errors(Env &env) {
 
   c.check(read_counter(h, KLT_CNT_TRACKER_ALARM) == m.alarms.size() && m.alarms.size() == 2,
           "%u alarm records sent, model %zu", read_counter(h, KLT_CNT_TRACKER_ALARM), m.alarms.size());
+  compare_results(env, 8);
   std::vector<HostRecord> host;
   compare_records(env, host);
   compare_counters_except(env, {KLT_CNT_EXPORT_DROP(KLT_RING_SNAPSHOTS), KLT_CNT_EXPORT_DROP(KLT_RING_ALARMS),
