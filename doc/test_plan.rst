@@ -380,7 +380,9 @@ Tests
        snapshot ring stops, the entries below its producer are the header and
        bins of the model's snapshot, and the beats written and dropped account
        for all 8,514 beats within the 32-entry queue. The results window still
-       holds the interval's conversion results.
+       holds the interval's conversion results. The alarm ring is then
+       restarted, and the two alarms of the next interval are written from
+       entry 0 and match the model.
 
 Long frames
 -----------

@@ -155,12 +155,20 @@ def case_ring_single(case):
     case.add(0, 1000, feed_frame("A", update_msg(3, 50)))
 
 
-def case_ring_alarm(case):
-    # A/B pairs for two alarms far apart, then quiet until the boundary
+def alarm_pairs(case, first):
     for n in range(200):
         t = 1000 + 200 * n
-        case.add(0, t, feed_frame("A", update_msg(0, 100 + n)))
-        case.add(1, t + 150, feed_frame("B", update_msg(0, 100 + n)))
+        case.add(0, t, feed_frame("A", update_msg(0, first + n)))
+        case.add(1, t + 150, feed_frame("B", update_msg(0, first + n)))
+
+
+def case_ring_alarm(case):
+    # A/B pairs for two alarms far apart, then quiet until the boundary
+    alarm_pairs(case, 100)
+
+
+def case_ring_alarm2(case):
+    alarm_pairs(case, 1000)
 
 
 CASES = {name[5:]: fn for name, fn in globals().items() if name.startswith("case_")}

@@ -548,7 +548,6 @@ void test_ring_errors(Env &env) {
   c.check(swapped, "no boundary within 300,000 cycles");
   h.run(20000);
   drain(env);
-  run_model(env);
 
   status = h.read32(KLT_RING_STATUS(KLT_RING_SNAPSHOTS));
   c.check((status & KLT_RING_STATUS_STOPPED) && ring_status_resp(status) == 2,
@@ -569,7 +568,36 @@ void test_ring_errors(Env &env) {
   c.check(written + dropped <= SnapshotBeats && written + dropped + 32 >= SnapshotBeats,
           "%u snapshot beats written and %u dropped of %u", written, dropped, SnapshotBeats);
   c.check(read_counter(h, KLT_CNT_HIST_SNAP_TRUNCATED) == 0, "snapshot truncated");
+
+  // alarm ring restarted for the alarms of the next interval
+  h.write32(KLT_RING_CTRL(KLT_RING_ALARMS), 0);
+  c.check(h.run_until([&] { return (h.read32(KLT_STATUS) & KLT_STATUS_DMA_IDLE) != 0; }, 5000),
+          "DMA_IDLE not set within 5,000 cycles");
+  h.write32(KLT_RING_CTRL(KLT_RING_ALARMS), KLT_RING_CTRL_ENABLE);
+  status = h.read32(KLT_RING_STATUS(KLT_RING_ALARMS));
+  c.check(!(status & KLT_RING_STATUS_STOPPED) && ring_status_resp(status) == 1,
+          "alarm ring status 0x%x after restart", status);
+  load_case(h, "ring_alarm2", env.test + "_2", env.seed, h.cycle + 50);
+  drain(env);
+  run_model(env);
   const kltm::Model &m = env.model;
+  auto alarms = read_ring(h, KLT_RING_ALARMS);
+  c.check(alarms.size() == 2 && m.alarms.size() == 4, "%zu alarm entries after restart, model %zu alarms in all",
+          alarms.size(), m.alarms.size());
+  for (size_t i = 0; i < alarms.size() && i + 2 < m.alarms.size(); i++) {
+    const Beat &b = alarms[i];
+    const kltm::Alarm &a = m.alarms[i + 2];
+    c.check(b.field(0, 6) == a.stream && b.field(6, 2) == a.pct && b.field(8, 10) == a.threshold &&
+                b.field(28, 32) == a.count && b.field(60, 32) == a.interval && b.field(92, 32) == (u32)a.msg_idx &&
+                b.field(124, 64) == (u64)a.ts && b.field(188, 64) == 0,
+            "alarm entry %zu: p%llu count %llu interval %llu, model p%u count %llu interval %u", i,
+            (unsigned long long)b.field(6, 2), (unsigned long long)b.field(28, 32), (unsigned long long)b.field(60, 32),
+            a.pct, (unsigned long long)a.count, a.interval);
+  }
+  c.check(read_counter(h, KLT_CNT_EXPORT_WRITE(KLT_RING_ALARMS)) == 3 &&
+              read_counter(h, KLT_CNT_EXPORT_DROP(KLT_RING_ALARMS)) == 1,
+          "alarm ring wrote %u and dropped %u, expected 3 and 1", read_counter(h, KLT_CNT_EXPORT_WRITE(KLT_RING_ALARMS)),
+          read_counter(h, KLT_CNT_EXPORT_DROP(KLT_RING_ALARMS)));
   auto beats = read_ring(h, KLT_RING_SNAPSHOTS);
   if (c.check(!beats.empty() && m.intervals.size() >= 2, "no snapshot entry or no finished interval")) {
     c.check(beats[0].field(224, 32) == 0x4B4C5448 && beats[0].field(0, 32) == 0, "first snapshot entry is no header");
@@ -582,7 +610,7 @@ void test_ring_errors(Env &env) {
     c.check(differ == 0, "%llu bins of stream 0 differ below the producer", (unsigned long long)differ);
   }
 
-  c.check(read_counter(h, KLT_CNT_TRACKER_ALARM) == m.alarms.size() && m.alarms.size() == 2,
+  c.check(read_counter(h, KLT_CNT_TRACKER_ALARM) == m.alarms.size(),
           "%u alarm records sent, model %zu", read_counter(h, KLT_CNT_TRACKER_ALARM), m.alarms.size());
   compare_results(env, 8);
   std::vector<HostRecord> host;
