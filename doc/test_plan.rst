@@ -321,7 +321,7 @@ Tests
        overflowed order is unmatched. Insert status, outcomes and order table
        counters are checked against values worked out from the set index rule.
    * - ``top_path_order_reuse``
-     - age limits of 5 units, four orders filling one set, and 16 us later two
+     - age limits of 5 units, four orders filling one set, and at 20 us two
        more orders in that set and acks of five of them. The new orders are
        inserted in ways 0 and 1, so the acks of the first two old orders are
        unmatched, the ack of the third is expired and the acks of the new

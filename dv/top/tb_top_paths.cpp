@@ -482,7 +482,7 @@ void test_ring_restart(Env &env) {
           "producer %u after phase 6, expected %llu, drops %u", producer[5],
           (unsigned long long)(producer[4] + expected[5].size()), drops[5]);
 
-  // ring contents: phase 1 up to the stop, then phases 2 and 4
+  // ring contents: phase 1 up to the stop, then phases 2, 4 and 6
   std::vector<const kltm::Record *> want(expected[0].begin(), expected[0].begin() + std::min<size_t>(producer[0], sizes[0]));
   want.insert(want.end(), expected[1].begin(), expected[1].end());
   want.insert(want.end(), expected[3].begin(), expected[3].end());
