@@ -70,6 +70,7 @@
 #define KLT_TB_STEP_COUNT 0x0170u
 #define KLT_TB_INTERVAL_NUM 0x0174u
 #define KLT_TB_BOUNDARIES_SKIPPED 0x0178u
+#define KLT_TB_INCR_CLAMPED 0x017cu
 
 /* table settings, shadowed */
 #define KLT_FEED_AGE_LIMIT 0x0200u
@@ -77,7 +78,7 @@
 #define KLT_AGE_LIMIT_MASK 0x003fffffu
 #define KLT_FEED_AGE_LIMIT_RESET 1000u
 #define KLT_ORDER_AGE_LIMIT_RESET 100000u
-#define KLT_AGE_LIMIT_MAX 819200u
+#define KLT_AGE_LIMIT_MAX 0x00100000u
 #define KLT_ORDER_SALT 0x0208u
 
 /* percentiles, shadowed, q as a 0.24 fraction */
@@ -222,6 +223,7 @@
 #define KLT_LIVE_STATUS 0x6004u
 #define KLT_LIVE_STATUS_DONE 0x00000001u
 #define KLT_LIVE_STATUS_BUSY 0x00000002u
+#define KLT_LIVE_STATUS_REFUSED 0x00000004u
 #define KLT_LIVE_COUNT 0x6008u
 #define KLT_LIVE_NEG_COUNT 0x600cu
 #define KLT_LIVE_MIN(word) (0x6010u + 4u * (word))

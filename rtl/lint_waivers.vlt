@@ -9,8 +9,6 @@ lint_off -rule SYNCASYNCNET -file "*rtl/timebase/klt_timebase.sv"
 lint_off -rule SYNCASYNCNET -file "*rtl/fe/klt_port_fe.sv"
 // registers: the AXI4-Lite ready outputs are gated by the reset so that they stay low while it is asserted
 lint_off -rule SYNCASYNCNET -file "*rtl/regs/klt_regs.sv"
-// registers: the time base's count of clamped increments has no register yet
-lint_off -rule UNUSEDSIGNAL -file "*rtl/regs/klt_regs.sv" -match "*'tb_status_i'*"
 // registers: the reserved bits of a profile field descriptor are ignored on write
 lint_off -rule UNUSEDSIGNAL -file "*rtl/regs/klt_regs_pkg.sv" -match "*bits*"
 // flow table: the match takes whole rule and request structs and ignores the action and the key

@@ -192,16 +192,23 @@ Register map
      - RO
      - 0
      - boundaries ignored because they came too soon after the last one
+   * - 0x017C
+     - ``TB_INCR_CLAMPED``
+     - RO
+     - 0
+     - cycles in which increment plus slew offset was zero or negative, so the
+       increment was clamped to 2^-32 ns, saturating at 2^32 - 1
    * - 0x0200
      - ``FEED_AGE_LIMIT``
      - RWS
      - 1,000
-     - feed ring age limit, 22 bits, in 1,310.72 ns age-stamp units
+     - feed ring age limit in 1,310.72 ns age-stamp units (21..0), applied
+       as at most 2^20
    * - 0x0204
      - ``ORDER_AGE_LIMIT``
      - RWS
      - 100,000
-     - order table age limit, 22 bits, same units
+     - order table age limit (21..0), same units and bound
    * - 0x0208
      - ``ORDER_SALT``
      - RWS
@@ -306,7 +313,7 @@ Register map
      - ``LIVE_STATUS``
      - RO
      - 0
-     - bit 0 ``DONE``, bit 1 ``BUSY``
+     - bit 0 ``DONE``, bit 1 ``BUSY``, bit 2 ``REFUSED``
    * - 0x6008 to 0x6030
      - ``LIVE_*``
      - RO
@@ -381,6 +388,10 @@ applied table settings from the cycle after the apply, for every event they
 handle from then on, including events still in the pipeline with earlier keys.
 A changed salt loses the orders in the table, so it should only be changed
 with apply-now on an idle block.
+
+The age limit fields hold 22 bits and read back as written, but the tables
+accept a limit of at most 2^20 (``KLT_AGE_LIMIT_MAX``). A larger value is
+applied as 2^20.
 
 ``INIT_DONE`` is set once the tables have finished their initialization sweep
 after reset. ``DMA_IDLE`` is set while the export DMA has no burst outstanding.
@@ -595,10 +606,12 @@ Live statistics and host conversion
 -----------------------------------
 
 A write to ``LIVE_REQ`` while ``LIVE_STATUS.BUSY`` is 0 stores the stream,
-clears ``DONE``, sets ``BUSY`` and sends one request to the histogram engine.
-When the statistics return, ``BUSY`` clears, ``DONE`` sets, the ``LIVE_DONE``
-interrupt is raised and the holding registers take the values. A write while
-``BUSY`` is 1 is ignored.
+clears ``DONE`` and ``REFUSED``, sets ``BUSY`` and sends one request to the
+histogram engine. When the statistics return, ``BUSY`` clears, ``DONE`` sets,
+the ``LIVE_DONE`` interrupt is raised and the holding registers take the
+values. A write while ``BUSY`` is 1 is refused. It sets ``REFUSED`` and changes
+nothing else, and the request in progress keeps its stream. ``REFUSED`` stays
+set until the next accepted request.
 
 .. list-table::
    :header-rows: 1

@@ -104,6 +104,7 @@ module klt_regs
   logic live_busy_q;
   logic live_done_q;
   logic live_req_q;
+  logic live_refused_q;
   klt_stats_t live_stats_q;
   logic [StreamW-1:0] conv_stream_q;
   logic [PctIdxW-1:0] conv_pct_q;
@@ -321,7 +322,7 @@ module klt_regs
       AddrId, AddrVersion, AddrCaps, AddrCtrl, AddrStatus, AddrIrqStatus, AddrIrqEnable,
       AddrScratch, AddrTbIncrLo, AddrTbIncrHi, AddrTbIntervalLo, AddrTbIntervalHi,
       AddrTbSlewOffset, AddrTbSlewCycles, AddrTbArm, AddrTbStatus, AddrTbTap, AddrTbPpsCount,
-      AddrTbStepCount, AddrTbIntervalNum, AddrTbSkipped, AddrExportKindEn, AddrExportOutcomeEn,
+      AddrTbStepCount, AddrTbIntervalNum, AddrTbSkipped, AddrTbIncrClamped, AddrExportKindEn, AddrExportOutcomeEn,
       AddrExportSnapTimeout, AddrLiveReq, AddrLiveStatus, AddrLiveCount, AddrLiveNegCount,
       AddrConvReq, AddrConvStatus, AddrConvValueLo, AddrConvValueHi, AddrConvFlags, AddrResAddr,
       AddrResData:
@@ -434,6 +435,7 @@ module klt_regs
       live_busy_q <= 1'b0;
       live_done_q <= 1'b0;
       live_req_q <= 1'b0;
+      live_refused_q <= 1'b0;
       live_stats_q <= '0;
       conv_stream_q <= '0;
       conv_pct_q <= '0;
@@ -545,7 +547,10 @@ module klt_regs
               live_stream_q <= StreamW'(merge_word(32'(live_stream_q), w_data_q, wr_mask));
               live_busy_q <= 1'b1;
               live_done_q <= 1'b0;
+              live_refused_q <= 1'b0;
               live_req_q <= 1'b1;
+            end else begin
+              live_refused_q <= 1'b1;
             end
           end
           AddrConvReq: begin
@@ -676,11 +681,12 @@ module klt_regs
       AddrTbStepCount: local_rd_data = 32'(tb_i.step_cnt);
       AddrTbIntervalNum: local_rd_data = tb_status_i.interval;
       AddrTbSkipped: local_rd_data = tb_status_i.boundaries_skipped;
+      AddrTbIncrClamped: local_rd_data = tb_status_i.incr_clamped;
       AddrExportKindEn: local_rd_data = 32'(kind_en_q);
       AddrExportOutcomeEn: local_rd_data = 32'(outcome_en_q);
       AddrExportSnapTimeout: local_rd_data = snap_timeout_q;
       AddrLiveReq: local_rd_data = 32'(live_stream_q);
-      AddrLiveStatus: local_rd_data = {30'd0, live_busy_q, live_done_q};
+      AddrLiveStatus: local_rd_data = {29'd0, live_refused_q, live_busy_q, live_done_q};
       AddrLiveCount: local_rd_data = live_stats_q.count;
       AddrLiveNegCount: local_rd_data = live_stats_q.neg_count;
       AddrConvReq: local_rd_data = {22'd0, conv_pct_q, 2'd0, conv_stream_q};

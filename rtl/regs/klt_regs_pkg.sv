@@ -40,6 +40,7 @@ package klt_regs_pkg;
   localparam logic [WordAddrW-1:0] AddrTbStepCount = 14'h005c;
   localparam logic [WordAddrW-1:0] AddrTbIntervalNum = 14'h005d;
   localparam logic [WordAddrW-1:0] AddrTbSkipped = 14'h005e;
+  localparam logic [WordAddrW-1:0] AddrTbIncrClamped = 14'h005f;
 
   localparam logic [WordAddrW-1:0] AddrFeedAge = 14'h0080;
   localparam logic [WordAddrW-1:0] AddrOrderSalt = 14'h0082;
@@ -80,6 +81,7 @@ package klt_regs_pkg;
   localparam logic [13:0] MaxLenReset = 14'd1522;
   localparam logic [AgeStampW-1:0] FeedAgeReset = 22'd1000;
   localparam logic [AgeStampW-1:0] OrderAgeReset = 22'd100000;
+  localparam logic [AgeStampW-1:0] AgeLimitMax = 22'h10_0000;
   localparam logic [NumPctFmt-1:0][QFracW-1:0] PctQReset = {24'hffbe77, 24'hfd70a4, 24'h800000};
   localparam logic [31:0] SnapTimeoutReset = 32'd4096;
 

@@ -187,6 +187,10 @@ module klt_regs_shadow
     end
   end
 
+  function automatic logic [AgeStampW-1:0] age_limit_clamp(logic [AgeStampW-1:0] limit);
+    return (limit > AgeLimitMax) ? AgeLimitMax : limit;
+  endfunction
+
   // applied copies
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -203,7 +207,9 @@ module klt_regs_shadow
       rule_applied_q <= rule_shadow_q;
       profile_applied_q <= profile_shadow_q;
       thresh_applied_q <= thresh_shadow_q;
-      table_applied_q <= table_shadow_q;
+      table_applied_q.feed_age_limit <= age_limit_clamp(table_shadow_q.feed_age_limit);
+      table_applied_q.order_age_limit <= age_limit_clamp(table_shadow_q.order_age_limit);
+      table_applied_q.order_salt <= table_shadow_q.order_salt;
       q_applied_q <= q_shadow_q;
     end
   end

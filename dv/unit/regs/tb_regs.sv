@@ -367,6 +367,7 @@ module tb_regs;
     add(hdr("TB_STEP_COUNT"), 32'(tb_out.step_cnt), 0, KindRo);
     add(hdr("TB_INTERVAL_NUM"), tb_status.interval, 0, KindRo);
     add(hdr("TB_BOUNDARIES_SKIPPED"), tb_status.boundaries_skipped, 0, KindRo);
+    add(hdr("TB_INCR_CLAMPED"), tb_status.incr_clamped, 0, KindRo);
     add(hdr("FEED_AGE_LIMIT"), hdr("FEED_AGE_LIMIT_RESET"), hdr("AGE_LIMIT_MASK"), KindRw);
     add(hdr("ORDER_AGE_LIMIT"), hdr("ORDER_AGE_LIMIT_RESET"), hdr("AGE_LIMIT_MASK"), KindRw);
     add(hdr("ORDER_SALT"), 0, '1, KindRw);
@@ -524,6 +525,7 @@ module tb_regs;
     tb_status.pps_count = $urandom;
     tb_status.interval = $urandom;
     tb_status.boundaries_skipped = $urandom;
+    tb_status.incr_clamped = $urandom;
     tb_status.step_pending = 1'($urandom);
     tb_status.slew_active = 1'($urandom);
     tb_out.step_cnt = 8'($urandom);
@@ -944,6 +946,10 @@ module tb_regs;
     write_ok(hdr("ORDER_SALT"), model[hdr("ORDER_SALT")]);
   endtask
 
+  function automatic logic [21:0] age_limit_applied(logic [31:0] limit);
+    return (limit > hdr("AGE_LIMIT_MAX")) ? 22'(hdr("AGE_LIMIT_MAX")) : limit[21:0];
+  endfunction
+
   function automatic bit applied_match();
     bit equal = 1'b1;
     for (int rule = 0; rule < int'(NumRules); rule++) equal &= rule_equal(rules[rule], rule_words[rule]);
@@ -960,8 +966,8 @@ module tb_regs;
       end
     end
     for (int pct = 0; pct < 3; pct++) equal &= pct_cfg.q[pct] == model[hdr("PCT_Q", pct)][23:0];
-    equal &= table_cfg.feed_age_limit == model[hdr("FEED_AGE_LIMIT")][21:0];
-    equal &= table_cfg.order_age_limit == model[hdr("ORDER_AGE_LIMIT")][21:0];
+    equal &= table_cfg.feed_age_limit == age_limit_applied(model[hdr("FEED_AGE_LIMIT")]);
+    equal &= table_cfg.order_age_limit == age_limit_applied(model[hdr("ORDER_AGE_LIMIT")]);
     equal &= table_cfg.order_salt == model[hdr("ORDER_SALT")];
     return equal;
   endfunction
@@ -1091,6 +1097,21 @@ module tb_regs;
     join
     check(pulses == 1, $sformatf("apply-now pulse count %0d", pulses));
     check(!apply_pending, "apply-now leaves nothing pending");
+
+    // age limits above the largest one apply as the largest
+    write_ok(hdr("FEED_AGE_LIMIT"), 32'h0010_0000);
+    write_ok(hdr("ORDER_AGE_LIMIT"), 32'h0010_0001);
+    write_ok(hdr("CTRL"), hdr("CTRL_APPLY_NOW"));
+    repeat (2) @(negedge clk);
+    check(table_cfg.feed_age_limit == 22'h10_0000, "age limit of 2^20 applied as written");
+    check(table_cfg.order_age_limit == 22'h10_0000, "age limit of 2^20 + 1 applied as 2^20");
+    read_expect(hdr("ORDER_AGE_LIMIT"), 32'h0010_0001, "shadow age limit kept as written");
+    write_ok(hdr("ORDER_AGE_LIMIT"), 32'h003f_ffff);
+    write_ok(hdr("FEED_AGE_LIMIT"), 32'h000f_ffff);
+    write_ok(hdr("CTRL"), hdr("CTRL_APPLY_NOW"));
+    repeat (2) @(negedge clk);
+    check(table_cfg.order_age_limit == 22'h10_0000, "largest age limit field applied as 2^20");
+    check(table_cfg.feed_age_limit == 22'h0f_ffff, "age limit below 2^20 applied as written");
   endtask
 
   task automatic test_corr();
@@ -1230,7 +1251,10 @@ module tb_regs;
         if (live_req_valid) requests++;
       end
     join
-    check(requests == 1, "live request ignored while busy");
+    check(requests == 1, "live request refused while busy");
+    read_expect(hdr("LIVE_STATUS"), hdr("LIVE_STATUS_BUSY") | hdr("LIVE_STATUS_REFUSED"),
+                "live refusal shown while busy");
+    read_expect(hdr("LIVE_REQ"), 37, "refused live request leaves the stream");
     @(negedge clk);
     live_rsp.count = 32'd1234;
     live_rsp.neg_count = 32'd9;
@@ -1241,7 +1265,8 @@ module tb_regs;
     live_rsp_valid = 1'b1;
     @(negedge clk);
     live_rsp_valid = 1'b0;
-    read_expect(hdr("LIVE_STATUS"), hdr("LIVE_STATUS_DONE"), "live done");
+    read_expect(hdr("LIVE_STATUS"), hdr("LIVE_STATUS_DONE") | hdr("LIVE_STATUS_REFUSED"),
+                "live refusal kept past the answer");
     read_expect(hdr("LIVE_REQ"), 37, "live stream kept");
     read_expect(hdr("LIVE_COUNT"), 1234, "live count");
     read_expect(hdr("LIVE_NEG_COUNT"), 9, "live negative count");
@@ -1252,6 +1277,24 @@ module tb_regs;
     read_expect(hdr("LIVE_SUM", 2), 32'h1111_2222, "live sum word 2");
     read_expect(hdr("LIVE_SUM_LOG2", 1), 32'h7777_8888, "live log2 sum high");
     read_expect(hdr("IRQ_STATUS"), hdr("IRQ_LIVE_DONE"), "live done interrupt");
+    fork
+      write_ok(hdr("LIVE_REQ"), 32'd6);
+      repeat (8) begin
+        @(negedge clk);
+        if (live_req_valid) begin
+          requests++;
+          check(live_req_stream == 6, "next live request stream");
+        end
+      end
+    join
+    check(requests == 2, "live request taken after the answer");
+    read_expect(hdr("LIVE_STATUS"), hdr("LIVE_STATUS_BUSY"), "accepted live request clears the refusal");
+    @(negedge clk);
+    live_rsp_valid = 1'b1;
+    @(negedge clk);
+    live_rsp_valid = 1'b0;
+    read_expect(hdr("LIVE_STATUS"), hdr("LIVE_STATUS_DONE"), "second live request done");
+    write_ok(hdr("IRQ_STATUS"), hdr("IRQ_ALL"));
 
     // host conversion, percentile 3 is refused
     requests = 0;
