@@ -437,6 +437,13 @@ pulse, and it takes the step or slew with the offset, cycle count and
 scheduled time held in the registers at that cycle. The software writes those
 first. The increment is 8.32 ns, and its reset value is 2.56 ns.
 
+Two rules of the time base delay what a write requests. A new interval length
+takes effect 134 cycles after the write that changes it, and a step fires no
+earlier than 135 cycles after its arm or after a new length took effect (see the
+time base specification, Interval boundaries). A length that changes both
+``TB_INTERVAL_LO`` and ``TB_INTERVAL_HI`` takes effect 134 cycles after the
+second of the two writes.
+
 A read of ``TB_TIME(0)`` returns bits 31..0 of the current time and latches bits
 79..32 into ``TB_TIME(1)`` and ``TB_TIME(2)`` and the tap time into ``TB_TAP``,
 all from the same cycle. ``TB_PPS_TIME`` works the same way for the PPS capture.

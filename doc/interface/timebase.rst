@@ -80,16 +80,20 @@ Steps and slews
 ---------------
 
 A one-cycle ``cfg_i.step_arm`` in cycle a captures ``step_offset`` (signed
-64.16 ns) and ``step_at`` (64.16 ns). The step is pending from cycle a + 1, and
-it fires in the first cycle f >= a + 2 in which ``now(f)`` >= ``step_at``. When
-the step fires in cycle f, the offset enters A(f + 5), and ``step_cnt`` is one
-higher from cycle f + 5. A step armed with a time already reached fires in
-cycle a + 2. Another arm replaces a pending step, also when it comes in the
-cycle f - 1 in which the step would otherwise have been decided.
+64.16 ns) and ``step_at`` (64.16 ns). The step is pending from cycle a + 1. Let
+p be the later of a and the last cycle in which a new interval length took
+effect (see Interval boundaries). The step fires in the first cycle f >= p + 135
+in which ``now(f)`` >= ``step_at``. The hold of 135 cycles gives the time base
+the time to compute the boundary schedule after the step before the step becomes
+visible. When the step fires in cycle f, the offset enters A(f + 5), and
+``step_cnt`` is one higher from cycle f + 5. A step armed with a time already
+reached fires in cycle p + 135. Another arm replaces a pending step, also when
+it comes in the cycle f - 1 in which the step would otherwise have been decided.
 
-A one-cycle ``cfg_i.slew_arm`` captures ``slew_offset`` (signed 0.32 ns),
-``slew_cycles`` and ``slew_at`` in the same way, and the slew fires by the same
-rule. A slew that fires in cycle f is active in cycles f to f + slew_cycles - 1,
+A one-cycle ``cfg_i.slew_arm`` in cycle a captures ``slew_offset`` (signed
+0.32 ns), ``slew_cycles`` and ``slew_at``. The slew has no hold. It fires in
+the first cycle f >= a + 2 in which ``now(f)`` >= ``slew_at``. A slew that
+fires in cycle f is active in cycles f to f + slew_cycles - 1,
 so it changes E for that many cycles. A slew of zero cycles does nothing, and a
 slew that fires while another one is active replaces it.
 
@@ -113,32 +117,54 @@ between edges.
 Interval boundaries
 -------------------
 
-``cfg_i.interval_len`` gives the interval length L in ns (34 bits). L = 0
-disables boundaries. The time base keeps the next boundary B, which is always a
-multiple of L.
+The interval length L in force is given in ns (34 bits), and L = 0 disables
+boundaries. The time base keeps the next boundary B, which is always a multiple
+of L.
 
-B is computed anew, as the smallest multiple of L above the integer nanoseconds
-of ``now(t)``, in two kinds of cycle t: a cycle in which ``interval_len``
-differs from its value in the previous cycle (the value before cycle 0 counts
-as 0), and the cycle f + 5 in which a step becomes visible. The computation is
-a serial remainder, so B is not compared before cycle t + 133. Another such
-cycle during the computation starts it again.
+A new length requested on ``cfg_i.interval_len`` takes effect 134 cycles after
+the request, so that its first boundary can be computed ahead while the old
+length stays in force. A lead starts in every cycle c in which
+``interval_len`` differs from its value in the previous cycle (the value before
+cycle 0 counts as 0), and, while a lead runs, in each cycle f to f + 5 of a step
+that fires in cycle f. From cycle c the time base computes M, the smallest
+multiple of the requested length L' above the integer nanoseconds of
+``now(c)``, and M + L'. In cycle s = c + 134, unless another lead starts in that
+cycle, the new length takes effect: L becomes L', and B becomes the first of M
+and M + L' that lies above the integer nanoseconds of ``now(s)``. A boundary of
+the new schedule can be reached from cycle s + 2, or from s + 3 when a boundary
+is reached in cycle s + 1.
 
-A step that is armed early enough has its B computed before it becomes
-visible. From its arm in cycle a, the time base finds the smallest multiple of
-L above the integer nanoseconds of ``step_at + step_offset`` (B_s), which takes
-137 cycles. Let p be the later of a and the last cycle in which
-``interval_len`` changed. When the step becomes visible in cycle t = f + 5 with
-t >= p + 137, ``interval_len`` does not change in cycle t, and B_s or B_s + L
-lies above the integer nanoseconds of ``now(t)``, B is compared from cycle
-t + 2 instead of t + 133, or from t + 3 when a boundary was reached in cycle t.
-B has the same value as after a serial computation.
-Because the step fires within one increment of ``step_at`` and the time never
-decreases, ``now(t)`` is at least ``step_at + step_offset``, and the first of
-B_s and B_s + L above it is the smallest multiple above it. A boundary that
-falls in the 133 cycles after such a step is therefore reached on time. A step
-armed with a time already reached
-fires in cycle a + 2 and keeps the serial computation.
+Until cycle s the old length and its schedule stay in force. A boundary of the
+old length that falls in the lead is therefore reached on time, and a multiple
+of L' reached before cycle s is no boundary. A new length whose first boundary
+is to be the multiple X must be requested in a cycle c with ``now(c + 134)``
+below X, which is at least 134 cycles (343 ns at 2.56 ns per cycle) before the
+time reaches X. When L' is 0, boundaries stop in cycle s. When neither M nor
+M + L' lies above ``now(s)``, which needs the time to advance by more than L'
+during the lead, B is computed serially in cycle s.
+
+The serial computation finds the smallest multiple of L above the integer
+nanoseconds of ``now(t)`` in a cycle t. It is a remainder taken one bit at a
+time, so B is not compared before cycle t + 133, and another serial start
+during the computation starts it again. Besides the case above, it is used in
+the cycle t = f + 5 in which a step becomes visible, unless the step's schedule
+was computed ahead.
+
+The schedule after a step is computed ahead. From cycle p (the later of the
+arm and the last length switch, as in Steps and slews) the time base finds the
+smallest multiple of L above the integer nanoseconds of
+max(``step_at``, ``now(p)``) + ``step_offset`` (B_s), which takes 140 cycles.
+The hold makes t = f + 5 at least p + 140, so B_s is always ready when the step
+becomes visible. When B_s or B_s + L lies above the integer nanoseconds of
+``now(t)``, B takes that value,
+and a boundary can be reached from cycle t + 2, or from t + 3 when a boundary
+is reached in cycle t + 1. The step fires no earlier than ``step_at`` and than
+cycle p, and the time never decreases, so ``now(t)`` is at least
+max(``step_at``, ``now(p)``) + ``step_offset``. The first of B_s and B_s + L
+above ``now(t)`` is then the smallest multiple above it, unless the time
+advanced by more than L between the later of ``step_at`` and ``now(p)`` and
+cycle f. Only then is the serial computation used after a step, and a boundary
+that falls in the 133 cycles after the step is late.
 
 The time reaches B in the first cycle n, no earlier than that, with
 ``now(n)`` >= B. B then advances by L, and the next boundary can be reached no
@@ -181,5 +207,5 @@ Reset
 ``rst_ni`` sets the time, the tap time, the step count, the interval number, the
 skipped and clamped counts and the PPS capture to zero, drops pending and active steps and
 slews, and clears the boundary schedule. The interval length and increment are
-taken from ``cfg_i`` from cycle 0 on, so a nonzero interval length starts a new
-computation of B in cycle 0.
+taken from ``cfg_i`` from cycle 0 on. The length in force is 0 after reset, so a
+nonzero interval length starts a lead in cycle 0 and takes effect in cycle 134.

@@ -24,6 +24,9 @@ module klt_timebase
   localparam int unsigned SinceW = $clog2(Cfg.MinBoundaryCycles + 1);
   localparam int PpsStages = 2;
   localparam int unsigned StepPublishDelay = 5;
+  // a step fires no earlier than this many cycles after its arm or a length switch, so that its
+  // schedule computed ahead is ready when the step becomes visible
+  localparam int unsigned StepHoldCycles = 133;
 
   // 2.56 ns in 8.32, rounded
   localparam logic [IncrW-1:0] IncrReset = 40'd10995116278;
@@ -76,6 +79,9 @@ module klt_timebase
   klt_time_t slew_at_q;
   logic step_fire;
   logic slew_fire;
+  logic [7:0] step_hold_q;
+  logic step_in_flight;
+  logic len_switch;
 
   // increment plus a signed slew offset, with the bits above 31 selected by
   // the low carry so that no carry chain is longer than 32 bits
@@ -211,7 +217,9 @@ module klt_timebase
   end
 
   // step and slew scheduling
-  assign step_fire = step_pending_q && !cfg_i.step_arm && (coherent_time >= step_at_q);
+  assign step_fire = step_pending_q && !cfg_i.step_arm && !len_switch && (step_hold_q == '0) &&
+      (coherent_time >= step_at_q);
+  assign step_in_flight = step_go_q || (step_delay_q != '0);
   assign slew_fire = slew_pending_q && !cfg_i.slew_arm && (coherent_time >= slew_at_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -229,6 +237,7 @@ module klt_timebase
       step_at_q <= '0;
       step_go_q <= 1'b0;
       step_delay_q <= '0;
+      step_hold_q <= '0;
       slew_pending_q <= 1'b0;
       slew_armed_offset_q <= '0;
       slew_armed_rest_q <= '0;
@@ -255,6 +264,11 @@ module klt_timebase
         step_pending_q <= 1'b0;
       end
       step_go_q <= step_fire;
+      if (cfg_i.step_arm || len_switch) begin
+        step_hold_q <= 8'(StepHoldCycles);
+      end else if (step_hold_q != '0) begin
+        step_hold_q <= step_hold_q - 1'b1;
+      end
       step_delay_q <= {step_delay_q[StepPublishDelay-2:0], step_go_q};
 
       if (cfg_i.slew_arm) begin
@@ -305,8 +319,10 @@ module klt_timebase
   end
 
   // boundary schedule: next multiple of the interval length, recomputed by a
-  // serial remainder after a step or a length change
+  // serial remainder after a step unless it was computed ahead
   logic [LenW-1:0] len_q;
+  logic [LenW-1:0] cfg_len_q;
+  logic [LenW-1:0] restart_len;
   sched_state_e sched_state_q;
   ns_t dividend_q;
   ns_t base_q;
@@ -325,11 +341,48 @@ module klt_timebase
   logic reached;
   logic reached_q;
 
+  // A new length is held back while its first multiples are computed from the time of the
+  // change, and takes effect only when they are ready. A step in flight starts the computation
+  // again, because it moves the time the multiples were taken from.
+  logic lead_active_q;
+  logic lead_start;
+  logic lead_ready;
+  logic [LenW-1:0] lead_len;
+  ns_t lead_first;
+  ns_t lead_second;
+  logic lead_first_above;
+  logic lead_second_above;
+  logic lead_take;
+
+  assign lead_start = (cfg_i.interval_len != cfg_len_q) || (lead_active_q && step_in_flight);
+  assign len_switch = lead_active_q && lead_ready && !lead_start;
+  assign lead_first_above = lead_first > now_q[TimeW-1:TimeFracW];
+  assign lead_second_above = lead_second > now_q[TimeW-1:TimeFracW];
+  assign lead_take = len_switch && (lead_len != '0) && (lead_first_above || lead_second_above);
+
+  klt_timebase_multiple #(
+      .NsW (NsW),
+      .LenW(LenW)
+  ) u_lead (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .start_i (lead_start),
+      .base_i  (now_q[TimeW-1:TimeFracW]),
+      .len_i   (cfg_i.interval_len),
+      .ready_o (lead_ready),
+      .len_o   (lead_len),
+      .first_o (lead_first),
+      .second_o(lead_second)
+  );
+
   // The schedule after a pending step is computed ahead, from the step's own time plus its
   // offset. The step fires within an increment of that time and lands a few increments above it,
   // so the next boundary is the first multiple above that sum or the one after it.
   typedef enum logic [3:0] {
     PredIdle,
+    PredCmpLow,
+    PredCmpMid,
+    PredCmpHigh,
     PredSumLow,
     PredSumMid,
     PredSumHigh,
@@ -343,6 +396,9 @@ module klt_timebase
   } pred_state_e;
 
   pred_state_e pred_state_q;
+  klt_time_t pred_now_q;
+  klt_time_t pred_at_q;
+  logic pred_borrow_q;
   ns_t pred_base_q;
   logic pred_carry_q;
   ns_t pred_dividend_q;
@@ -366,7 +422,8 @@ module klt_timebase
   assign div_high = partial[LenW:SplitW] - (LenW - SplitW + 1)'(len_q[LenW-1:SplitW]) -
       (LenW - SplitW + 1)'(div_low_q[SplitW]);
   assign gap_diff = LenW'(split_sub({1'b0, len_q}, remainder_q));
-  assign restart = step_delay_q[StepPublishDelay-1] || (cfg_i.interval_len != len_q);
+  assign restart = step_delay_q[StepPublishDelay-1] || (len_switch && !lead_take);
+  assign restart_len = len_switch ? lead_len : len_q;
   // the schedule acts on the registered compare, one cycle after the boundary
   assign reached = next_valid_q && !reached_q &&
       (coherent_time[TimeW-1:TimeFracW] >= next_boundary_q);
@@ -376,13 +433,18 @@ module klt_timebase
       (LenW - SplitW + 1)'(pred_low_q[SplitW]);
   assign pred_first = pred_boundary_q > now_q[TimeW-1:TimeFracW];
   assign pred_second = pred_after_q > now_q[TimeW-1:TimeFracW];
-  assign pred_take = step_delay_q[StepPublishDelay-1] && (cfg_i.interval_len == len_q) &&
-      (len_q != '0) && (pred_state_q == PredReady) && (pred_first || pred_second);
+  assign pred_take = step_delay_q[StepPublishDelay-1] && (len_q != '0) &&
+      (pred_state_q == PredReady) && (pred_first || pred_second);
 
-  // a new arm or length restarts the prediction, and a step restart ends it
+  // A new arm or length restarts the prediction, and a step restart ends it. The prediction
+  // starts from the later of the step time and the time at the restart, because a step armed
+  // with a time already reached fires at the end of its hold.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pred_state_q <= PredIdle;
+      pred_now_q <= '0;
+      pred_at_q <= '0;
+      pred_borrow_q <= 1'b0;
       pred_base_q <= '0;
       pred_carry_q <= 1'b0;
       pred_dividend_q <= '0;
@@ -393,28 +455,46 @@ module klt_timebase
       pred_low_q <= '0;
       pred_boundary_q <= '0;
       pred_after_q <= '0;
-    end else if (cfg_i.step_arm || (cfg_i.interval_len != len_q)) begin
-      pred_state_q <= PredSumLow;
+    end else if (cfg_i.step_arm || len_switch) begin
+      pred_now_q   <= now_q;
+      pred_state_q <= PredCmpLow;
     end else if (step_delay_q[StepPublishDelay-1]) begin
       pred_state_q <= PredIdle;
     end else begin
       case (pred_state_q)
+        // step time below the time at the restart, as a borrow over three words
+        PredCmpLow: begin
+          pred_borrow_q <= step_at_q[31:0] < pred_now_q[31:0];
+          pred_state_q  <= PredCmpMid;
+        end
+        PredCmpMid: begin
+          pred_borrow_q <= (step_at_q[63:32] < pred_now_q[63:32]) ||
+              ((step_at_q[63:32] == pred_now_q[63:32]) && pred_borrow_q);
+          pred_state_q <= PredCmpHigh;
+        end
+        PredCmpHigh: begin
+          logic earlier;
+          earlier = (step_at_q[TimeW-1:64] < pred_now_q[TimeW-1:64]) ||
+              ((step_at_q[TimeW-1:64] == pred_now_q[TimeW-1:64]) && pred_borrow_q);
+          pred_at_q <= earlier ? pred_now_q : step_at_q;
+          pred_state_q <= PredSumLow;
+        end
         PredSumLow: begin
           // only the carry of the fraction is needed
           logic fraction_carry;
-          fraction_carry = step_at_q[TimeFracW-1:0] > ~step_offset_q[TimeFracW-1:0];
-          {pred_carry_q, pred_base_q[15:0]} <= {1'b0, step_at_q[31:16]} +
+          fraction_carry = pred_at_q[TimeFracW-1:0] > ~step_offset_q[TimeFracW-1:0];
+          {pred_carry_q, pred_base_q[15:0]} <= {1'b0, pred_at_q[31:16]} +
               {1'b0, step_offset_q[31:16]} + 17'(fraction_carry);
           pred_state_q <= PredSumMid;
         end
         PredSumMid: begin
-          {pred_carry_q, pred_base_q[47:16]} <= {1'b0, step_at_q[63:32]} +
+          {pred_carry_q, pred_base_q[47:16]} <= {1'b0, pred_at_q[63:32]} +
               {1'b0, step_offset_q[63:32]} + 33'(pred_carry_q);
           pred_state_q <= PredSumHigh;
         end
         PredSumHigh: begin
           logic [NsW-49:0] high_sum;
-          high_sum = step_at_q[TimeW-1:64] + step_offset_q[TimeW-1:64] +
+          high_sum = pred_at_q[TimeW-1:64] + step_offset_q[TimeW-1:64] +
               (TimeW - 64)'(pred_carry_q);
           pred_base_q[NsW-1:48] <= high_sum;
           pred_dividend_q <= {high_sum, pred_base_q[47:0]};
@@ -489,6 +569,8 @@ module klt_timebase
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       len_q <= '0;
+      cfg_len_q <= '0;
+      lead_active_q <= 1'b0;
       sched_state_q <= SchedIdle;
       dividend_q <= '0;
       base_q <= '0;
@@ -502,10 +584,17 @@ module klt_timebase
       next_valid_q <= 1'b0;
       fresh_q <= 1'b0;
     end else begin
-      len_q   <= cfg_i.interval_len;
-      fresh_q <= pred_take;
+      cfg_len_q <= cfg_i.interval_len;
+      if (len_switch) len_q <= lead_len;
+      if (lead_start) lead_active_q <= 1'b1;
+      else if (len_switch) lead_active_q <= 1'b0;
+      fresh_q <= pred_take || lead_take;
       if (pred_take) begin
         next_boundary_q <= pred_first ? pred_boundary_q : pred_after_q;
+        next_valid_q <= 1'b1;
+        sched_state_q <= SchedIdle;
+      end else if (lead_take) begin
+        next_boundary_q <= lead_first_above ? lead_first : lead_second;
         next_valid_q <= 1'b1;
         sched_state_q <= SchedIdle;
       end else if (restart) begin
@@ -515,7 +604,7 @@ module klt_timebase
         remainder_q <= '0;
         div_count_q <= '0;
         div_phase_q <= 1'b0;
-        sched_state_q <= (cfg_i.interval_len != '0) ? SchedDivide : SchedIdle;
+        sched_state_q <= (restart_len != '0) ? SchedDivide : SchedIdle;
       end else if (reached_q && !fresh_q && sched_state_q == SchedIdle) begin
         next_valid_q <= 1'b0;
         base_q <= next_boundary_q;

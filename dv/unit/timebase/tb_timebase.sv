@@ -11,7 +11,10 @@ module tb_timebase;
   localparam int unsigned ChangeLag = 4;
   localparam int unsigned StepCntLag = 5;
   localparam int unsigned ScheduleCycles = 132;
-  localparam int unsigned PredictLag = 137;
+  localparam int unsigned PredictLag = 140;
+  localparam int unsigned StepHold = 135;
+  localparam int unsigned LeadCycles = 134;
+  localparam int unsigned FlightCycles = 6;
   localparam int unsigned PredictCycles = 1;
   localparam int unsigned NextCycles = 4;
   localparam int unsigned PpsLag = 3;
@@ -94,7 +97,16 @@ module tb_timebase;
   int unsigned clamps_seen;
   longint unsigned next_multiple_prev;
   longint pred_start;
+  klt_time_t pred_now;
+  longint hold_until;
   int unsigned predicted_seen;
+  logic lead_active;
+  longint lead_start;
+  logic [33:0] lead_len;
+  longint unsigned lead_base;
+  int unsigned lead_taken;
+  int unsigned late_seen;
+  int unsigned late_boundaries;
 
   longint pps_capture_at;
   klt_time_t pps_expect;
@@ -138,6 +150,12 @@ module tb_timebase;
     skipped = '0;
     clamp_count = '0;
     pred_start = -100000;
+    pred_now = '0;
+    hold_until = 0;
+    lead_active = 1'b0;
+    lead_start = 0;
+    lead_len = '0;
+    lead_base = 0;
     pps_capture_at = -1;
     pps_expect = '0;
     pps_count = '0;
@@ -158,6 +176,10 @@ module tb_timebase;
     logic step_restart;
     logic reached;
     logic accept;
+    logic in_flight;
+    logic lead_restart;
+    logic switch_now;
+    logic lead_fits;
     longint unsigned now_ns;
     longint unsigned next_ns;
     acc_t next_acc;
@@ -184,6 +206,12 @@ module tb_timebase;
                                                          tb_out.token.interval, interval));
       check(tb_out.token.apply == apply_pending, "token apply");
       check(tb_out.now[79:16] >= next_multiple_prev, "boundary before its multiple");
+      if (cycle >= 1 && now_hist[slot(cycle-1)][79:16] >= next_multiple_prev &&
+          !(cycle >= StepCntLag && go_hist[slot(cycle-StepCntLag)])) begin
+        late_boundaries++;
+        $display("cycle %0d: boundary at %0d ns reached in an earlier cycle", cycle,
+                 next_multiple_prev);
+      end
     end
     check(status.interval == interval, "status interval");
     check(status.incr_clamped == clamp_count, $sformatf("clamped %0d expected %0d",
@@ -201,7 +229,7 @@ module tb_timebase;
     check(status.pps_count == pps_count, "pps count");
 
     // step and slew decisions of this cycle
-    step_go = step_pending && !prev_step_arm && (now >= step_at);
+    step_go = step_pending && !prev_step_arm && (now >= step_at) && (cycle >= hold_until);
     if (step_go) steps_seen++;
     if (prev_step_arm) begin
       step_pending = 1'b1;
@@ -248,7 +276,29 @@ module tb_timebase;
     now_ns = now[79:16];
     next_ns = next_acc[95:32];
     step_restart = cycle >= StepCntLag && go_hist[slot(cycle-StepCntLag)];
-    restart = step_restart || (cfg.interval_len != prev_len);
+    in_flight = 1'b0;
+    for (int k = 0; k < FlightCycles; k++) begin
+      if (cycle >= k && go_hist[slot(cycle-k)]) in_flight = 1'b1;
+    end
+
+    // a new length takes effect once its first multiples are computed
+    lead_restart = (cfg.interval_len != prev_len) || (lead_active && in_flight);
+    switch_now = lead_active && !lead_restart && (cycle == lead_start + LeadCycles);
+    lead_fits = 1'b0;
+    if (switch_now && lead_len != 0) begin
+      longint unsigned first;
+      first = next_multiple(lead_base, lead_len);
+      lead_fits = (first > now_ns) || (first + 64'(lead_len) > now_ns);
+    end
+    if (lead_restart) begin
+      lead_active = 1'b1;
+      lead_start = cycle;
+      lead_len = cfg.interval_len;
+      lead_base = now_ns;
+    end else if (switch_now) begin
+      lead_active = 1'b0;
+    end
+    restart = step_restart || (switch_now && !lead_fits);
     reached = sched_on && (cycle >= valid_from) && (next_ns >= next_boundary);
     accept = reached && (last_pulse < 0 || (cycle + 1 - last_pulse) >= MinCycles);
     expect_boundary = accept;
@@ -262,22 +312,36 @@ module tb_timebase;
       skipped++;
       skips_seen++;
     end
-    if (restart) begin
-      sched_len = cfg.interval_len;
-      sched_on = (cfg.interval_len != 0);
+    if (switch_now && lead_fits) begin
+      sched_len = lead_len;
+      sched_on = 1'b1;
+      next_boundary = next_multiple(now_ns, sched_len);
+      valid_from = cycle + PredictCycles + (reached ? 1 : 0);
+      lead_taken++;
+    end else if (restart) begin
+      if (switch_now) begin
+        sched_len = lead_len;
+        if (lead_len != 0) late_seen++;
+      end
+      sched_on = (sched_len != 0);
       if (sched_on) begin
         next_boundary = next_multiple(now_ns, sched_len);
         valid_from = cycle + ScheduleCycles;
-        // a step whose schedule was computed ahead from its own time plus its offset
-        if (step_restart && cfg.interval_len == prev_len && cycle - pred_start >= PredictLag) begin
+        // a step whose schedule was computed ahead from its own time, or the time of the arm or
+        // of the length switch when that is later, plus its offset
+        if (step_restart && cycle - pred_start >= PredictLag) begin
           acc_t landing;
           longint unsigned first;
-          landing = {step_at, 16'h0} + sext_time(step_offset);
+          landing = {(step_at > pred_now) ? step_at : pred_now, 16'h0} + sext_time(step_offset);
           first = next_multiple(landing[95:32], sched_len);
           if (first > now_ns || first + 64'(sched_len) > now_ns) begin
             valid_from = cycle + PredictCycles + (reached ? 1 : 0);
             predicted_seen++;
+          end else begin
+            late_seen++;
           end
+        end else if (step_restart) begin
+          late_seen++;
         end
       end
     end else if (reached) begin
@@ -291,7 +355,11 @@ module tb_timebase;
       pps_expect = now;
     end
 
-    if (cfg.step_arm || cfg.interval_len != prev_len) pred_start = cycle;
+    if (cfg.step_arm || switch_now) begin
+      pred_start = cycle;
+      pred_now = now;
+      hold_until = cycle + StepHold;
+    end
     prev_pps = pps;
     prev_incr = cfg.incr;
     prev_step_arm = cfg.step_arm;
@@ -395,7 +463,7 @@ module tb_timebase;
     wait_cycles(600);
     // at a time already reached
     arm_step(signed'(ns(64'd77)) + 80'sd12345, ns(64'd5));
-    wait_cycles(50);
+    wait_cycles(200);
     // a second arm replaces the first
     arm_step(signed'(ns(64'd1000)), tb_out.now + ns(64'd200));
     wait_cycles(10);
@@ -407,7 +475,7 @@ module tb_timebase;
     arm_step(signed'(ns(64'd2)), tb_out.now + ns(64'd40));
     wait_cycles(200);
     arm_step(-signed'(ns(64'd10)), '0);
-    wait_cycles(100);
+    wait_cycles(200);
     check(steps_seen == 6, $sformatf("steps applied %0d", steps_seen));
   endtask
 
@@ -509,8 +577,9 @@ module tb_timebase;
   endtask
 
   task automatic test_step_boundary();
-    cfg.interval_len = 34'(NsPerMs);
     step_to(5 * NsPerMs, 2000);
+    wait_cycles(StepHold + 5);
+    cfg.interval_len = 34'(NsPerMs);
     wait_cycles(2000);
     check(boundaries_seen == 1, "boundary at 5 ms");
     // backward step right after an accepted boundary: the same multiple comes
@@ -591,6 +660,81 @@ module tb_timebase;
     check(predicted_seen > 20, $sformatf("steps with a schedule computed ahead %0d", predicted_seen));
   endtask
 
+  // step armed 3,000 ns ahead, so that it lands at the target with its schedule computed ahead
+  task automatic move_to(input longint unsigned target_ns);
+    longint unsigned at_ns;
+    at_ns = tb_out.now[79:16] + 3000;
+    arm_step(signed'(ns(target_ns)) - signed'(ns(at_ns)), ns(at_ns));
+    wait_cycles(1400);
+  endtask
+
+  task automatic wait_until(input longint unsigned target_ns);
+    while (tb_out.now[79:16] < target_ns) wait_cycles(1);
+  endtask
+
+  // length changes written shortly before a boundary of the old length, shortly before a
+  // multiple of the new length, and while boundaries are disabled
+  task automatic test_length_lead();
+    cfg.interval_len = 34'(10 * NsPerMs);
+    wait_cycles(300);
+    move_to(20 * NsPerMs - 20_000);
+    wait_spacing();
+    boundaries_seen = 0;
+    lead_taken = 0;
+    move_to(20 * NsPerMs - 2_000);
+    wait_until(20 * NsPerMs - 150);
+    cfg.interval_len = 34'(7 * NsPerMs);
+    wait_cycles(400);
+    check(boundaries_seen == 1, $sformatf("old boundary during the change, seen %0d",
+                                          boundaries_seen));
+    wait_spacing();
+    move_to(20 * NsPerMs - 2_000);
+    wait_until(20 * NsPerMs - 100);
+    cfg.interval_len = 34'(5 * NsPerMs);
+    wait_cycles(400);
+    check(boundaries_seen == 1, $sformatf("multiple of the new length before the switch, seen %0d",
+                                          boundaries_seen));
+    move_to(25 * NsPerMs - 20_000);
+    wait_cycles(9000);
+    check(boundaries_seen == 2, $sformatf("boundary of the new length, seen %0d", boundaries_seen));
+    wait_spacing();
+    cfg.interval_len = '0;
+    wait_cycles(300);
+    move_to(45 * NsPerMs - 2_000);
+    wait_until(45 * NsPerMs - 100);
+    cfg.interval_len = 34'(NsPerMs);
+    wait_cycles(400);
+    move_to(46 * NsPerMs - 1_000);
+    wait_cycles(1000);
+    check(boundaries_seen == 3, $sformatf("boundaries after enabling, seen %0d", boundaries_seen));
+    check(lead_taken == 3, $sformatf("lengths taken with their schedule ready %0d", lead_taken));
+    check(late_seen == 0, $sformatf("serial schedules %0d", late_seen));
+    check(late_boundaries == 0, $sformatf("late boundaries %0d", late_boundaries));
+  endtask
+
+  // steps armed fewer cycles ahead than their schedule takes, one with a time already reached
+  task automatic test_step_late();
+    longint unsigned at_ns;
+    cfg.interval_len = 34'(10 * NsPerMs);
+    wait_cycles(300);
+    move_to(30 * NsPerMs - 20_000);
+    wait_spacing();
+    boundaries_seen = 0;
+    predicted_seen = 0;
+    at_ns = tb_out.now[79:16] + 100;
+    arm_step(signed'(ns(40 * NsPerMs - 200)) - signed'(ns(at_ns)), ns(at_ns));
+    wait_cycles(600);
+    check(boundaries_seen == 1, $sformatf("boundary after a late arm, seen %0d", boundaries_seen));
+    wait_spacing();
+    arm_step(signed'(ns(50 * NsPerMs - 400)) - signed'(tb_out.now), ns(64'd5));
+    wait_cycles(600);
+    check(boundaries_seen == 2, $sformatf("boundary after an arm with a time reached, seen %0d",
+                                          boundaries_seen));
+    check(predicted_seen == 2, $sformatf("steps with a schedule computed ahead %0d", predicted_seen));
+    check(late_seen == 0, $sformatf("serial schedules %0d", late_seen));
+    check(late_boundaries == 0, $sformatf("late boundaries %0d", late_boundaries));
+  endtask
+
   // interval lengths of about MinBoundaryCycles cycles put consecutive
   // boundaries exactly at and one below the minimum spacing
   task automatic test_spacing();
@@ -615,7 +759,7 @@ module tb_timebase;
     wait_cycles(400_000);
     check(boundaries_seen == 2, $sformatf("boundary after reset, seen %0d", boundaries_seen));
     arm_step(signed'(ns(64'd1_000_000)), '0);
-    wait_cycles(3);
+    wait_cycles(StepHold + 2);
     apply_reset(1);
     wait_cycles(2000);
     check(steps_seen == 2, "step count");
@@ -662,6 +806,9 @@ module tb_timebase;
     steps_seen = 0;
     clamps_seen = 0;
     predicted_seen = 0;
+    lead_taken = 0;
+    late_seen = 0;
+    late_boundaries = 0;
     pps_seen = 0;
     wait_cycles(5);
     rst_n = 1'b1;
@@ -679,6 +826,8 @@ module tb_timebase;
       "spacing": test_spacing();
       "step_predicted": test_step_predicted();
       "step_random": test_step_random();
+      "length_lead": test_length_lead();
+      "step_late": test_step_late();
       "reset": test_reset();
       "random": test_random();
       default: begin
