@@ -29,9 +29,11 @@ added the findings SR-1 to SR-6.
        swap climbed one bin per probe, probes took update slots, the queue
        overflowed and the latency target was missed.
      - critical
-     - Probes use only free slots and never delay an update. Markers keep
-       their positions across a swap with zero cached counts.
-     - klt_hist_engine_probes (probes offered every cycle at full load, update latency constant), top_swap_load
+     - Probes take a slot without a bin update, or the bank that the update
+       does not read, and never delay an update. Markers keep their positions
+       across a swap with zero cached counts, and a probe run passes empty
+       counter words.
+     - klt_hist_engine_probes (probes offered every cycle at full load, some taken beside an update, update latency constant), klt_pct_tracker_jump, top_swap_load
    * - DR-3
      - 10,000 samples at or below bin 400, p99 threshold at bin 405, then 102
        samples at bin 500. The exact p99 reaches bin 500 on the 102nd update
@@ -117,9 +119,13 @@ added the findings SR-1 to SR-6.
    * - DR-15
      - 1,522-byte frames of 6-byte messages outlasted the skew.
      - minor
-     - The skew is 384 cycles. Longer frames may be released late and are
+     - The skew is 1,024 cycles, which covers a long frame's wait for its own
+       commit. A port is left out only after four cycles without an event,
+       and the event queue tracks a quarter of its depth in committed frames
+       plus one shared spare entry. The merger section states the long-frame
+       load that is absorbed without loss and where overload drops are
        counted.
-     - top_long_frame, which fails (see the known issues)
+     - top_long_frame, top_long_frame2, top_long_frame8, top_long_overload, top_long_overload2, merger_evq_envelope, merger_evq_overload_one, merger_evq_overload_two, merger_evq_overload_all
    * - DR-16
      - Samples 310, 310, 300, 300 at p50 allowed several marker bins.
      - minor
@@ -180,7 +186,7 @@ added the findings SR-1 to SR-6.
      - The scrub marks entries expired and keeps their tags and keys. Any
        other tag reports expired, and missing is left for entries never
        written.
-     - tables_wrap, tables_scrub_hazard, tables_order_scrub_hazard, tables_aging, top_seq_wrap
+     - tables_wrap, tables_scrub_hazard, tables_order_scrub_hazard, tables_aging, tables_age_limit, tables_scrub_margin, top_seq_wrap, top_age_limit
    * - SR-6
      - A feed numbers administrative messages that the profile does not map.
        Skipping them counted a gap for every one.
