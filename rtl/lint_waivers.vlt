@@ -36,9 +36,11 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/export/klt_export.sv" -match "*alarm_i*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/export/klt_export.sv" -match "*axi_rsp_i*"
 // tracker and conversion unit: assertions sample rst_ni through disable iff, the flops use it asynchronously
 lint_off -rule SYNCASYNCNET -file "*rtl/tracker/klt_pct_tracker.sv"
+lint_off -rule SYNCASYNCNET -file "*rtl/tracker/klt_pct_probe.sv"
 lint_off -rule SYNCASYNCNET -file "*rtl/convert/klt_convert.sv"
-// tracker and conversion unit: fifo occupancy is not needed, and a probe request queue holds each stream once, so it never fills
+// tracker and conversion unit: fifo occupancy is not needed, since an alarm record queue drops when full and the probe output queue is read through its ready
 lint_off -rule PINCONNECTEMPTY -file "*rtl/tracker/klt_pct_tracker.sv"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/tracker/klt_pct_probe.sv"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/convert/klt_convert.sv"
 // conversion unit: a job takes only the fields its division needs, and the rotation result is truncated to 16 fraction bits
 lint_off -rule UNUSEDSIGNAL -file "*rtl/convert/klt_convert.sv" -match "*'host_i'*"

@@ -46,7 +46,8 @@ tracker takes every item.
 
 Probes are issued on ``probe_valid_o``/``probe_ready_i``/``probe_o``
 (``klt_probe_t``). ``probe_o`` holds while ``probe_valid_o`` is high and
-``probe_ready_i`` is low. The tag is the percentile index. At most one probe is
+``probe_ready_i`` is low, and ``probe_valid_o`` does not depend on
+``probe_ready_i``. The tag is the percentile index. Up to four probes can be
 outstanding per stream and percentile, and every accepted probe must be
 answered, in any cycle after it was accepted. Updates for a stream at or above
 ``Cfg.NumStreams`` are ignored.
@@ -59,22 +60,46 @@ the number of samples below the window and up to its top. An update below the
 window increments the count below, an update inside it increments its cached
 bin, and an update above it changes neither. The marker is the bin inside the
 window that satisfies the percentile rule. When the rule places the percentile
-below the window, the marker rests on the window's lowest bin and the tracker
-probes the word below. When it places it above, the marker rests on the
-window's highest bin and the tracker probes the word above. The answer replaces
-the window and adjusts the counts exactly, so the window counts always equal
-the histogram's. Note that the window moves one word per probe.
+below the window, the marker rests on the window's lowest bin, and when it
+places it above, on the highest bin. The tracker then starts a run of probes
+toward the percentile.
 
-At a swap the markers keep their windows and positions, and every count
-restarts at zero with the new copy. After reset every window is word 0 and
-every marker bin 0. A marker whose rank is zero keeps its last position and
-asks for no probe.
+For every stream the tracker also keeps one bit per word, which is set when a
+sample of the current interval lands in the word. Each probe of a run asks for
+the nearest word with its bit set beyond the last word asked for, so the words
+passed over hold no sample. A run starts with a single probe. Once an answer
+has moved the window and the percentile still lies beyond it, up to four probes
+of the marker are outstanding.
+
+An answer is taken when the percentile lies beyond the window on the side of
+the answer's word, and no word between the window and that word holds a sample
+at the answer's place in the order. A taken answer replaces the window and
+adjusts the counts exactly, so the window counts always equal the histogram's.
+Any other answer is dropped. The run ends when an answer in its direction is
+dropped, when a taken answer brings the percentile into the window, or when no
+word beyond holds a sample. An evaluation that finds the percentile on the
+other side of the window turns the run around. A marker whose rank is zero
+keeps its last position and starts no run.
 
 ``markers_o[s][p]`` holds the markers as they stood when the swap was processed,
 after every update ahead of it. It changes in cycle c + 10 for a
-``HupdSwap`` presented in cycle c and holds until the next swap. The exact scan
+``HupdSwap`` presented in cycle c and holds until the next swap. It is zero
+from reset to the first swap. The exact scan
 compares it with the scan's bin and counts the misses, so the tracker's ``miss``
 counter output is always zero.
+
+Placement
+---------
+
+After reset every marker is unplaced. The first update of a stream places each
+unplaced marker of the stream, with the window on the update's word. That
+update is then the stream's only sample in the interval, so the window is
+exact from the start and the marker is the update's bin.
+
+At a swap the markers keep their windows and positions, every count restarts
+at zero with the new copy, and every word bit is cleared. A swap with
+``apply`` = 1 and ``apply_now_i`` make a marker unplaced when its fraction q
+changes, and the markers whose q stays the same keep their windows.
 
 Threshold alarms
 ----------------

@@ -33,6 +33,7 @@ module klt_pct_tracker
   localparam int unsigned RankIntW = RankW - QFracW;
   localparam int unsigned LastWord = WordsPerStream - 1;
   localparam int unsigned AlarmFifoDepth = 4;
+  localparam int unsigned ProbesInFlight = 4;
 
   typedef logic [CountW-1:0] count_t;
   typedef logic [BinsPerWord-1:0][CountW-1:0] lanes_t;
@@ -50,6 +51,7 @@ module klt_pct_tracker
   typedef struct packed {
     item_kind_e kind;
     logic apply;
+    logic [NumPct-1:0] replace;
     logic outside;
     logic [IntervalW-1:0] interval;
     logic [StreamW-1:0] stream;
@@ -164,6 +166,9 @@ module klt_pct_tracker
         default: in_item.kind = ItemSwap;
       endcase
       in_item.apply = hupd_i.apply;
+      for (int p = 0; p < NumPct; p++) begin
+        in_item.replace[p] = hupd_i.kind == HupdSwap && hupd_i.apply && (pct_cfg_i.q[p] != q_q[p]);
+      end
       in_item.interval = hupd_i.interval;
       in_item.stream = hupd_i.stream;
       in_item.bin = hupd_i.bin;
@@ -356,54 +361,237 @@ module klt_pct_tracker
     s4_sum_q <= s3_quads_q[0] + s3_quads_q[1];
   end
 
-  // stage 4, marker windows
-  window_state_t [NumStreams-1:0][NumPct-1:0] window_state_q;
+  // stage 4, marker windows, with the state of every stream in a ram
+  localparam int unsigned RowW = NumPct * $bits(window_state_t);
+  localparam int unsigned RamLatency = klt_ram_latency(NumStreams, RowW);
+  localparam int unsigned ReadStage = 4 - RamLatency;
+
+  typedef window_state_t [NumPct-1:0] row_t;
+
   word_t [NumStreams-1:0][NumPct-1:0] window_q;
+  logic [NumStreams-1:0][NumPct-1:0] placed_q;
   logic [NumStreams-1:0] window_fresh_q;
-  logic [NumStreams-1:0][NumPct-1:0] pending_q;
+  logic [NumStreams-1:0][WordsPerStream-1:0] occupied_q;
+  logic [NumPct-1:0] replace_now;
+  logic [NumPct-1:0] replace;
+  logic ram_re;
+  logic [IndexW-1:0] ram_raddr;
+  logic [RowW-1:0] ram_rdata;
+  row_t s4_read;
   window_state_t [NumPct-1:0] s4_state;
   word_t [NumPct-1:0] s4_window;
-  logic [NumPct-1:0] s4_answer;
+  logic [NumPct-1:0] s4_place;
+  logic [NumPct-1:0] s4_take;
   logic s4_update;
   logic s4_probe;
   logic s4_write;
   logic [IndexW-1:0] s4_stream;
+  logic [PctIdxW-1:0] s4_tag;
+  logic s4_skip;
 
   assign s4_update = valid_q[4] && item_q[4].kind == ItemUpdate;
-  assign s4_probe  = valid_q[4] && item_q[4].kind == ItemProbe;
-  assign s4_write  = s4_update || s4_probe;
+  assign s4_probe = valid_q[4] && item_q[4].kind == ItemProbe;
+  assign s4_write = s4_update || s4_probe;
   assign s4_stream = item_q[4].stream[IndexW-1:0];
+  assign s4_tag = item_q[4].tag;
+
+  // a new percentile fraction drops the marker, and the next sample places it again
+  always_comb begin
+    for (int p = 0; p < NumPct; p++) begin
+      replace_now[p] = apply_now_i && (pct_cfg_i.q[p] != q_q[p]);
+      replace[p] = replace_now[p] ||
+          (valid_q[4] && item_q[4].kind == ItemSwap && item_q[4].replace[p]);
+    end
+  end
+
+  assign ram_re = valid_q[ReadStage] && item_q[ReadStage].kind != ItemSwap;
+  assign ram_raddr = item_q[ReadStage].stream[IndexW-1:0];
+
+  klt_ram_1r1w #(
+      .Depth(NumStreams),
+      .Width(RowW)
+  ) u_window_ram (
+      .clk_i  (clk_i),
+      .we_i   (s4_write),
+      .waddr_i(s4_stream),
+      .wdata_i(RowW'(s4_state)),
+      .re_i   (ram_re),
+      .raddr_i(ram_raddr),
+      .rdata_o(ram_rdata)
+  );
+
+  // read-modify-write forwarding of the writes a read can miss
+  logic [RamLatency:1] fwd_valid_q;
+  logic [RamLatency:1][IndexW-1:0] fwd_stream_q;
+  row_t [RamLatency:1] fwd_row_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) fwd_valid_q <= '0;
+    else fwd_valid_q <= RamLatency'({fwd_valid_q, s4_write});
+  end
+
+  always_ff @(posedge clk_i) begin
+    fwd_stream_q[1] <= s4_stream;
+    fwd_row_q[1] <= s4_state;
+    for (int k = 2; k <= RamLatency; k++) begin
+      fwd_stream_q[k] <= fwd_stream_q[k-1];
+      fwd_row_q[k] <= fwd_row_q[k-1];
+    end
+  end
+
+  // stage 3, the forwarding matches and the stream's flop state are found a cycle early,
+  // to keep the compares and wide muxes out of stage 4
+  logic [RamLatency:1] fwd_hit_q;
+  word_t [NumPct-1:0] look_window_q;
+  logic [NumPct-1:0] look_placed_q;
+  logic look_fresh_q;
+  logic [WordsPerStream-1:0] look_occupied_q;
+  logic [IndexW-1:0] s3_stream;
+
+  assign s3_stream = item_q[3].stream[IndexW-1:0];
+
+  always_ff @(posedge clk_i) begin
+    fwd_hit_q[1] <= s4_write && (s4_stream == s3_stream);
+    for (int k = 2; k <= RamLatency; k++) begin
+      fwd_hit_q[k] <= fwd_valid_q[k-1] && (fwd_stream_q[k-1] == s3_stream);
+    end
+    look_window_q <= window_q[s3_stream];
+    look_placed_q <= placed_q[s3_stream];
+    look_fresh_q <= window_fresh_q[s3_stream];
+    look_occupied_q <= occupied_q[s3_stream];
+  end
+
+  // what the previous cycle changed after that read
+  logic restart;
+  logic restart_q;
+  logic [NumPct-1:0] replaced_q;
+  logic prev_update_q;
+  word_t prev_word_q;
+  word_t [NumPct-1:0] prev_window_q;
+  logic [NumPct-1:0] prev_placed_q;
+  logic same_prev;
+  word_t [NumPct-1:0] cur_window;
+  logic [NumPct-1:0] cur_placed;
+  logic cur_fresh;
+  logic [WordsPerStream-1:0] cur_occupied;
+
+  assign restart = apply_now_i || (valid_q[4] && item_q[4].kind == ItemSwap);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restart_q  <= 1'b0;
+      replaced_q <= '0;
+    end else begin
+      restart_q  <= restart;
+      replaced_q <= replace;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    prev_update_q <= s4_update;
+    prev_word_q   <= item_q[4].bin[BinW-1:LaneW];
+    prev_window_q <= s4_window;
+    prev_placed_q <= cur_placed | s4_place;
+  end
+
+  assign same_prev = fwd_hit_q[1];
 
   always_comb begin
-    logic  fresh;
+    s4_read = row_t'(ram_rdata);
+    for (int k = RamLatency; k >= 1; k--) begin
+      if (fwd_hit_q[k]) s4_read = fwd_row_q[k];
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NumPct; p++) begin
+      cur_window[p] = same_prev ? prev_window_q[p] : look_window_q[p];
+      cur_placed[p] = (same_prev ? prev_placed_q[p] : look_placed_q[p]) && !replaced_q[p];
+    end
+    cur_fresh = restart_q || (look_fresh_q && !same_prev);
+    cur_occupied = look_occupied_q;
+    if (same_prev && prev_update_q) cur_occupied[prev_word_q] = 1'b1;
+    if (restart_q) cur_occupied = '0;
+  end
+
+  // every word a taken answer passes over must be empty in this interval
+  always_comb begin
+    logic [WordsPerStream-1:0] between;
+    word_t window;
+    window = cur_window[32'(s4_tag)%NumPct];
+    for (int k = 0; k < WordsPerStream; k++) begin
+      between[k] = (word_t'(k) > window && word_t'(k) < item_q[4].word) ||
+          (word_t'(k) < window && word_t'(k) > item_q[4].word);
+    end
+    s4_skip = (cur_occupied & between) == '0;
+  end
+
+  // the two shifted counts of the answered percentile, ahead of the decision
+  window_state_t [NumPct-1:0] s4_base;
+  count_t shift_up_end;
+  count_t shift_down_below;
+
+  always_comb begin
+    for (int p = 0; p < NumPct; p++) s4_base[p] = cur_fresh ? '0 : s4_read[p];
+    shift_up_end = s4_base[32'(s4_tag)%NumPct].below_end + s4_sum_q;
+    shift_down_below = s4_base[32'(s4_tag)%NumPct].below - s4_sum_q;
+  end
+
+  always_comb begin
     word_t bin_word;
     lane_t bin_lane;
-    fresh = window_fresh_q[s4_stream];
     bin_word = item_q[4].bin[BinW-1:LaneW];
     bin_lane = item_q[4].bin[LaneW-1:0];
     for (int p = 0; p < NumPct; p++) begin
-      s4_state[p]  = fresh ? '0 : window_state_q[s4_stream][p];
-      s4_window[p] = window_q[s4_stream][p];
-      s4_answer[p] = s4_probe && (32'(item_q[4].tag) == p);
-      if (s4_update) begin
-        if (bin_word < s4_window[p]) begin
-          s4_state[p].below = s4_state[p].below + 1'b1;
-          s4_state[p].below_end = s4_state[p].below_end + 1'b1;
-        end else if (bin_word == s4_window[p]) begin
-          s4_state[p].lanes[bin_lane] = s4_state[p].lanes[bin_lane] + 1'b1;
-          s4_state[p].below_end = s4_state[p].below_end + 1'b1;
+      rank_t rank;
+      logic  rank_nz;
+      logic  beyond_up;
+      logic  beyond_down;
+      logic  pass_up;
+      logic  pass_down;
+      rank = rank_q[4][p];
+      rank_nz = (rank.whole != '0) || (rank.frac != '0);
+      s4_state[p] = s4_base[p];
+      s4_window[p] = cur_window[p];
+      s4_place[p] = s4_update && !cur_placed[p];
+      s4_take[p] = 1'b0;
+
+      // the percentile lies above the window, or below it
+      beyond_up = (s4_base[p].below_end < rank.whole) ||
+          (s4_base[p].below_end == rank.whole && rank.frac != '0);
+      beyond_down = rank_nz && ((s4_base[p].below > rank.whole) ||
+          (s4_base[p].below == rank.whole && rank.frac == '0));
+      pass_up = s4_skip && (item_q[4].word > cur_window[p]);
+      pass_down = s4_skip && (item_q[4].word < cur_window[p]);
+
+      if (s4_place[p]) begin
+        // the stream's only sample, so the window is exact at its word
+        s4_state[p] = '0;
+        s4_state[p].lanes[bin_lane] = CountW'(1);
+        s4_state[p].below_end = CountW'(1);
+        s4_window[p] = bin_word;
+      end else if (s4_update) begin
+        if (bin_word < cur_window[p]) begin
+          s4_state[p].below = s4_base[p].below + 1'b1;
+          s4_state[p].below_end = s4_base[p].below_end + 1'b1;
+        end else if (bin_word == cur_window[p]) begin
+          s4_state[p].lanes[bin_lane] = s4_base[p].lanes[bin_lane] + 1'b1;
+          s4_state[p].below_end = s4_base[p].below_end + 1'b1;
         end
-      end else if (s4_answer[p]) begin
-        // the answer counts exactly the updates ahead of it, as this state does
-        if (item_q[4].word < s4_window[p]) begin
-          s4_state[p].below_end = s4_state[p].below;
-          s4_state[p].below = s4_state[p].below - s4_sum_q;
-        end else begin
-          s4_state[p].below = s4_state[p].below_end;
-          s4_state[p].below_end = s4_state[p].below_end + s4_sum_q;
+      end else if (s4_probe && s4_tag == PctIdxW'(p)) begin
+        // only the next occupied word toward the percentile is taken, the rest of a run is dropped
+        s4_take[p] = cur_placed[p] && ((pass_up && beyond_up) || (pass_down && beyond_down));
+        if (s4_take[p] && pass_down) begin
+          s4_state[p].below_end = s4_base[p].below;
+          s4_state[p].below = shift_down_below;
+        end else if (s4_take[p]) begin
+          s4_state[p].below = s4_base[p].below_end;
+          s4_state[p].below_end = shift_up_end;
         end
-        s4_state[p].lanes = s4_counts_q;
-        s4_window[p] = item_q[4].word;
+        if (s4_take[p]) begin
+          s4_state[p].lanes = s4_counts_q;
+          s4_window[p] = item_q[4].word;
+        end
       end
     end
   end
@@ -412,20 +600,68 @@ module klt_pct_tracker
     if (!rst_ni) begin
       window_fresh_q <= '1;
       window_q <= '0;
+      placed_q <= '0;
+      occupied_q <= '0;
     end else begin
-      if (apply_now_i || (valid_q[4] && item_q[4].kind == ItemSwap)) begin
+      if (restart) begin
         window_fresh_q <= '1;
-      end else if (s4_write) begin
-        window_fresh_q[s4_stream] <= 1'b0;
+        occupied_q <= '0;
+      end else begin
+        if (s4_write) window_fresh_q[s4_stream] <= 1'b0;
+        if (s4_update) occupied_q[s4_stream][item_q[4].bin[BinW-1:LaneW]] <= 1'b1;
       end
-      if (s4_probe) window_q[s4_stream] <= s4_window;
+      if (s4_write) window_q[s4_stream] <= s4_window;
+      for (int p = 0; p < NumPct; p++) begin
+        if (replace[p]) begin
+          for (int s = 0; s < NumStreams; s++) placed_q[s][p] <= 1'b0;
+        end else if (s4_place[p]) begin
+          placed_q[s4_stream][p] <= 1'b1;
+        end
+      end
     end
   end
 
+  // stage 5, whether a taken answer leaves the percentile still beyond the window
+  logic s5_answer_q;
+  logic s5_take_q;
+  logic s5_down_q;
+  logic [IndexW-1:0] s5_stream_q;
+  logic [PctIdxW-1:0] s5_tag_q;
+  count_t s5_below_q;
+  count_t s5_below_end_q;
+  rank_t s5_rank_q;
+  logic s5_stop;
+  logic s5_go;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) s5_answer_q <= 1'b0;
+    else s5_answer_q <= s4_probe;
+  end
+
   always_ff @(posedge clk_i) begin
-    if (s4_write) begin
-      for (int p = 0; p < NumPct; p++) window_state_q[s4_stream][p] <= s4_state[p];
+    int unsigned p;
+    p = 32'(s4_tag) % NumPct;
+    s5_take_q <= s4_take[p];
+    s5_down_q <= (item_q[4].word < cur_window[p]);
+    s5_stream_q <= s4_stream;
+    s5_tag_q <= s4_tag;
+    s5_below_q <= s4_state[p].below;
+    s5_below_end_q <= s4_state[p].below_end;
+    s5_rank_q <= rank_q[4][p];
+  end
+
+  always_comb begin
+    logic still;
+    if (s5_down_q) begin
+      still = (s5_rank_q.whole != '0 || s5_rank_q.frac != '0) &&
+          ((s5_below_q > s5_rank_q.whole) ||
+          (s5_below_q == s5_rank_q.whole && s5_rank_q.frac == '0));
+    end else begin
+      still = (s5_below_end_q < s5_rank_q.whole) ||
+          (s5_below_end_q == s5_rank_q.whole && s5_rank_q.frac != '0);
     end
+    s5_stop = s5_answer_q && (!s5_take_q || !still);
+    s5_go   = s5_answer_q && s5_take_q && still;
   end
 
   // stages 5 to 9: cumulative counts across each window, compared with the rank
@@ -459,13 +695,7 @@ module klt_pct_tracker
 
   // stage 9, markers, probe wishes, host answer and alarm records
   klt_bin_t [NumStreams-1:0][NumPct-1:0] marker_q;
-  logic [NumStreams-1:0][NumPct-1:0] wanted_q;
-  logic [NumStreams-1:0][NumPct-1:0] up_q;
-  logic [NumStreams-1:0][NumPct-1:0] queued_q;
-  logic [NumPct-1:0] s9_want;
-  logic [NumPct-1:0] s9_up;
-  logic [NumPct-1:0] s9_current;
-  logic [NumPct-1:0] s9_push;
+  logic [NumPct-1:0] s9_wish;
   logic s9_eval;
   logic s9_swap;
   logic [IndexW-1:0] s9_stream;
@@ -474,110 +704,54 @@ module klt_pct_tracker
   assign s9_swap   = valid_q[9] && item_q[9].kind == ItemSwap;
   assign s9_stream = item_q[9].stream[IndexW-1:0];
 
+  // a wish counts only while its window is still the marker's
   always_comb begin
     for (int p = 0; p < NumPct; p++) begin
-      s9_up[p] = s9_high[p];
-      s9_want[p] = !s9_zero[p] && ((s9_low[p] && s9_window[p] != '0) ||
+      s9_wish[p] = !s9_zero[p] && placed_q[s9_stream][p] &&
+          (s9_window[p] == window_q[s9_stream][p]) &&
+          ((s9_low[p] && s9_window[p] != '0) ||
           (s9_high[p] && s9_window[p] != word_t'(LastWord)));
-      s9_current[p] = !pending_q[s9_stream][p] && (s9_window[p] == window_q[s9_stream][p]);
-      s9_push[p] = s9_eval && s9_current[p] && s9_want[p] && !queued_q[s9_stream][p];
     end
   end
 
-  // probe request queues, one per percentile, each stream at most once
-  logic [NumPct-1:0] req_room;
-  logic [NumPct-1:0] req_pop_valid;
-  logic [NumPct-1:0] req_pop;
-  logic [NumPct-1:0][IndexW-1:0] req_stream;
-  logic [NumPct-1:0] req_issue;
-  logic [PctIdxW-1:0] rr_q;
-  logic [NumPct-1:0] pick;
-  logic probe_load;
-
-  for (genvar p = 0; p < NumPct; p++) begin : g_req
-    klt_fifo #(
-        .Width(IndexW),
-        .Depth(NumStreams)
-    ) u_req_fifo (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .flush_i     (1'b0),
-        .push_valid_i(s9_push[p]),
-        .push_ready_o(req_room[p]),
-        .push_data_i (s9_stream),
-        .pop_valid_o (req_pop_valid[p]),
-        .pop_ready_i (req_pop[p]),
-        .pop_data_o  (req_stream[p]),
-        .count_o     ()
-    );
-
-    assign req_issue[p] = req_pop_valid[p] && wanted_q[req_stream[p]][p] &&
-        !pending_q[req_stream[p]][p];
-  end
-
-  // round robin among the queue heads that still want a probe
-  always_comb begin
-    pick = '0;
-    for (int k = NumPct - 1; k >= 0; k--) begin
-      int unsigned p;
-      p = (int'(rr_q) + k) % NumPct;
-      if (req_issue[p]) pick = NumPct'(1) << p;
-    end
-  end
-
-  assign probe_load = !probe_valid_o || probe_ready_i;
-
-  always_comb begin
-    for (int p = 0; p < NumPct; p++) begin
-      // a head that no longer wants a probe is dropped without waiting
-      req_pop[p] = req_pop_valid[p] && (!req_issue[p] || (pick[p] && probe_load));
-    end
-  end
+  klt_pct_probe #(
+      .NumStreams(NumStreams),
+      .InFlight  (ProbesInFlight)
+  ) u_probe (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .occupied_i     (occupied_q),
+      .wish_valid_i   (s9_eval),
+      .wish_stream_i  (s9_stream),
+      .wish_i         (s9_wish),
+      .wish_up_i      (s9_high),
+      .wish_window_i  (s9_window),
+      .answer_valid_i (s4_probe),
+      .answer_stream_i(s4_stream),
+      .answer_pct_i   (s4_tag),
+      .stop_valid_i   (s5_stop),
+      .stop_stream_i  (s5_stream_q),
+      .stop_pct_i     (s5_tag_q),
+      .stop_up_i      (!s5_down_q),
+      .go_valid_i     (s5_go),
+      .go_stream_i    (s5_stream_q),
+      .go_pct_i       (s5_tag_q),
+      .cancel_i       (replace),
+      .probe_valid_o  (probe_valid_o),
+      .probe_ready_i  (probe_ready_i),
+      .probe_o        (probe_o)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      probe_valid_o <= 1'b0;
-      probe_o <= '0;
-      rr_q <= '0;
-      pending_q <= '0;
-      wanted_q <= '0;
-      up_q <= '0;
-      queued_q <= '0;
-      marker_q <= '0;
+      marker_q  <= '0;
       markers_o <= '0;
     end else begin
-      if (probe_load) probe_valid_o <= 1'b0;
-
-      // answers
-      if (s4_probe) pending_q[s4_stream][item_q[4].tag] <= 1'b0;
-      if (s4_probe) wanted_q[s4_stream][item_q[4].tag] <= 1'b0;
-
-      // wishes from evaluations of the current window
       if (s9_eval) begin
         for (int p = 0; p < NumPct; p++) begin
           if (!s9_zero[p]) marker_q[s9_stream][p] <= {s9_window[p], s9_lane[p]};
-          if (s9_current[p]) begin
-            wanted_q[s9_stream][p] <= s9_want[p];
-            up_q[s9_stream][p] <= s9_up[p];
-          end
-          if (s9_push[p]) queued_q[s9_stream][p] <= 1'b1;
         end
       end
-
-      for (int p = 0; p < NumPct; p++) begin
-        if (req_pop[p]) queued_q[req_stream[p]][p] <= 1'b0;
-        if (pick[p] && probe_load) begin
-          probe_valid_o <= 1'b1;
-          probe_o.stream <= StreamW'(req_stream[p]);
-          probe_o.tag <= PctIdxW'(p);
-          probe_o.word <= up_q[req_stream[p]][p] ? window_q[req_stream[p]][p] + 1'b1 :
-              window_q[req_stream[p]][p] - 1'b1;
-          pending_q[req_stream[p]][p] <= 1'b1;
-          wanted_q[req_stream[p]][p] <= 1'b0;
-          rr_q <= (p == NumPct - 1) ? '0 : PctIdxW'(p + 1);
-        end
-      end
-
       if (s9_swap) begin
         for (int s = 0; s < NumStreams; s++) markers_o[s] <= marker_q[s];
       end
@@ -693,7 +867,7 @@ module klt_pct_tracker
   assign cnt_o.alarm_drop = 2'(drops);
 
 `ifndef SYNTHESIS
-  // probe handshake and ownership
+  // probe handshake and answers
   a_probe_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       probe_valid_o && !probe_ready_i |=> probe_valid_o && $stable(
@@ -702,24 +876,17 @@ module klt_pct_tracker
   a_probe_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       probe_valid_o |-> 32'(probe_o.stream) < NumStreams && 32'(probe_o.tag) < NumPct);
-  a_answer_pending :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      s4_probe |-> pending_q[s4_stream][item_q[4].tag]);
-  a_answer_adjacent :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      s4_probe |-> item_q[4].word == window_q[s4_stream][item_q[4].tag] + 1'b1 ||
-      item_q[4].word == window_q[s4_stream][item_q[4].tag] - 1'b1);
+  a_answer_tag :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s4_probe |-> 32'(s4_tag) < NumPct);
   a_host_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       host_conv_valid_o && !host_conv_ready_i |=> host_conv_valid_o && $stable(
       host_conv_o
   ));
 
-  // one record leaves per cycle, and a request queue never overflows
+  // one record leaves per cycle
   a_one_alarm_out :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(rec_pop));
-  a_request_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (s9_push & ~req_room) == '0);
 `endif
 
 endmodule

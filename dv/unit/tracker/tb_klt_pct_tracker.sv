@@ -7,6 +7,7 @@ module tb_klt_pct_tracker;
   localparam int NumBins = 1024;
   localparam int MarkerCheckDelay = 16;
   localparam int AlarmDeadline = 12;
+  localparam int JumpCycles = 600;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -111,8 +112,8 @@ module tb_klt_pct_tracker;
   longint unsigned first_fire_msg = 0;
   bit count_markers = 1'b1;
   bit marker_gate = 1'b1;
-  int warmup_ends = 0;
-  int warmup_misses = 0;
+  int uncounted_ends = 0;
+  int uncounted_misses = 0;
   longint unsigned update_cycle[longint unsigned];
 
   // probes in flight in the engine
@@ -232,8 +233,8 @@ module tb_klt_pct_tracker;
         got  = int'(markers[s][p]);
         diff = got - m.exact[s][p];
         if (!m.counted) begin
-          warmup_ends++;
-          if (diff > 1 || diff < -1) warmup_misses++;
+          uncounted_ends++;
+          if (diff > 1 || diff < -1) uncounted_misses++;
           continue;
         end
         marker_ends++;
@@ -585,11 +586,7 @@ module tb_klt_pct_tracker;
 
     case (test_name)
       "basic": begin
-        // markers start at bin 0 after reset, so the first intervals are a warm-up
-        count_markers = 1'b0;
-        random_intervals(2, 12000, 75, 1'b0);
-        count_markers = 1'b1;
-        random_intervals(10, 12000, 75, 1'b0);
+        random_intervals(12, 12000, 75, 1'b0);
         random_intervals(4, 12000, 95, 1'b0);
         for (int k = 0; k < 6; k++) begin
           add_gap(400);
@@ -616,14 +613,14 @@ module tb_klt_pct_tracker;
         for (int p = 0; p < NumPct; p++) host_check(5, p, -1);
       end
       "reset": begin
+        // the intervals ahead of the reset belong to the basic run, the count starts after it
         count_markers = 1'b0;
         random_intervals(2, 8000, 80, 1'b0);
         for (int k = 0; k < 3000; k++) add_random_update();
         for (int k = 0; k < 1500; k++) tick();
         do_reset();
-        random_intervals(2, 12000, 75, 1'b0);
         count_markers = 1'b1;
-        random_intervals(3, 12000, 75, 1'b0);
+        random_intervals(5, 12000, 75, 1'b0);
         add_gap(400);
         run_plan();
         host_check(int'($urandom % NumStreams), 1, -1);
@@ -697,6 +694,57 @@ module tb_klt_pct_tracker;
         idle(30);
         check(alarms_seen == 4, $sformatf("applied threshold, alarms %0d", alarms_seen));
       end
+      "place": begin
+        // the first sample after reset places the window at its own word
+        add_update(2, 700);
+        add_gap(30);
+        run_plan();
+        for (int p = 0; p < NumPct; p++) host_check(2, p, 700);
+        for (int k = 0; k < 200; k++) add_update(2, 680 + int'($urandom % 41));
+        add_gap(300);
+        run_plan();
+        for (int p = 0; p < NumPct; p++) host_check(2, p, -1);
+
+        // a new fraction applied at a swap places that marker again, the others stay
+        pct_cfg.q[1] = 24'd4194304;
+        add_swap(1'b1);
+        add_update(2, 300);
+        add_gap(30);
+        run_plan();
+        host_check(2, 1, 300);
+        add_gap(600);
+        run_plan();
+        host_check(2, 0, 300);
+        host_check(2, 2, 300);
+
+        // and so does one applied at once, between intervals
+        add_swap(1'b0);
+        run_plan();
+        pct_cfg.q[2] = 24'd8388608;
+        load_active();
+        apply_now = 1'b1;
+        tick();
+        apply_now = 1'b0;
+        add_update(2, 100);
+        add_update(2, 101);
+        add_gap(30);
+        run_plan();
+        host_check(2, 2, 100);
+        add_swap(1'b0);
+        run_plan();
+        check(int'(markers[2][2]) == 100, $sformatf("stored marker %0d", markers[2][2]));
+      end
+      "jump": begin
+        // p99.9 leaves the bulk at bin 100 for five samples at bin 900, a hundred words up
+        for (int k = 0; k < 1000; k++) add_update(6, 100);
+        add_gap(200);
+        run_plan();
+        for (int k = 0; k < 5; k++) add_update(6, 900);
+        add_gap(JumpCycles);
+        run_plan();
+        host_check(6, 2, 900);
+        host_check(6, 1, 100);
+      end
       "dr16": begin
         // integer rank, 310, 310, 300, 300 at p50 is bin 300
         add_update(9, 310);
@@ -736,8 +784,8 @@ module tb_klt_pct_tracker;
     if (marker_ends > 0) begin
       real rate;
       rate = 100.0 * real'(marker_ends - marker_misses) / real'(marker_ends);
-      $display("interval ends not counted (warm-up or directed): %0d, %0d beyond one bin",
-               warmup_ends, warmup_misses);
+      $display("interval ends not counted (directed): %0d, %0d beyond one bin", uncounted_ends,
+               uncounted_misses);
       $display("markers within one bin at %0d of %0d interval ends (%0.2f%%)",
                marker_ends - marker_misses, marker_ends, rate);
       if (marker_gate) check(rate >= 99.0, "marker target of 99%");
