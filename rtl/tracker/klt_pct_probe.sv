@@ -74,18 +74,39 @@ module klt_pct_probe
     end
   end
 
+  // lowest eligible marker at or after the pointer, else the lowest of all, by trees of pairs
+  logic [SlotW:0][NumSlots-1:0] after_valid;
+  logic [SlotW:0][NumSlots-1:0] any_valid;
+  logic [SlotW:0][NumSlots-1:0][SlotW-1:0] after_index;
+  logic [SlotW:0][NumSlots-1:0][SlotW-1:0] any_index;
+
   always_comb begin
-    pick = '0;
-    pick_valid = 1'b0;
-    for (int k = NumSlots - 1; k >= 0; k--) begin
-      if (eligible[k]) begin
-        pick = SlotW'(k);
-        pick_valid = 1'b1;
+    after_valid = '0;
+    any_valid   = '0;
+    for (int level = 0; level <= SlotW; level++) begin
+      for (int k = 0; k < NumSlots; k++) begin
+        after_index[level][k] = '0;
+        any_index[level][k]   = '0;
       end
     end
-    for (int k = NumSlots - 1; k >= 0; k--) begin
-      if (eligible[k] && SlotW'(k) >= rr_q) pick = SlotW'(k);
+    for (int k = 0; k < NumSlots; k++) begin
+      after_valid[0][k] = eligible[k] && (SlotW'(k) >= rr_q);
+      any_valid[0][k]   = eligible[k];
+      after_index[0][k] = SlotW'(k);
+      any_index[0][k]   = SlotW'(k);
     end
+    for (int level = 1; level <= SlotW; level++) begin
+      for (int k = 0; k < (NumSlots >> level); k++) begin
+        after_valid[level][k] = after_valid[level-1][2*k] || after_valid[level-1][2*k+1];
+        any_valid[level][k] = any_valid[level-1][2*k] || any_valid[level-1][2*k+1];
+        after_index[level][k] = after_valid[level-1][2*k] ? after_index[level-1][2*k] :
+            after_index[level-1][2*k+1];
+        any_index[level][k] = any_valid[level-1][2*k] ? any_index[level-1][2*k] :
+            any_index[level-1][2*k+1];
+      end
+    end
+    pick_valid = any_valid[SlotW][0];
+    pick = after_valid[SlotW][0] ? after_index[SlotW][0] : any_index[SlotW][0];
   end
 
   assign room   = (out_count + OutCountW'(sel_valid_q)) < OutCountW'(OutDepth);

@@ -255,14 +255,33 @@ module klt_pct_tracker
   assign s1_stream = item_q[1].stream[IndexW-1:0];
   assign s1_swap   = valid_q[1] && item_q[1].kind == ItemSwap;
 
+  // the stream's state is read in stage 0, beside the write of the item ahead
+  alarm_state_t [NumPct-1:0] look_alarm_q;
+  alarm_state_t [NumPct-1:0] prev_alarm_q;
+  count_t look_count_q;
+  count_t prev_count_q;
+  logic look_same_q;
+  logic look_fresh_q;
+
+  always_ff @(posedge clk_i) begin
+    logic same;
+    same = s1_update && (s1_stream == in_stream[IndexW-1:0]);
+    look_alarm_q <= alarm_state_q[in_stream[IndexW-1:0]];
+    look_count_q <= stream_count_q[in_stream[IndexW-1:0]];
+    look_same_q  <= same;
+    look_fresh_q <= apply_now_i || s1_swap || (alarm_fresh_q[in_stream[IndexW-1:0]] && !same);
+    prev_alarm_q <= s1_alarm;
+    prev_count_q <= item_q[1].count;
+  end
+
   always_comb begin
     logic fresh;
-    fresh = alarm_fresh_q[s1_stream] || item_q[1].outside;
-    s1_count = fresh ? '0 : stream_count_q[s1_stream];
+    fresh = look_fresh_q || item_q[1].outside;
+    s1_count = fresh ? '0 : (look_same_q ? prev_count_q : look_count_q);
     for (int p = 0; p < NumPct; p++) begin
       logic [QFracW:0] frac_sum;
       frac_sum = '0;
-      s1_alarm[p] = fresh ? '0 : alarm_state_q[s1_stream][p];
+      s1_alarm[p] = fresh ? '0 : (look_same_q ? prev_alarm_q[p] : look_alarm_q[p]);
       if (s1_update) begin
         frac_sum = {1'b0, s1_alarm[p].rank.frac} + {1'b0, s1_step_q[p]};
         s1_alarm[p].rank.frac = frac_sum[QFracW-1:0];
@@ -441,23 +460,35 @@ module klt_pct_tracker
 
   // stage 3, the forwarding matches and the stream's flop state are found a cycle early,
   // to keep the compares and wide muxes out of stage 4
-  logic [RamLatency:1] fwd_hit_q;
+  logic same_prev_q;
+  logic [RamLatency:0] source_q;
   word_t [NumPct-1:0] look_window_q;
   logic [NumPct-1:0] look_placed_q;
-  logic look_fresh_q;
   logic [WordsPerStream-1:0] look_occupied_q;
   logic [IndexW-1:0] s3_stream;
 
   assign s3_stream = item_q[3].stream[IndexW-1:0];
 
   always_ff @(posedge clk_i) begin
-    fwd_hit_q[1] <= s4_write && (s4_stream == s3_stream);
+    logic [RamLatency:1] hit;
+    logic fresh;
+    hit[1] = s4_write && (s4_stream == s3_stream);
     for (int k = 2; k <= RamLatency; k++) begin
-      fwd_hit_q[k] <= fwd_valid_q[k-1] && (fwd_stream_q[k-1] == s3_stream);
+      hit[k] = fwd_valid_q[k-1] && (fwd_stream_q[k-1] == s3_stream);
     end
+    fresh = restart || (window_fresh_q[s3_stream] && !hit[1]);
+
+    // one-hot source of the stage 4 state: the ram, a forwarded write, or none for zero
+    source_q <= '0;
+    if (!fresh) begin
+      source_q[0] <= 1'b1;
+      for (int k = RamLatency; k >= 1; k--) begin
+        if (hit[k]) source_q <= (RamLatency + 1)'(1) << k;
+      end
+    end
+    same_prev_q <= hit[1];
     look_window_q <= window_q[s3_stream];
     look_placed_q <= placed_q[s3_stream];
-    look_fresh_q <= window_fresh_q[s3_stream];
     look_occupied_q <= occupied_q[s3_stream];
   end
 
@@ -472,7 +503,6 @@ module klt_pct_tracker
   logic same_prev;
   word_t [NumPct-1:0] cur_window;
   logic [NumPct-1:0] cur_placed;
-  logic cur_fresh;
   logic [WordsPerStream-1:0] cur_occupied;
 
   assign restart = apply_now_i || (valid_q[4] && item_q[4].kind == ItemSwap);
@@ -494,12 +524,12 @@ module klt_pct_tracker
     prev_placed_q <= cur_placed | s4_place;
   end
 
-  assign same_prev = fwd_hit_q[1];
+  assign same_prev = same_prev_q;
 
   always_comb begin
-    s4_read = row_t'(ram_rdata);
-    for (int k = RamLatency; k >= 1; k--) begin
-      if (fwd_hit_q[k]) s4_read = fwd_row_q[k];
+    s4_read = source_q[0] ? row_t'(ram_rdata) : '0;
+    for (int k = 1; k <= RamLatency; k++) begin
+      if (source_q[k]) s4_read = s4_read | fwd_row_q[k];
     end
   end
 
@@ -508,7 +538,6 @@ module klt_pct_tracker
       cur_window[p] = same_prev ? prev_window_q[p] : look_window_q[p];
       cur_placed[p] = (same_prev ? prev_placed_q[p] : look_placed_q[p]) && !replaced_q[p];
     end
-    cur_fresh = restart_q || (look_fresh_q && !same_prev);
     cur_occupied = look_occupied_q;
     if (same_prev && prev_update_q) cur_occupied[prev_word_q] = 1'b1;
     if (restart_q) cur_occupied = '0;
@@ -532,7 +561,7 @@ module klt_pct_tracker
   count_t shift_down_below;
 
   always_comb begin
-    for (int p = 0; p < NumPct; p++) s4_base[p] = cur_fresh ? '0 : s4_read[p];
+    s4_base = s4_read;
     shift_up_end = s4_base[32'(s4_tag)%NumPct].below_end + s4_sum_q;
     shift_down_below = s4_base[32'(s4_tag)%NumPct].below - s4_sum_q;
   end
@@ -645,8 +674,8 @@ module klt_pct_tracker
     s5_down_q <= (item_q[4].word < cur_window[p]);
     s5_stream_q <= s4_stream;
     s5_tag_q <= s4_tag;
-    s5_below_q <= s4_state[p].below;
-    s5_below_end_q <= s4_state[p].below_end;
+    s5_below_q <= shift_down_below;
+    s5_below_end_q <= shift_up_end;
     s5_rank_q <= rank_q[4][p];
   end
 
