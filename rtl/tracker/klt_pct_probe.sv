@@ -125,8 +125,8 @@ module klt_pct_probe
   always_ff @(posedge clk_i) begin
     sel_stream_q <= pick[SlotW-1:PctIdxW];
     sel_pct_q <= pick[PctIdxW-1:0];
-    sel_last_q <= last_q[pick[SlotW-1:PctIdxW]][pick[PctIdxW-1:0]];
-    sel_up_q <= up_q[pick[SlotW-1:PctIdxW]][pick[PctIdxW-1:0]];
+    sel_last_q <= last_q[pick[SlotW-1:PctIdxW]][32'(pick[PctIdxW-1:0])%NumPct];
+    sel_up_q <= up_q[pick[SlotW-1:PctIdxW]][32'(pick[PctIdxW-1:0])%NumPct];
   end
 
   // second stage, the nearest word beyond the last one that holds a sample

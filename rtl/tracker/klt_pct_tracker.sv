@@ -393,6 +393,7 @@ module klt_pct_tracker
   logic [NumStreams-1:0][WordsPerStream-1:0] occupied_q;
   logic [NumPct-1:0] replace_now;
   logic [NumPct-1:0] replace;
+  logic restart;
   logic ram_re;
   logic [IndexW-1:0] ram_raddr;
   logic [RowW-1:0] ram_rdata;
@@ -493,7 +494,6 @@ module klt_pct_tracker
   end
 
   // what the previous cycle changed after that read
-  logic restart;
   logic restart_q;
   logic [NumPct-1:0] replaced_q;
   logic prev_update_q;
@@ -912,6 +912,31 @@ module klt_pct_tracker
       host_conv_valid_o && !host_conv_ready_i |=> host_conv_valid_o && $stable(
       host_conv_o
   ));
+
+  // the early reads and the forwarding give what a direct read would
+  row_t [NumStreams-1:0] shadow_rows;
+
+  always_ff @(posedge clk_i) begin
+    if (s4_write) shadow_rows[s4_stream] <= s4_state;
+  end
+
+  a_source_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(source_q));
+  a_window_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_q[4] && item_q[4].kind != ItemSwap && source_q != '0 |->
+      s4_base == shadow_rows[s4_stream]);
+  a_fresh_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_q[4] |-> (source_q == '0) == window_fresh_q[s4_stream]);
+  a_flops_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_q[4] |-> cur_window == window_q[s4_stream] && cur_placed == placed_q[s4_stream] &&
+      cur_occupied == occupied_q[s4_stream]);
+  a_alarm_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_q[1] && !item_q[1].outside |-> look_fresh_q == alarm_fresh_q[s1_stream] &&
+      (look_fresh_q || (look_same_q ? prev_alarm_q : look_alarm_q) == alarm_state_q[s1_stream]));
 
   // one record leaves per cycle
   a_one_alarm_out :
