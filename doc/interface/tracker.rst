@@ -82,16 +82,15 @@ other side of the window turns the run around. A marker whose rank is zero
 keeps its last position and starts no run.
 
 ``markers_o[s][p]`` holds the markers as they stood when the swap was processed,
-after every update ahead of it. It changes in cycle c + 10 for a
-``HupdSwap`` presented in cycle c and holds until the next swap. It is zero
-from reset to the first swap. The exact scan
-compares it with the scan's bin and counts the misses, so the tracker's ``miss``
-counter output is always zero.
+after every update ahead of it. It changes in cycle c + 10 for a ``HupdSwap``
+presented in cycle c and holds until the next swap, and it is zero from reset
+to the first swap. The exact scan compares it with the scan's bin and counts
+the misses, so the tracker's ``miss`` counter output is always zero.
 
 Placement
 ---------
 
-After reset every marker is unplaced. The first update of a stream places each
+After reset every marker is unplaced. The next update of a stream places each
 unplaced marker of the stream, with the window on the update's word. That
 update is then the stream's only sample in the interval, so the window is
 exact from the start and the marker is the update's bin.
