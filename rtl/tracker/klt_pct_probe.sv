@@ -66,8 +66,9 @@ module klt_pct_probe
     for (int s = 0; s < NumStreams; s++) begin
       for (int p = 0; p < NumPct; p++) begin
         logic held;
+        // a marker in the second stage sits out a cycle, because its last word is not yet updated
         held = sel_valid_q && (sel_stream_q == IndexW'(s)) && (sel_pct_q == PctIdxW'(p));
-        // one probe at a time until an answer shows the percentile more than a word away
+        // one probe at a time until a taken answer leaves the percentile still beyond the window
         eligible[s*(1<<PctIdxW)+p] = run_q[s][p] && !held &&
             (flight_q[s][p] < (burst_q[s][p] ? FlightW'(InFlight) : FlightW'(1)));
       end
