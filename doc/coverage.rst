@@ -24,9 +24,9 @@ unit is the register block at 95.3% of lines and 93.3% of branches.
 The figures below come from the unit testbenches of these units alone, with
 the exclusions listed below applied. Of their 80 tests at seed 1, 78 passed
 and wrote data. ``klt_pct_tracker_reduced_basic`` (a known issue) and
-``klt_pct_tracker_alarm_flood`` failed then. The alarm drop count was later
-fixed and that test now passes. The table below covers those seven units, and
-the whole-RTL figure above covers the rest.
+``klt_pct_tracker_alarm_flood`` failed then. Both pass now, after later fixes
+to the alarm drop count and the marker placement. The table below covers those
+seven units, and the whole-RTL figure above covers the rest.
 
 .. list-table::
    :header-rows: 1

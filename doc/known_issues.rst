@@ -25,12 +25,6 @@ Failing tests and surviving planted faults
        lost and the late count is 0. The cause is not yet found. Draining 245
        committed events takes about 245 cycles after the frame ends, which the
        384-cycle skew may not cover.
-   * - ``klt_pct_tracker_reduced_basic`` fails
-     - At the reduced configuration (4 streams, short test intervals) the
-       moving p99.9 marker is more than one bin from the exact scan at 2 of 168
-       interval ends (98.8% against the 99% target), because a marker moves one
-       counter word per probe round trip. The full configuration meets the
-       target (``klt_pct_tracker_basic``, 99.8%).
    * - planted fault m17 survives
      - The histogram statistics pipeline leaving reset with an update pending
        is visible only with a reset shorter than two clock edges during an
@@ -58,7 +52,8 @@ Missed targets and steps not run
        layout estimate misses by 81 ps). Worst slack per unit: parser -374
        (extractor plan to window data), export -345 (write response input to
        the producer index), flow table -261 (match to generation), tracker
-       -176, register block -108 (counter write-subtract), time base -51 (slew
+       -176 (before its window state moved into a RAM, and it now meets the
+       clock alone with 38 ps to spare), register block -108 (counter write-subtract), time base -51 (slew
        activation compare), merger -38, histogram engine -21. The other units
        meet the clock. Hold was not timed.
    * - layout, equivalence and netlist simulation not run
@@ -77,9 +72,10 @@ Missed targets and steps not run
        responses come within 250 cycles. The plan's figure of about 300 cycles
        was not met (``export_snap_load_slow``).
    * - area
-     - The tracker keeps its state in flops (about 120,000 registers), and a
-       parser instance is about 80,000 cells. Moving the tracker state and the
-       per-stream statistics into RAM is not done.
+     - The tracker keeps its window counts in a RAM and in a copy of it for
+       the host lane, but still has about 71,000 registers. A parser instance
+       is about 80,000 cells. Moving the per-stream statistics into RAM is not
+       done.
    * - register counter timing
      - ``klt_sat_counter`` adds the increment and subtracts a host write in one
        cycle, which is the register block's worst path.
@@ -113,13 +109,6 @@ Weaknesses and limits
      - Probes are accepted only in slots without a bin update. Updates are
        never delayed, as required, but probes get fewer slots than the plan
        allows.
-   * - host marker request
-     - A host conversion request waits for a cycle with no histogram item and
-       can be delayed under continuous load. A second request while one is
-       outstanding is ignored.
-   * - markers after reset
-     - Every moving marker starts at bin 0 after reset and climbs, so the first
-       intervals after reset can miss.
    * - front end limits
      - A gap below the 25G minimum with /S/ in lane 4 of the word that holds /T/
        ends the previous frame as truncated. A frame with no bytes is counted
