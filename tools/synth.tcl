@@ -81,25 +81,25 @@ puts $summary "total negative slack (ps) [total_negative_slack -max]"
 puts $summary "black boxes: $boxes"
 close $summary
 
-if {$top ne "klt_top"} {
-  return
-}
-foreach {unit pattern} {
-  timebase u_timebase
-  port_fe g_port*u_port_fe
-  parser g_port*u_parser
-  flow_table u_flow_table
-  merger u_merger
-  feed_store u_feed_store
-  order_table u_order_table
-  binner u_binner
-  hist_engine u_hist_engine
-  pct_tracker u_pct_tracker
-  convert u_convert
-  export u_export
-  regs u_regs
-} {
-  set cells [get_cells $pattern/*]
-  report_checks -to $cells -path_count 10 -format end > $out_dir/unit_$unit.txt
-  report_checks -to $cells >> $out_dir/unit_$unit.txt
+# per-unit endpoints, for the whole design only
+if {$top eq "klt_top"} {
+  foreach {unit pattern} {
+    timebase u_timebase
+    port_fe g_port*u_port_fe
+    parser g_port*u_parser
+    flow_table u_flow_table
+    merger u_merger
+    feed_store u_feed_store
+    order_table u_order_table
+    binner u_binner
+    hist_engine u_hist_engine
+    pct_tracker u_pct_tracker
+    convert u_convert
+    export u_export
+    regs u_regs
+  } {
+    set cells [get_cells $pattern/*]
+    report_checks -to $cells -path_count 10 -format end > $out_dir/unit_$unit.txt
+    report_checks -to $cells >> $out_dir/unit_$unit.txt
+  }
 }
