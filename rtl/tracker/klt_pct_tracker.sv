@@ -33,6 +33,7 @@ module klt_pct_tracker
   localparam int unsigned RankIntW = RankW - QFracW;
   localparam int unsigned LastWord = WordsPerStream - 1;
   localparam int unsigned AlarmFifoDepth = 4;
+  localparam int unsigned ProbesInFlight = 4;
 
   typedef logic [CountW-1:0] count_t;
   typedef logic [BinsPerWord-1:0][CountW-1:0] lanes_t;
@@ -49,6 +50,7 @@ module klt_pct_tracker
   typedef struct packed {
     item_kind_e kind;
     logic apply;
+    logic [NumPct-1:0] replace;
     logic outside;
     logic [IntervalW-1:0] interval;
     logic [StreamW-1:0] stream;
@@ -163,6 +165,9 @@ module klt_pct_tracker
         default: in_item.kind = ItemSwap;
       endcase
       in_item.apply = hupd_i.apply;
+      for (int p = 0; p < NumPct; p++) begin
+        in_item.replace[p] = hupd_i.kind == HupdSwap && hupd_i.apply && (pct_cfg_i.q[p] != q_q[p]);
+      end
       in_item.interval = hupd_i.interval;
       in_item.stream = hupd_i.stream;
       in_item.bin = hupd_i.bin;
@@ -240,13 +245,28 @@ module klt_pct_tracker
   assign s1_stream = item_q[1].stream[IndexW-1:0];
   assign s1_swap   = valid_q[1] && item_q[1].kind == ItemSwap;
 
+  // the stream's state is read in stage 0, beside the write of the item ahead
+  alarm_state_t [NumPct-1:0] look_alarm_q;
+  alarm_state_t [NumPct-1:0] prev_alarm_q;
+  logic look_same_q;
+  logic look_fresh_q;
+
+  always_ff @(posedge clk_i) begin
+    logic same;
+    same = s1_update && (s1_stream == in_stream[IndexW-1:0]);
+    look_alarm_q <= alarm_state_q[in_stream[IndexW-1:0]];
+    look_same_q  <= same;
+    look_fresh_q <= apply_now_i || s1_swap || (alarm_fresh_q[in_stream[IndexW-1:0]] && !same);
+    prev_alarm_q <= s1_alarm;
+  end
+
   always_comb begin
     logic fresh;
-    fresh = alarm_fresh_q[s1_stream] || item_q[1].outside;
+    fresh = look_fresh_q || item_q[1].outside;
     for (int p = 0; p < NumPct; p++) begin
       logic [QFracW:0] frac_sum;
       frac_sum = '0;
-      s1_alarm[p] = fresh ? '0 : alarm_state_q[s1_stream][p];
+      s1_alarm[p] = fresh ? '0 : (look_same_q ? prev_alarm_q[p] : look_alarm_q[p]);
       if (s1_update) begin
         frac_sum = {1'b0, s1_alarm[p].rank.frac} + {1'b0, s1_step_q[p]};
         s1_alarm[p].rank.frac = frac_sum[QFracW-1:0];
@@ -345,54 +365,248 @@ module klt_pct_tracker
     s4_sum_q <= s3_quads_q[0] + s3_quads_q[1];
   end
 
-  // stage 4, marker windows
-  window_state_t [NumStreams-1:0][NumPct-1:0] window_state_q;
+  // stage 4, marker windows, with the state of every stream in a ram
+  localparam int unsigned RowW = NumPct * $bits(window_state_t);
+  localparam int unsigned RamLatency = klt_ram_latency(NumStreams, RowW);
+  localparam int unsigned ReadStage = 4 - RamLatency;
+  localparam int unsigned HostFwdDepth = RamLatency + 1;
+
+  typedef window_state_t [NumPct-1:0] row_t;
+
   word_t [NumStreams-1:0][NumPct-1:0] window_q;
+  logic [NumStreams-1:0][NumPct-1:0] placed_q;
   logic [NumStreams-1:0] window_fresh_q;
-  logic [NumStreams-1:0][NumPct-1:0] pending_q;
+  logic [NumStreams-1:0][WordsPerStream-1:0] occupied_q;
+  logic [NumPct-1:0] replace_now;
+  logic [NumPct-1:0] replace;
+  logic restart;
+  logic ram_re;
+  logic [IndexW-1:0] ram_raddr;
+  logic [RowW-1:0] ram_rdata;
+  row_t s4_read;
   window_state_t [NumPct-1:0] s4_state;
   word_t [NumPct-1:0] s4_window;
-  logic [NumPct-1:0] s4_answer;
+  logic [NumPct-1:0] s4_place;
+  logic [NumPct-1:0] s4_take;
   logic s4_update;
   logic s4_probe;
   logic s4_write;
   logic [IndexW-1:0] s4_stream;
+  logic [PctIdxW-1:0] s4_tag;
+  logic s4_skip;
 
   assign s4_update = valid_q[4] && item_q[4].kind == ItemUpdate;
-  assign s4_probe  = valid_q[4] && item_q[4].kind == ItemProbe;
-  assign s4_write  = s4_update || s4_probe;
+  assign s4_probe = valid_q[4] && item_q[4].kind == ItemProbe;
+  assign s4_write = s4_update || s4_probe;
   assign s4_stream = item_q[4].stream[IndexW-1:0];
+  assign s4_tag = item_q[4].tag;
+
+  // a new percentile fraction drops the marker, and the next sample places it again
+  always_comb begin
+    for (int p = 0; p < NumPct; p++) begin
+      replace_now[p] = apply_now_i && (pct_cfg_i.q[p] != q_q[p]);
+      replace[p] = replace_now[p] ||
+          (valid_q[4] && item_q[4].kind == ItemSwap && item_q[4].replace[p]);
+    end
+  end
+
+  assign ram_re = valid_q[ReadStage] && item_q[ReadStage].kind != ItemSwap;
+  assign ram_raddr = item_q[ReadStage].stream[IndexW-1:0];
+
+  klt_ram_1r1w #(
+      .Depth(NumStreams),
+      .Width(RowW)
+  ) u_window_ram (
+      .clk_i  (clk_i),
+      .we_i   (s4_write),
+      .waddr_i(s4_stream),
+      .wdata_i(RowW'(s4_state)),
+      .re_i   (ram_re),
+      .raddr_i(ram_raddr),
+      .rdata_o(ram_rdata)
+  );
+
+  // read-modify-write forwarding of the writes a read can miss, one deeper for the host lane
+  logic [HostFwdDepth:1] fwd_valid_q;
+  logic [HostFwdDepth:1][IndexW-1:0] fwd_stream_q;
+  row_t [HostFwdDepth:1] fwd_row_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) fwd_valid_q <= '0;
+    else fwd_valid_q <= HostFwdDepth'({fwd_valid_q, s4_write});
+  end
+
+  always_ff @(posedge clk_i) begin
+    fwd_stream_q[1] <= s4_stream;
+    fwd_row_q[1] <= s4_state;
+    for (int k = 2; k <= HostFwdDepth; k++) begin
+      fwd_stream_q[k] <= fwd_stream_q[k-1];
+      fwd_row_q[k] <= fwd_row_q[k-1];
+    end
+  end
+
+  // stage 3, the forwarding matches and the stream's flop state are found a cycle early,
+  // to keep the compares and wide muxes out of stage 4
+  logic same_prev_q;
+  logic [RamLatency:0] source_q;
+  word_t [NumPct-1:0] look_window_q;
+  logic [NumPct-1:0] look_placed_q;
+  logic [WordsPerStream-1:0] look_occupied_q;
+  logic [IndexW-1:0] s3_stream;
+
+  assign s3_stream = item_q[3].stream[IndexW-1:0];
+
+  always_ff @(posedge clk_i) begin
+    logic [RamLatency:1] hit;
+    logic fresh;
+    hit[1] = s4_write && (s4_stream == s3_stream);
+    for (int k = 2; k <= RamLatency; k++) begin
+      hit[k] = fwd_valid_q[k-1] && (fwd_stream_q[k-1] == s3_stream);
+    end
+    fresh = restart || (window_fresh_q[s3_stream] && !hit[1]);
+
+    // one-hot source of the stage 4 state: the ram, a forwarded write, or none for zero
+    source_q <= '0;
+    if (!fresh) begin
+      source_q[0] <= 1'b1;
+      for (int k = RamLatency; k >= 1; k--) begin
+        if (hit[k]) source_q <= (RamLatency + 1)'(1) << k;
+      end
+    end
+    same_prev_q <= hit[1];
+    look_window_q <= window_q[s3_stream];
+    look_placed_q <= placed_q[s3_stream];
+    look_occupied_q <= occupied_q[s3_stream];
+  end
+
+  // what the previous cycle changed after that read
+  logic restart_q;
+  logic [NumPct-1:0] replaced_q;
+  logic prev_update_q;
+  word_t prev_word_q;
+  word_t [NumPct-1:0] prev_window_q;
+  logic [NumPct-1:0] prev_placed_q;
+  logic same_prev;
+  word_t [NumPct-1:0] cur_window;
+  logic [NumPct-1:0] cur_placed;
+  logic [WordsPerStream-1:0] cur_occupied;
+
+  assign restart = apply_now_i || (valid_q[4] && item_q[4].kind == ItemSwap);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restart_q  <= 1'b0;
+      replaced_q <= '0;
+    end else begin
+      restart_q  <= restart;
+      replaced_q <= replace;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    prev_update_q <= s4_update;
+    prev_word_q   <= item_q[4].bin[BinW-1:LaneW];
+    prev_window_q <= s4_window;
+    prev_placed_q <= cur_placed | s4_place;
+  end
+
+  assign same_prev = same_prev_q;
 
   always_comb begin
-    logic  fresh;
+    s4_read = source_q[0] ? row_t'(ram_rdata) : '0;
+    for (int k = 1; k <= RamLatency; k++) begin
+      if (source_q[k]) s4_read = s4_read | fwd_row_q[k];
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NumPct; p++) begin
+      cur_window[p] = same_prev ? prev_window_q[p] : look_window_q[p];
+      cur_placed[p] = (same_prev ? prev_placed_q[p] : look_placed_q[p]) && !replaced_q[p];
+    end
+    cur_occupied = look_occupied_q;
+    if (same_prev && prev_update_q) cur_occupied[prev_word_q] = 1'b1;
+    if (restart_q) cur_occupied = '0;
+  end
+
+  // every word a taken answer passes over must be empty in this interval
+  always_comb begin
+    logic [WordsPerStream-1:0] between;
+    word_t window;
+    window = cur_window[32'(s4_tag)%NumPct];
+    for (int k = 0; k < WordsPerStream; k++) begin
+      between[k] = (word_t'(k) > window && word_t'(k) < item_q[4].word) ||
+          (word_t'(k) < window && word_t'(k) > item_q[4].word);
+    end
+    s4_skip = (cur_occupied & between) == '0;
+  end
+
+  // the two shifted counts of the answered percentile, ahead of the decision
+  window_state_t [NumPct-1:0] s4_base;
+  count_t shift_up_end;
+  count_t shift_down_below;
+
+  always_comb begin
+    s4_base = s4_read;
+    shift_up_end = s4_base[32'(s4_tag)%NumPct].below_end + s4_sum_q;
+    shift_down_below = s4_base[32'(s4_tag)%NumPct].below - s4_sum_q;
+  end
+
+  always_comb begin
     word_t bin_word;
     lane_t bin_lane;
-    fresh = window_fresh_q[s4_stream];
     bin_word = item_q[4].bin[BinW-1:LaneW];
     bin_lane = item_q[4].bin[LaneW-1:0];
     for (int p = 0; p < NumPct; p++) begin
-      s4_state[p]  = fresh ? '0 : window_state_q[s4_stream][p];
-      s4_window[p] = window_q[s4_stream][p];
-      s4_answer[p] = s4_probe && (32'(item_q[4].tag) == p);
-      if (s4_update) begin
-        if (bin_word < s4_window[p]) begin
-          s4_state[p].below = s4_state[p].below + 1'b1;
-          s4_state[p].below_end = s4_state[p].below_end + 1'b1;
-        end else if (bin_word == s4_window[p]) begin
-          s4_state[p].lanes[bin_lane] = s4_state[p].lanes[bin_lane] + 1'b1;
-          s4_state[p].below_end = s4_state[p].below_end + 1'b1;
+      rank_t rank;
+      logic  rank_nz;
+      logic  beyond_up;
+      logic  beyond_down;
+      logic  pass_up;
+      logic  pass_down;
+      rank = rank_q[4][p];
+      rank_nz = (rank.whole != '0) || (rank.frac != '0);
+      s4_state[p] = s4_base[p];
+      s4_window[p] = cur_window[p];
+      s4_place[p] = s4_update && !cur_placed[p];
+      s4_take[p] = 1'b0;
+
+      // the percentile lies above the window, or below it
+      beyond_up = (s4_base[p].below_end < rank.whole) ||
+          (s4_base[p].below_end == rank.whole && rank.frac != '0);
+      beyond_down = rank_nz && ((s4_base[p].below > rank.whole) ||
+          (s4_base[p].below == rank.whole && rank.frac == '0));
+      pass_up = s4_skip && (item_q[4].word > cur_window[p]);
+      pass_down = s4_skip && (item_q[4].word < cur_window[p]);
+
+      if (s4_place[p]) begin
+        // the stream's only sample, so the window is exact at its word
+        s4_state[p] = '0;
+        s4_state[p].lanes[bin_lane] = CountW'(1);
+        s4_state[p].below_end = CountW'(1);
+        s4_window[p] = bin_word;
+      end else if (s4_update) begin
+        if (bin_word < cur_window[p]) begin
+          s4_state[p].below = s4_base[p].below + 1'b1;
+          s4_state[p].below_end = s4_base[p].below_end + 1'b1;
+        end else if (bin_word == cur_window[p]) begin
+          s4_state[p].lanes[bin_lane] = s4_base[p].lanes[bin_lane] + 1'b1;
+          s4_state[p].below_end = s4_base[p].below_end + 1'b1;
         end
-      end else if (s4_answer[p]) begin
-        // the answer counts exactly the updates ahead of it, as this state does
-        if (item_q[4].word < s4_window[p]) begin
-          s4_state[p].below_end = s4_state[p].below;
-          s4_state[p].below = s4_state[p].below - s4_sum_q;
-        end else begin
-          s4_state[p].below = s4_state[p].below_end;
-          s4_state[p].below_end = s4_state[p].below_end + s4_sum_q;
+      end else if (s4_probe && s4_tag == PctIdxW'(p)) begin
+        // only the next occupied word toward the percentile is taken, the rest of a run is dropped
+        s4_take[p] = cur_placed[p] && ((pass_up && beyond_up) || (pass_down && beyond_down));
+        if (s4_take[p] && pass_down) begin
+          s4_state[p].below_end = s4_base[p].below;
+          s4_state[p].below = shift_down_below;
+        end else if (s4_take[p]) begin
+          s4_state[p].below = s4_base[p].below_end;
+          s4_state[p].below_end = shift_up_end;
         end
-        s4_state[p].lanes = s4_counts_q;
-        s4_window[p] = item_q[4].word;
+        if (s4_take[p]) begin
+          s4_state[p].lanes = s4_counts_q;
+          s4_window[p] = item_q[4].word;
+        end
       end
     end
   end
@@ -401,20 +615,68 @@ module klt_pct_tracker
     if (!rst_ni) begin
       window_fresh_q <= '1;
       window_q <= '0;
+      placed_q <= '0;
+      occupied_q <= '0;
     end else begin
-      if (apply_now_i || (valid_q[4] && item_q[4].kind == ItemSwap)) begin
+      if (restart) begin
         window_fresh_q <= '1;
-      end else if (s4_write) begin
-        window_fresh_q[s4_stream] <= 1'b0;
+        occupied_q <= '0;
+      end else begin
+        if (s4_write) window_fresh_q[s4_stream] <= 1'b0;
+        if (s4_update) occupied_q[s4_stream][item_q[4].bin[BinW-1:LaneW]] <= 1'b1;
       end
-      if (s4_probe) window_q[s4_stream] <= s4_window;
+      if (s4_write) window_q[s4_stream] <= s4_window;
+      for (int p = 0; p < NumPct; p++) begin
+        if (replace[p]) begin
+          for (int s = 0; s < NumStreams; s++) placed_q[s][p] <= 1'b0;
+        end else if (s4_place[p]) begin
+          placed_q[s4_stream][p] <= 1'b1;
+        end
+      end
     end
   end
 
+  // stage 5, whether a taken answer leaves the percentile still beyond the window
+  logic s5_answer_q;
+  logic s5_take_q;
+  logic s5_down_q;
+  logic [IndexW-1:0] s5_stream_q;
+  logic [PctIdxW-1:0] s5_tag_q;
+  count_t s5_below_q;
+  count_t s5_below_end_q;
+  rank_t s5_rank_q;
+  logic s5_stop;
+  logic s5_go;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) s5_answer_q <= 1'b0;
+    else s5_answer_q <= s4_probe;
+  end
+
   always_ff @(posedge clk_i) begin
-    if (s4_write) begin
-      for (int p = 0; p < NumPct; p++) window_state_q[s4_stream][p] <= s4_state[p];
+    int unsigned p;
+    p = 32'(s4_tag) % NumPct;
+    s5_take_q <= s4_take[p];
+    s5_down_q <= (item_q[4].word < cur_window[p]);
+    s5_stream_q <= s4_stream;
+    s5_tag_q <= s4_tag;
+    s5_below_q <= shift_down_below;
+    s5_below_end_q <= shift_up_end;
+    s5_rank_q <= rank_q[4][p];
+  end
+
+  always_comb begin
+    logic still;
+    if (s5_down_q) begin
+      still = (s5_rank_q.whole != '0 || s5_rank_q.frac != '0) &&
+          ((s5_below_q > s5_rank_q.whole) ||
+          (s5_below_q == s5_rank_q.whole && s5_rank_q.frac == '0));
+    end else begin
+      still = (s5_below_end_q < s5_rank_q.whole) ||
+          (s5_below_end_q == s5_rank_q.whole && s5_rank_q.frac != '0);
     end
+    s5_stop = s5_answer_q && (!s5_take_q || !still);
+    s5_go   = s5_answer_q && s5_take_q && still;
   end
 
   // stages 5 to 9: cumulative counts across each window, compared with the rank
@@ -446,13 +708,7 @@ module klt_pct_tracker
 
   // stage 9, markers, probe wishes and alarm records
   klt_bin_t [NumStreams-1:0][NumPct-1:0] marker_q;
-  logic [NumStreams-1:0][NumPct-1:0] wanted_q;
-  logic [NumStreams-1:0][NumPct-1:0] up_q;
-  logic [NumStreams-1:0][NumPct-1:0] queued_q;
-  logic [NumPct-1:0] s9_want;
-  logic [NumPct-1:0] s9_up;
-  logic [NumPct-1:0] s9_current;
-  logic [NumPct-1:0] s9_push;
+  logic [NumPct-1:0] s9_wish;
   logic s9_eval;
   logic s9_swap;
   logic [IndexW-1:0] s9_stream;
@@ -461,110 +717,54 @@ module klt_pct_tracker
   assign s9_swap   = valid_q[9] && item_q[9].kind == ItemSwap;
   assign s9_stream = item_q[9].stream[IndexW-1:0];
 
+  // a wish counts only while its window is still the marker's
   always_comb begin
     for (int p = 0; p < NumPct; p++) begin
-      s9_up[p] = s9_high[p];
-      s9_want[p] = !s9_zero[p] && ((s9_low[p] && s9_window[p] != '0) ||
+      s9_wish[p] = !s9_zero[p] && placed_q[s9_stream][p] &&
+          (s9_window[p] == window_q[s9_stream][p]) &&
+          ((s9_low[p] && s9_window[p] != '0) ||
           (s9_high[p] && s9_window[p] != word_t'(LastWord)));
-      s9_current[p] = !pending_q[s9_stream][p] && (s9_window[p] == window_q[s9_stream][p]);
-      s9_push[p] = s9_eval && s9_current[p] && s9_want[p] && !queued_q[s9_stream][p];
     end
   end
 
-  // probe request queues, one per percentile, each stream at most once
-  logic [NumPct-1:0] req_room;
-  logic [NumPct-1:0] req_pop_valid;
-  logic [NumPct-1:0] req_pop;
-  logic [NumPct-1:0][IndexW-1:0] req_stream;
-  logic [NumPct-1:0] req_issue;
-  logic [PctIdxW-1:0] rr_q;
-  logic [NumPct-1:0] pick;
-  logic probe_load;
-
-  for (genvar p = 0; p < NumPct; p++) begin : g_req
-    klt_fifo #(
-        .Width(IndexW),
-        .Depth(NumStreams)
-    ) u_req_fifo (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .flush_i     (1'b0),
-        .push_valid_i(s9_push[p]),
-        .push_ready_o(req_room[p]),
-        .push_data_i (s9_stream),
-        .pop_valid_o (req_pop_valid[p]),
-        .pop_ready_i (req_pop[p]),
-        .pop_data_o  (req_stream[p]),
-        .count_o     ()
-    );
-
-    assign req_issue[p] = req_pop_valid[p] && wanted_q[req_stream[p]][p] &&
-        !pending_q[req_stream[p]][p];
-  end
-
-  // round robin among the queue heads that still want a probe
-  always_comb begin
-    pick = '0;
-    for (int k = NumPct - 1; k >= 0; k--) begin
-      int unsigned p;
-      p = (int'(rr_q) + k) % NumPct;
-      if (req_issue[p]) pick = NumPct'(1) << p;
-    end
-  end
-
-  assign probe_load = !probe_valid_o || probe_ready_i;
-
-  always_comb begin
-    for (int p = 0; p < NumPct; p++) begin
-      // a head that no longer wants a probe is dropped without waiting
-      req_pop[p] = req_pop_valid[p] && (!req_issue[p] || (pick[p] && probe_load));
-    end
-  end
+  klt_pct_probe #(
+      .NumStreams(NumStreams),
+      .InFlight  (ProbesInFlight)
+  ) u_probe (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .occupied_i     (occupied_q),
+      .wish_valid_i   (s9_eval),
+      .wish_stream_i  (s9_stream),
+      .wish_i         (s9_wish),
+      .wish_up_i      (s9_high),
+      .wish_window_i  (s9_window),
+      .answer_valid_i (s4_probe),
+      .answer_stream_i(s4_stream),
+      .answer_pct_i   (s4_tag),
+      .stop_valid_i   (s5_stop),
+      .stop_stream_i  (s5_stream_q),
+      .stop_pct_i     (s5_tag_q),
+      .stop_up_i      (!s5_down_q),
+      .go_valid_i     (s5_go),
+      .go_stream_i    (s5_stream_q),
+      .go_pct_i       (s5_tag_q),
+      .cancel_i       (replace),
+      .probe_valid_o  (probe_valid_o),
+      .probe_ready_i  (probe_ready_i),
+      .probe_o        (probe_o)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      probe_valid_o <= 1'b0;
-      probe_o <= '0;
-      rr_q <= '0;
-      pending_q <= '0;
-      wanted_q <= '0;
-      up_q <= '0;
-      queued_q <= '0;
-      marker_q <= '0;
+      marker_q  <= '0;
       markers_o <= '0;
     end else begin
-      if (probe_load) probe_valid_o <= 1'b0;
-
-      // answers
-      if (s4_probe) pending_q[s4_stream][item_q[4].tag] <= 1'b0;
-      if (s4_probe) wanted_q[s4_stream][item_q[4].tag] <= 1'b0;
-
-      // wishes from evaluations of the current window
       if (s9_eval) begin
         for (int p = 0; p < NumPct; p++) begin
           if (!s9_zero[p]) marker_q[s9_stream][p] <= {s9_window[p], s9_lane[p]};
-          if (s9_current[p]) begin
-            wanted_q[s9_stream][p] <= s9_want[p];
-            up_q[s9_stream][p] <= s9_up[p];
-          end
-          if (s9_push[p]) queued_q[s9_stream][p] <= 1'b1;
         end
       end
-
-      for (int p = 0; p < NumPct; p++) begin
-        if (req_pop[p]) queued_q[req_stream[p]][p] <= 1'b0;
-        if (pick[p] && probe_load) begin
-          probe_valid_o <= 1'b1;
-          probe_o.stream <= StreamW'(req_stream[p]);
-          probe_o.tag <= PctIdxW'(p);
-          probe_o.word <= up_q[req_stream[p]][p] ? window_q[req_stream[p]][p] + 1'b1 :
-              window_q[req_stream[p]][p] - 1'b1;
-          pending_q[req_stream[p]][p] <= 1'b1;
-          wanted_q[req_stream[p]][p] <= 1'b0;
-          rr_q <= (p == NumPct - 1) ? '0 : PctIdxW'(p + 1);
-        end
-      end
-
       if (s9_swap) begin
         for (int s = 0; s < NumStreams; s++) markers_o[s] <= marker_q[s];
       end
@@ -582,7 +782,13 @@ module klt_pct_tracker
   logic [IndexW-1:0] host_s1_stream;
   logic host_s1_fresh;
   rank_t host_s1_rank;
+  logic [IndexW-1:0] host_s3_stream;
+  word_t host_s3_window;
+  logic [HostFwdDepth:0] host_source_q;
+  logic host_same_prev_q;
+  word_t host_look_window_q;
   logic [IndexW-1:0] host_s4_stream;
+  row_t host_s4_read;
   window_state_t host_s4_state;
   word_t host_s4_window;
   word_t host_s9_window;
@@ -595,20 +801,23 @@ module klt_pct_tracker
 
   assign host_s1_stream = host_lane_stream_q[1][IndexW-1:0];
   assign host_s1_fresh = alarm_fresh_q[host_s1_stream] || (32'(host_lane_stream_q[1]) >= NumStreams);
+  assign host_s3_stream = host_lane_stream_q[3][IndexW-1:0];
   assign host_s4_stream = host_lane_stream_q[4][IndexW-1:0];
   assign host_s9_stream = host_lane_stream_q[9][IndexW-1:0];
 
   // the percentile picks among the mapped entries only
   always_comb begin
     host_s1_rank   = '0;
+    host_s3_window = '0;
     host_s4_state  = '0;
     host_s4_window = '0;
     host_s9_marker = '0;
     for (int p = 0; p < NumPct; p++) begin
       if (host_lane_pct_q[1] == PctIdxW'(p)) host_s1_rank = alarm_state_q[host_s1_stream][p].rank;
+      if (host_lane_pct_q[3] == PctIdxW'(p)) host_s3_window = window_q[host_s3_stream][p];
       if (host_lane_pct_q[4] == PctIdxW'(p)) begin
-        if (!window_fresh_q[host_s4_stream]) host_s4_state = window_state_q[host_s4_stream][p];
-        host_s4_window = window_q[host_s4_stream][p];
+        host_s4_state  = host_s4_read[p];
+        host_s4_window = host_same_prev_q ? prev_window_q[p] : host_look_window_q;
       end
       if (host_lane_pct_q[9] == PctIdxW'(p)) host_s9_marker = marker_q[host_s9_stream][p];
     end
@@ -635,6 +844,53 @@ module klt_pct_tracker
       host_lane_outside_q[k] <= host_lane_outside_q[k-1];
       host_lane_count_q[k] <= host_lane_count_q[k-1];
       host_lane_rank_q[k] <= host_lane_rank_q[k-1];
+    end
+  end
+
+  // the main lane reads the window ram in every cycle at full load, so the host lane reads a
+  // copy of its own. the copy takes each write a cycle late from the forwarding register,
+  // because the stage 4 write data has no time for the extra load.
+  logic [RowW-1:0] host_ram_rdata;
+
+  klt_ram_1r1w #(
+      .Depth(NumStreams),
+      .Width(RowW)
+  ) u_host_window_ram (
+      .clk_i  (clk_i),
+      .we_i   (fwd_valid_q[1]),
+      .waddr_i(fwd_stream_q[1]),
+      .wdata_i(RowW'(fwd_row_q[1])),
+      .re_i   (host_valid_q[ReadStage]),
+      .raddr_i(host_lane_stream_q[ReadStage][IndexW-1:0]),
+      .rdata_o(host_ram_rdata)
+  );
+
+  // stage 3, forwarding matches and the window flops, as in the main lane
+  always_ff @(posedge clk_i) begin
+    logic [HostFwdDepth:1] hit;
+    logic fresh;
+    hit[1] = s4_write && (s4_stream == host_s3_stream);
+    for (int k = 2; k <= HostFwdDepth; k++) begin
+      hit[k] = fwd_valid_q[k-1] && (fwd_stream_q[k-1] == host_s3_stream);
+    end
+    fresh = restart || (window_fresh_q[host_s3_stream] && !hit[1]);
+
+    host_source_q <= '0;
+    if (!fresh) begin
+      host_source_q[0] <= 1'b1;
+      for (int k = HostFwdDepth; k >= 1; k--) begin
+        if (hit[k]) host_source_q <= (HostFwdDepth + 1)'(1) << k;
+      end
+    end
+    host_same_prev_q   <= hit[1];
+    host_look_window_q <= host_s3_window;
+  end
+
+  // stage 4, the stream's row from the copy or a forwarded write
+  always_comb begin
+    host_s4_read = host_source_q[0] ? row_t'(host_ram_rdata) : '0;
+    for (int k = 1; k <= HostFwdDepth; k++) begin
+      if (host_source_q[k]) host_s4_read = host_s4_read | fwd_row_q[k];
     end
   end
 
@@ -764,7 +1020,7 @@ module klt_pct_tracker
   assign cnt_o.alarm_drop = 2'(drops);
 
 `ifndef SYNTHESIS
-  // probe handshake and ownership
+  // probe handshake and answers
   a_probe_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       probe_valid_o && !probe_ready_i |=> probe_valid_o && $stable(
@@ -773,13 +1029,8 @@ module klt_pct_tracker
   a_probe_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       probe_valid_o |-> 32'(probe_o.stream) < NumStreams && 32'(probe_o.tag) < NumPct);
-  a_answer_pending :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      s4_probe |-> pending_q[s4_stream][item_q[4].tag]);
-  a_answer_adjacent :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      s4_probe |-> item_q[4].word == window_q[s4_stream][item_q[4].tag] + 1'b1 ||
-      item_q[4].word == window_q[s4_stream][item_q[4].tag] - 1'b1);
+  a_answer_tag :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s4_probe |-> 32'(s4_tag) < NumPct);
   a_host_one_in_lane :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({host_inject, host_valid_q}));
   a_host_answer_taken :
@@ -790,11 +1041,46 @@ module klt_pct_tracker
       host_conv_o
   ));
 
-  // one record leaves per cycle, and a request queue never overflows
+  // the early reads and the forwarding give what a direct read would
+  row_t [NumStreams-1:0] shadow_rows;
+
+  always_ff @(posedge clk_i) begin
+    if (s4_write) shadow_rows[s4_stream] <= s4_state;
+  end
+
+  a_source_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(source_q));
+  a_window_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_q[4] && item_q[4].kind != ItemSwap && source_q != '0 |->
+      s4_base == shadow_rows[s4_stream]);
+  a_fresh_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_q[4] |-> (source_q == '0) == window_fresh_q[s4_stream]);
+  a_flops_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_q[4] |-> cur_window == window_q[s4_stream] && cur_placed == placed_q[s4_stream] &&
+      cur_occupied == occupied_q[s4_stream]);
+  a_host_source_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(host_source_q));
+  a_host_window_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      host_valid_q[4] && host_source_q != '0 |-> host_s4_read == shadow_rows[host_s4_stream]);
+  a_host_fresh_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      host_valid_q[4] |-> (host_source_q == '0) == window_fresh_q[host_s4_stream]);
+  a_host_flops_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      host_valid_q[4] && 32'(host_lane_pct_q[4]) < NumPct |->
+      host_s4_window == window_q[host_s4_stream][32'(host_lane_pct_q[4])%NumPct]);
+  a_alarm_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_q[1] && !item_q[1].outside |-> look_fresh_q == alarm_fresh_q[s1_stream] &&
+      (look_fresh_q || (look_same_q ? prev_alarm_q : look_alarm_q) == alarm_state_q[s1_stream]));
+
+  // one record leaves per cycle
   a_one_alarm_out :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(rec_pop));
-  a_request_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (s9_push & ~req_room) == '0);
 `endif
 
 endmodule
