@@ -121,7 +121,8 @@ def main():
     comments = comments or ["# deliberate test bugs, each applied by run.py to a copy of the design "
                             "and never to rtl/ itself"]
     rows = body or ["id\tfile\tline\tkind\toperator\told\tnew\ttest"]
-    next_id = len(rows)
+    # ids are never reused, also after rows whose lines are gone have left the table
+    next_id = 1 + max((int(r.split("\t")[0][1:]) for r in rows[1:]), default=0)
     for path, number, kind in picked:
         text = (ROOT / path).read_text().splitlines()[number - 1]
         name, new = operator_for(text)
