@@ -22,3 +22,21 @@ SYNTH_UNIT_CMD = mkdir -p build/synth_$(UNIT) && SYNTH_TOP=$(UNIT) SYNTH_THREADS
 
 # formal: the proof harness testbenches under the second simulator
 FORMAL_TWIN_SIM = $(POPPY) sim --seed $(SEED)
+
+# pnr: each unit of the reduced configuration alone, synthesized for layout with
+# stages and reference kept for the equivalence check, then taken through the
+# stock flow with the router in place of OpenROAD; results in build/layout/UNIT
+LAYOUT_THREADS ?= 4
+PNR_TIMEOUT ?= 5400
+LAYOUT_SYNTH_CMD = mkdir -p build/layout/$(UNIT) && LAYOUT_TOP=$(UNIT) SYNTH_THREADS=$(LAYOUT_THREADS) $(GATESYN) tools/layout_synth.tcl build/layout/$(UNIT)/synth > build/layout/$(UNIT)/synth.log 2>&1
+PNR_CMD = timeout $(PNR_TIMEOUT) $(MAKE) --no-print-directory -f $$FLOW_HOME/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/syn/layout/config.mk \
+  LAYOUT_TOP=$(UNIT) LAYOUT_NETLIST=$(CURDIR)/build/layout/$(UNIT)/synth/net/$(UNIT).v \
+  WORK_HOME=$(CURDIR)/build/layout/$(UNIT)/flow \
+  OPENROAD_EXE=$$(command -v $(LAYPNR)) NUM_CORES=$(LAYOUT_THREADS) \
+  finish > build/layout/$(UNIT)/flow.log 2>&1
+
+# eqcheck: the netlist of one unit of the reduced configuration against its
+# reference, with the macros compared at their pins
+EQCHECK_BUDGET ?= 1800
+EQCHECK_CMD = EQCHECK_THREADS=$(LAYOUT_THREADS) tools/eqcheck_unit.sh build/layout/$(UNIT)/synth $(UNIT) $(EQCHECK_BUDGET)
