@@ -77,3 +77,43 @@ formal:
 # planted faults, each on its own copy of the design against the test named in its row
 mutants:
 	python3 dv/mutants/run.py --rows 4 -j 2
+
+.PHONY: pnr pnr-unit
+
+# units of the reduced configuration, each laid out alone at both corners,
+# largest first so that make -j2 pnr keeps both jobs busy
+LAYOUT_UNITS ?= klt_regs klt_hist_engine klt_export klt_parser klt_pct_tracker \
+  klt_convert klt_flow_table klt_binner klt_merger klt_timebase klt_order_table \
+  klt_feed_store klt_port_fe
+
+# a unit that fails leaves no reports, which the report reader then fails
+pnr:
+	@$(MAKE) --no-print-directory -k $(addprefix pnr-unit-,$(LAYOUT_UNITS)); \
+	status=$$?; \
+	python3 syn/layout/read_reports.py $(addprefix build/layout/,$(LAYOUT_UNITS)) || status=1; \
+	exit $$status
+
+pnr-unit:
+	@test -n "$(UNIT)" || { echo "UNIT is not set"; exit 1; }
+	$(MAKE) --no-print-directory pnr-unit-$(UNIT)
+
+pnr-unit-%: UNIT = $*
+pnr-unit-%:
+	rm -rf build/layout/$(UNIT)
+	$(LAYOUT_SYNTH_CMD)
+	$(PNR_CMD)
+
+.PHONY: eqcheck eqcheck-unit
+
+# every laid-out unit proven equal to its RTL, synthesized first where needed
+eqcheck:
+	@status=0; \
+	for unit in $(LAYOUT_UNITS); do \
+	  $(MAKE) --no-print-directory eqcheck-unit UNIT=$$unit || status=1; \
+	done; \
+	exit $$status
+
+eqcheck-unit:
+	@test -n "$(UNIT)" || { echo "UNIT is not set"; exit 1; }
+	test -f build/layout/$(UNIT)/synth/net/$(UNIT).v || { $(LAYOUT_SYNTH_CMD); }
+	$(EQCHECK_CMD)

@@ -1,0 +1,34 @@
+# LAYOUT_TOP names the unit, or klt_top for the whole block, and LAYOUT_NETLIST
+# its synthesized netlist
+
+LAYOUT_HOME := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(LAYOUT_TOP)
+export DESIGN_NICKNAME = $(LAYOUT_TOP)
+
+export SYNTH_NETLIST_FILES = $(LAYOUT_NETLIST)
+export VERILOG_FILES = $(LAYOUT_NETLIST)
+export SDC_FILE = $(LAYOUT_HOME)/klt_layout.sdc
+
+# register-file macros of the RAM wrappers
+MACRO_NAMES = fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+export ADDITIONAL_LEFS = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# setup at the slow corner, hold at the fast one
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export CORE_UTILIZATION = 45
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY_LB_ADDON = 0.15
+
+export PRE_CTS_TCL = $(LAYOUT_HOME)/time_reset.tcl
+export POST_CTS_TCL = $(LAYOUT_HOME)/repair_hold.tcl
+export POST_FINAL_REPORT_TCL = $(LAYOUT_HOME)/signoff.tcl

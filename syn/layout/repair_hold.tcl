@@ -1,0 +1,6 @@
+# The 60 ps hold uncertainty leaves most short register-to-register paths
+# below zero at the fast corner, more than the default buffer allowance of
+# hold repair covers, so hold is repaired once more here with a larger one.
+repair_timing -hold -hold_margin 5 -max_buffer_percent 80 -verbose
+detailed_placement
+check_placement
