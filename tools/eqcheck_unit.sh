@@ -24,6 +24,11 @@ for group in AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
   libs="$libs'$lib_dir/asap7sc7p5t_$group', "
 done
 
+# macros are boxes, compared at their pins
+for macro in fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46; do
+  libs="$libs'$lib_dir/$macro.lib', "
+done
+
 cat > eqcheck.yaml <<JOB
 input_paths:
   - ['ref/$top.v', 'ref/$top.v.boxes']

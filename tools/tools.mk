@@ -29,7 +29,9 @@ FORMAL_TWIN_SIM = $(POPPY) sim --seed $(SEED)
 LAYOUT_THREADS ?= 4
 PNR_TIMEOUT ?= 5400
 LAYOUT_SYNTH_CMD = mkdir -p build/layout/$(UNIT) && LAYOUT_TOP=$(UNIT) SYNTH_THREADS=$(LAYOUT_THREADS) $(GATESYN) tools/layout_synth.tcl build/layout/$(UNIT)/synth > build/layout/$(UNIT)/synth.log 2>&1
-PNR_CMD = timeout $(PNR_TIMEOUT) $(MAKE) --no-print-directory -f $$FLOW_HOME/Makefile \
+# the stock flow runs serially, since its makefile is not safe under -j or -k,
+# so the flags of this make are not passed down
+PNR_CMD = timeout $(PNR_TIMEOUT) env -u MAKEFLAGS -u MFLAGS make --no-print-directory -f $$FLOW_HOME/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/layout/config.mk \
   LAYOUT_TOP=$(UNIT) LAYOUT_NETLIST=$(CURDIR)/build/layout/$(UNIT)/synth/net/$(UNIT).v \
   WORK_HOME=$(CURDIR)/build/layout/$(UNIT)/flow \
@@ -40,3 +42,18 @@ PNR_CMD = timeout $(PNR_TIMEOUT) $(MAKE) --no-print-directory -f $$FLOW_HOME/Mak
 # reference, with the macros compared at their pins
 EQCHECK_BUDGET ?= 1800
 EQCHECK_CMD = EQCHECK_THREADS=$(LAYOUT_THREADS) tools/eqcheck_unit.sh build/layout/$(UNIT)/synth $(UNIT) $(EQCHECK_BUDGET)
+
+# netsim: the reduced netlist with the kit's cell models and the macro models;
+# a reset check from unknown state, then top-level tests through the C++ harness
+NETSIM_NETLIST = build/layout/klt_top/synth/net/klt_top.v
+NETSIM_CELLS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v))
+NETSIM_MODELS = $(NETSIM_CELLS) -f rtl/common/macros/macros.f $(NETSIM_NETLIST)
+NETSIM_RESET_CMD = $(POPPY) sim -nospecify +define+KLT_REDUCED rtl/pkg/klt_pkg.sv $(NETSIM_MODELS) \
+  dv/netsim/tb_netsim_reset.sv --top tb_netsim_reset --seed $(SEED) > build/netsim/reset.log 2>&1
+NETSIM_BUILD_CMD = $(POPPY) verilate --cc --exe --build -j 2 -Wno-fatal -Wno-lint -Wno-style \
+  --x-assign unique --x-initial unique --Mdir build/netsim/top -o $(CURDIR)/build/netsim/top/sim \
+  -CFLAGS -O1 --top-module klt_top $(NETSIM_MODELS) \
+  dv/top/tb_top.cpp dv/top/harness.cpp dv/top/klt_host.cpp dv/model/klt_model.cpp \
+  -CFLAGS -I$(CURDIR)/dv/model -CFLAGS -I$(CURDIR)/dv/top -CFLAGS -I$(CURDIR)/include \
+  > build/netsim/build.log 2>&1
+NETSIM_RUN = build/netsim/top/sim +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED)
