@@ -117,3 +117,34 @@ eqcheck-unit:
 	@test -n "$(UNIT)" || { echo "UNIT is not set"; exit 1; }
 	test -f build/layout/$(UNIT)/synth/net/$(UNIT).v || { $(LAYOUT_SYNTH_CMD); }
 	$(EQCHECK_CMD)
+
+.PHONY: netsim
+
+# the synthesized netlist of the reduced configuration: reset from unknown
+# state, then the listed top-level tests
+NETSIM_TESTS ?= single_ab feed_orders
+NETSIM_TIMEOUT ?= 3600
+
+netsim:
+	mkdir -p build/netsim
+	test -f $(NETSIM_NETLIST) || { $(MAKE) --no-print-directory UNIT=klt_top layout-synth; }
+	@status=0; \
+	$(NETSIM_RESET_CMD); rc=$$?; \
+	if [ $$rc = 0 ] && grep -q "TEST PASSED" build/netsim/reset.log; then echo "PASS reset from unknown state"; \
+	else echo "FAIL reset from unknown state (build/netsim/reset.log)"; status=1; fi; \
+	$(NETSIM_BUILD_CMD) || { echo "FAIL netlist build (build/netsim/build.log)"; exit 1; }; \
+	for test in $(NETSIM_TESTS); do \
+	  timeout $(NETSIM_TIMEOUT) $(NETSIM_RUN) +test=$$test > build/netsim/$$test.log 2>&1; rc=$$?; \
+	  if [ $$rc = 0 ] && grep -q "TEST PASSED" build/netsim/$$test.log && \
+	     ! grep -qE "%Error|Assertion failed|%Fatal|TEST FAILED" build/netsim/$$test.log; then \
+	    echo "PASS top_$$test"; \
+	  else echo "FAIL top_$$test (build/netsim/$$test.log)"; status=1; fi; \
+	done; \
+	exit $$status
+
+.PHONY: layout-synth
+
+# synthesis of one unit, or of klt_top, at the reduced configuration
+layout-synth:
+	@test -n "$(UNIT)" || { echo "UNIT is not set"; exit 1; }
+	$(LAYOUT_SYNTH_CMD)
