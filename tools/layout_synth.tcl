@@ -44,6 +44,13 @@ set read_args [list -define KLT_REDUCED -define KLT_RAM_MACROS -top $top]
 if {$top ne "klt_top"} {
   lappend read_args -parameter Cfg=klt_pkg::KltCfgReduced
 }
+
+# LAYOUT_BLACKBOX keeps units as boxes, for a proof of the logic between them
+if {[info exists ::env(LAYOUT_BLACKBOX)]} {
+  foreach box $::env(LAYOUT_BLACKBOX) {
+    lappend read_args -blackbox $box
+  }
+}
 read_rtl {*}$read_args $sources
 
 # registers keep their polarity, so the equivalence check pairs them one to one
