@@ -50,6 +50,7 @@ if {[info exists ::env(LAYOUT_BLACKBOX)]} {
   foreach box $::env(LAYOUT_BLACKBOX) {
     lappend read_args -blackbox $box
   }
+  lappend read_args -boxes_by_parameters
 }
 read_rtl {*}$read_args $sources
 
