@@ -3,7 +3,7 @@
 # hold repair covers, so hold is repaired once more here with a larger one.
 # Reaching that allowance is not fatal here, since the final report still
 # fails every hold path that remains.
-if {[catch {repair_timing -hold -hold_margin 5 -max_buffer_percent 200 -verbose} message]} {
+if {[catch {repair_timing -hold -hold_margin 5 -max_buffer_percent 100 -verbose} message]} {
   puts "hold repair stopped: $message"
 }
 detailed_placement
