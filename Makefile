@@ -85,3 +85,74 @@ formal:
 # built by the simulator that MUTANT_SIM names (tools/tools.mk), which builds in seconds
 mutants:
 	python3 dv/mutants/run.py --rows 4 -j 1 --simulator '$(SIM_COMMAND_$(MUTANT_SIM))'
+
+.PHONY: pnr pnr-unit
+
+# units of the reduced configuration, each laid out alone at both corners,
+# largest first so that make -j2 pnr keeps both jobs busy
+LAYOUT_UNITS ?= klt_regs klt_hist_engine klt_export klt_parser klt_pct_tracker \
+  klt_convert klt_flow_table klt_binner klt_merger klt_timebase klt_order_table \
+  klt_feed_store klt_port_fe
+
+# a unit that fails leaves no reports, which the report reader then fails
+pnr:
+	@$(MAKE) --no-print-directory -k $(addprefix pnr-unit-,$(LAYOUT_UNITS)); \
+	status=$$?; \
+	python3 syn/layout/read_reports.py $(addprefix build/layout/,$(LAYOUT_UNITS)) || status=1; \
+	exit $$status
+
+pnr-unit:
+	@test -n "$(UNIT)" || { echo "UNIT is not set"; exit 1; }
+	$(MAKE) --no-print-directory pnr-unit-$(UNIT)
+
+pnr-unit-%: UNIT = $*
+pnr-unit-%:
+	rm -rf build/layout/$(UNIT)
+	$(LAYOUT_SYNTH_CMD)
+	$(PNR_CMD)
+
+.PHONY: eqcheck eqcheck-unit
+
+# every laid-out unit proven equal to its RTL, synthesized first where needed
+eqcheck:
+	@status=0; \
+	for unit in $(LAYOUT_UNITS); do \
+	  $(MAKE) --no-print-directory eqcheck-unit UNIT=$$unit || status=1; \
+	done; \
+	exit $$status
+
+eqcheck-unit:
+	@test -n "$(UNIT)" || { echo "UNIT is not set"; exit 1; }
+	test -f build/layout/$(UNIT)/synth/net/$(UNIT).v || { $(LAYOUT_SYNTH_CMD); }
+	$(EQCHECK_CMD)
+
+.PHONY: netsim
+
+# the synthesized netlist of the reduced configuration: reset from unknown
+# state, then the listed top-level tests
+NETSIM_TESTS ?= single_ab feed_orders
+NETSIM_TIMEOUT ?= 3600
+
+netsim:
+	mkdir -p build/netsim
+	test -f $(NETSIM_NETLIST) || { $(MAKE) --no-print-directory UNIT=klt_top layout-synth; }
+	@status=0; \
+	$(NETSIM_RESET_CMD); rc=$$?; \
+	if [ $$rc = 0 ] && grep -q "TEST PASSED" build/netsim/reset.log; then echo "PASS reset from unknown state"; \
+	else echo "FAIL reset from unknown state (build/netsim/reset.log)"; status=1; fi; \
+	$(NETSIM_BUILD_CMD) || { echo "FAIL netlist build (build/netsim/build.log)"; exit 1; }; \
+	for test in $(NETSIM_TESTS); do \
+	  timeout $(NETSIM_TIMEOUT) $(NETSIM_RUN) +test=$$test > build/netsim/$$test.log 2>&1; rc=$$?; \
+	  if [ $$rc = 0 ] && grep -q "TEST PASSED" build/netsim/$$test.log && \
+	     ! grep -qE "%Error|Assertion failed|%Fatal|TEST FAILED" build/netsim/$$test.log; then \
+	    echo "PASS top_$$test"; \
+	  else echo "FAIL top_$$test (build/netsim/$$test.log)"; status=1; fi; \
+	done; \
+	exit $$status
+
+.PHONY: layout-synth
+
+# synthesis of one unit, or of klt_top, at the reduced configuration
+layout-synth:
+	@test -n "$(UNIT)" || { echo "UNIT is not set"; exit 1; }
+	$(LAYOUT_SYNTH_CMD)
