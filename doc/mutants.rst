@@ -221,6 +221,11 @@ was not run as a whole.
      - data
      - one-to-zero
      - killed by ``klt_pct_tracker_basic``
+   * - m34
+     - tables
+     - data
+     - one-to-zero
+     - killed by ``tables_stamp_wrap``
 
 Of the 30 rows, 26 are killed, two are waived and two survive. The two
 survivors are listed as known issues, and ``make mutants`` reports them

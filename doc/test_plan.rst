@@ -450,6 +450,10 @@ Cover points
      - ``top_tcp_apply``
    * - table lookups one unit below, at and above the age limit
      - ``top_age_limit``
+   * - lookups and arrivals on entries marked by the scrub after their age
+       stamps have wrapped and read young again
+     - ``tables_stamp_wrap``, ``tables_feed_stamp_wrap`` (tables unit
+       testbench)
    * - event FIFO drops under overload
      - ``top_long_overload``
    * - host conversion request, and one while busy

@@ -104,6 +104,8 @@ module tb_klt_tables;
     int unsigned key_lag;
     bit anchor;
     bit placed;
+    bit sweep;
+    bit count_check;
     int place_units;
     int unsigned place_columns;
     int unsigned place_lag;
@@ -216,6 +218,7 @@ module tb_klt_tables;
   // reference model: feed rings and order sets, aged by the event's key
   typedef struct {
     bit valid;
+    bit expired;
     bit seq_only;
     bit [1:0] seen;
     bit line_b;
@@ -226,6 +229,7 @@ module tb_klt_tables;
 
   typedef struct {
     bit valid;
+    bit expired;
     bit acked;
     bit filled;
     bit [21:0] stamp;
@@ -300,7 +304,7 @@ module tb_klt_tables;
     seq32 = ev.seq[31:0];
     slot_index = ev.channel * Depth + int'(seq32 % Depth);
     e = ring.exists(slot_index) ? ring[slot_index] : '{default: 0};
-    live = e.valid && !aged(ev.key[31:10], e.stamp, cfg.feed_age_limit);
+    live = e.valid && !e.expired && !aged(ev.key[31:10], e.stamp, cfg.feed_age_limit);
     same_tag = (e.seq >> IndexW) == (seq32 >> IndexW);
     tag_delta = (e.seq >> IndexW) - (seq32 >> IndexW);
     tag_delta = tag_delta & ((32'd1 << (32 - IndexW)) - 1);
@@ -438,7 +442,7 @@ module tb_klt_tables;
         model_order_t e;
         bit live;
         e = ways.exists(set * Ways + w) ? ways[set*Ways+w] : '{default: 0};
-        live = e.valid && !aged(ev.key[31:10], e.stamp, cfg.order_age_limit);
+        live = e.valid && !e.expired && !aged(ev.key[31:10], e.stamp, cfg.order_age_limit);
         if (live && e.session == ev.session && e.order_id == ev.order_id) hit = w;
         if (e.valid && !live && e.session == ev.session && e.order_id == ev.order_id) dead = w;
         if (!live) free = w;
@@ -550,6 +554,26 @@ module tb_klt_tables;
     expected.delete();
   endfunction
 
+  // A sweep stands for a full scrub walk that starts at this tap time. It marks every entry that
+  // is dead by the scrub's age at the start, so a test must keep its entries clear of the limit
+  // for the length of the walk.
+  function automatic void model_sweep(bit [21:0] tap_units);
+    bit [21:0] base;
+    base = tap_units - 22'(ScrubMargin);
+    foreach (ring[i]) begin
+      if (ring[i].valid && !ring[i].expired && aged(base, ring[i].stamp, cfg.feed_age_limit)) begin
+        ring[i].expired = 1'b1;
+        exp_feed[i/Depth][12]++;
+      end
+    end
+    foreach (ways[i]) begin
+      if (ways[i].valid && !ways[i].expired && aged(base, ways[i].stamp, cfg.order_age_limit)) begin
+        ways[i].expired = 1'b1;
+        exp_order[10]++;
+      end
+    end
+  endfunction
+
   // output comparison
   function automatic void compare_outputs(int step);
     bit seen_meas;
@@ -620,9 +644,12 @@ module tb_klt_tables;
     if (!seen_meas) check(!meas_valid, $sformatf("unexpected measurement at step %0d", step));
   endfunction
 
+  // scrub counts are predicted only while a test models every walk with sweeps
+  bit check_scrub = 0;
+
   function automatic void compare_counters();
     for (int c = 0; c < MaxChannels; c++) begin
-      for (int i = 0; i < 12; i++) begin
+      for (int i = 0; i < (check_scrub ? 13 : 12); i++) begin
         check(got_feed[c][i] == exp_feed[c][i], $sformatf(
               "feed counter %0d of channel %0d: got %0d expected %0d",
               i,
@@ -632,7 +659,7 @@ module tb_klt_tables;
               ));
       end
     end
-    for (int i = 0; i < 10; i++) begin
+    for (int i = 0; i < (check_scrub ? 11 : 10); i++) begin
       check(got_order[i] == exp_order[i], $sformatf(
             "order counter %0d: got %0d expected %0d", i, got_order[i], exp_order[i]));
     end
@@ -728,6 +755,11 @@ module tb_klt_tables;
         if ($signed(placed_tap - tb.tap) < 0) $fatal(1, "placed slot at step %0d goes back", step);
         tb.tap = placed_tap;
         s.key_lag = s.place_lag;
+      end
+      if (s.sweep) model_sweep(tb.tap[31:10]);
+      if (s.count_check) begin
+        compare_counters();
+        check_scrub = 1'b0;
       end
       if (s.reset) begin
         // a reset in mid-traffic abandons everything in flight
@@ -1170,6 +1202,121 @@ module tb_klt_tables;
     push_idle(12);
   endfunction
 
+  // every entry dies, then one full walk marks it
+  function automatic void age_past_limit(bit [21:0] limit, int walk);
+    push_idle(8);
+    push_idle(1, (32'(limit) + ScrubMargin + 2) << 10);
+    slots[$].sweep = 1'b1;
+    push_idle(walk);
+  endfunction
+
+  // Age stamps wrap every 2^22 units. The tap time is moved there a quarter wrap at a time, and
+  // every step is followed by a full walk, so the scrub still reaches any unmarked dead entry
+  // before its age turns negative. The tap time ends 3,000 to 4,000 units short of the wrap.
+  // Scrub counts are checked there, because later jumps can let entries written after the wrap
+  // die wherever the walk happens to be.
+  function automatic void wrap_stamps(int walk);
+    for (int quarter = 0; quarter < 4; quarter++) begin
+      push_idle(1, (quarter < 3) ? 32'h4000_0000 : 32'h4000_0000 - (32'd4096 << 10));
+      slots[$].sweep = 1'b1;
+      push_idle(walk);
+    end
+    push_idle(1);
+    slots[$].count_check = 1'b1;
+  endfunction
+
+  function automatic void case_stamp_wrap();
+    // orders marked by the scrub stay expired once their stamps wrap and read young again
+    logic [63:0] ids[$];
+    int target;
+    logic [63:0] probe;
+    int walk;
+    check_scrub = 1'b1;
+    walk = Sets * Ways + 8;
+    target = model_set(6'd5, 64'ha000, cfg.order_salt);
+    probe = 64'ha000;
+    while (ids.size() < Ways + 1) begin
+      if (model_set(6'd5, probe, cfg.order_salt) == target) ids.push_back(probe);
+      probe++;
+    end
+
+    // fill the set, one entry acked, plus one order elsewhere
+    for (int i = 0; i < Ways; i++) begin
+      push_event(order_event(0, 0, 5, ids[i], 0));
+      if (i == 0) slots[$].anchor = 1'b1;
+    end
+    push_event(reply_event(KindAck, 5, ids[0], 200 << 16));
+    push_event(order_event(0, 0, 6, 64'hb000, 0));
+
+    age_past_limit(cfg.order_age_limit, walk);
+    wrap_stamps(walk);
+
+    // ages read negative here
+    push_event(reply_event(KindAck, 5, ids[1], 300 << 16));
+    place_last(-1000, 0, 2000);
+    push_event(reply_event(KindFill, 5, ids[0], 300 << 16));
+    push_event(reply_event(KindAck, 6, 64'hb000, 300 << 16));
+    push_idle(8);
+
+    // at a third of the limit the marked ways are free, so the set takes new orders
+    push_event(order_event(0, 0, 5, ids[3], 0));
+    place_last(int'(cfg.order_age_limit) / 3, 0, 2000);
+    push_event(reply_event(KindAck, 5, ids[3], 500 << 16));
+    push_event(order_event(0, 0, 5, ids[Ways], 0));
+    push_event(reply_event(KindFill, 5, ids[Ways], 600 << 16));
+    push_event(reply_event(KindAck, 5, ids[2], 600 << 16));
+    push_idle(8);
+
+    // just below the limit
+    push_event(reply_event(KindFill, 5, ids[2], 400 << 16));
+    place_last(int'(cfg.order_age_limit) - 1, 0, 2000);
+    push_event(reply_event(KindAck, 5, ids[0], 400 << 16));
+    push_event(reply_event(KindFill, 6, 64'hb000, 400 << 16));
+    push_idle(12);
+  endfunction
+
+  function automatic void case_feed_stamp_wrap();
+    // feed entries marked by the scrub stay dead once their stamps wrap and read young again
+    longint unsigned base;
+    int walk;
+    check_scrub = 1'b1;
+    walk = 4 * Depth + 8;
+    base = 64'(Depth) * 60 + 17;
+
+    // an a/b pair, a lone a copy, a second entry on the same channel and a seq-only entry
+    push_event(update_event(0, base, 0));
+    slots[$].anchor = 1'b1;
+    push_event(update_event(0, base, 1, 200 << 16));
+    push_event(update_event(1, base, 0));
+    push_event(update_event(2, base, 0));
+    push_event(update_event(3, base, 0, 0, 1));
+    push_event(update_event(0, base + 1, 0));
+
+    age_past_limit(cfg.feed_age_limit, walk);
+    wrap_stamps(walk);
+
+    // ages read negative here
+    push_event(order_event(0, base, 7, 64'hc100, 900 << 16));
+    place_last(-1000, 0, 2000);
+    push_event(update_event(1, base, 1, 100 << 16));
+    push_event(order_event(1, base, 7, 64'hc101, 900 << 16));
+    push_idle(8);
+
+    // at a third of the limit
+    push_event(update_event(2, base, 0, 50 << 16));
+    place_last(int'(cfg.feed_age_limit) / 3, 0, 2000);
+    push_event(update_event(2, base, 1, 80 << 16));
+    push_event(order_event(3, base, 7, 64'hc102, 900 << 16));
+    push_idle(8);
+
+    // just below the limit, with an older tag on a marked entry
+    push_event(update_event(0, base + 1 - 64'(Depth), 1));
+    place_last(int'(cfg.feed_age_limit) - 1, 0, 2000);
+    push_event(order_event(0, base + 1, 7, 64'hc103, 900 << 16));
+    push_event(order_event(0, base + 1 - 64'(Depth), 7, 64'hc104, 900 << 16));
+    push_idle(12);
+  endfunction
+
   // random traffic
   longint unsigned recent_seq[MaxChannels][$];
   logic [63:0] recent_id[$];
@@ -1278,6 +1425,8 @@ module tb_klt_tables;
       "scrub_margin": case_scrub_margin();
       "scrub_hazard": case_scrub_hazard();
       "order_scrub_hazard": case_order_scrub_hazard();
+      "stamp_wrap": case_stamp_wrap();
+      "feed_stamp_wrap": case_feed_stamp_wrap();
       "random": case_random(60000, 0);
       "reset": case_random(20000, 1);
       default: $fatal(1, "unknown test %s", test_name);
