@@ -1,7 +1,7 @@
 Planted faults
 ==============
 
-The unit tests are measured against 30 planted faults (mutants). Each one is a
+The unit tests are measured against 31 planted faults (mutants). Each one is a
 one-line change to the RTL on a line drawn with ``shuf`` from the unit
 sources, half in control logic and half in the datapath, using the first
 operator of a fixed list that applies to the line. These are deliberate test
@@ -25,7 +25,8 @@ Running
 ``make mutants`` runs ``dv/mutants/run.py`` over every row, four rows at a
 time. For each row the script copies ``rtl/``, ``include/`` and ``dv/``, writes
 the new text over the old line (found again by its text if the line has moved)
-and runs the row's test in the copy through ``dv/run_tests.py`` at seed 1. A
+and runs the row's test in the copy through ``dv/run_tests.py`` at seed 1,
+built by the simulator that ``MUTANT_SIM`` names in the tool include. A
 fault is killed when the test fails, including by the testbench's cycle
 watchdog. A build error, a wall-clock time-out, an unknown test name and a
 ``-`` are not kills. The target fails unless every row is killed or waived.
@@ -54,13 +55,11 @@ watchdog. A build error, a wall-clock time-out, an unknown test name and a
 Results
 -------
 
-Every row was run with ``--find`` against the tests of its unit's main build,
-and the survivors also against the unit's other builds (the reduced
-conversion unit, the full-size histogram engine and the deep-event parser). The same tests pass on an unchanged copy. The test column holds the
-first test in ``tests.txt`` order that fails on the fault. The killed rows were
-then run again through the test column alone, as ``make mutants`` runs them,
-with the design as committed, and all 25 were killed again. The target itself
-was not run as a whole.
+Every row was run with ``make mutants`` against the test in its column, each
+fault built on its own copy by the team's simulator, which builds a unit
+testbench in seconds. Rows drawn later were first run with ``--find`` against
+every test of their unit, and the test column holds the first test in
+``tests.txt`` order that fails on the fault.
 
 .. list-table::
    :header-rows: 1
@@ -71,11 +70,6 @@ was not run as a whole.
      - Kind
      - Operator
      - Result
-   * - m01
-     - regs
-     - control
-     - eq-to-ne
-     - killed by ``regs_host``
    * - m02
      - regs
      - control
@@ -146,16 +140,6 @@ was not run as a whole.
      - control
      - minus-to-plus
      - waived, see below
-   * - m16
-     - hist
-     - data
-     - plus-to-minus
-     - killed by ``klt_hist_engine_basic``
-   * - m17
-     - hist
-     - data
-     - zero-to-one
-     - survives, see below
    * - m18
      - flow
      - data
@@ -180,12 +164,7 @@ was not run as a whole.
      - parser
      - data
      - zero-to-one
-     - survives, see below
-   * - m23
-     - hist
-     - data
-     - eq-to-ne
-     - killed by ``klt_hist_engine_basic``
+     - killed by ``parser_fwd_pins``
    * - m24
      - binner
      - data
@@ -201,11 +180,6 @@ was not run as a whole.
      - data
      - or-to-and
      - killed by ``klt_pct_tracker_basic``
-   * - m27
-     - hist
-     - data
-     - eq-to-ne
-     - killed by ``klt_hist_engine_basic``
    * - m28
      - flow
      - data
@@ -221,15 +195,43 @@ was not run as a whole.
      - data
      - one-to-zero
      - killed by ``klt_pct_tracker_basic``
+   * - m31
+     - tracker
+     - control
+     - eq-to-ne
+     - killed by ``klt_pct_tracker_basic``
+   * - m32
+     - regs
+     - control
+     - eq-to-ne
+     - killed by ``regs_basic``
+   * - m33
+     - convert
+     - control
+     - zero-to-one
+     - killed by ``klt_convert_reset``
    * - m34
      - tables
      - data
      - one-to-zero
      - killed by ``tables_stamp_wrap``
+   * - m35
+     - binner
+     - data
+     - plus-to-minus
+     - killed by ``klt_binner_basic``
+   * - m36
+     - parser
+     - data
+     - zero-to-one
+     - killed by ``parser_basic``
 
-Of the 30 rows, 26 are killed, two are waived and two survive. The two
-survivors are listed as known issues, and ``make mutants`` reports them
-without failing until their tests are added.
+Of the 31 rows, 29 are killed and 2 are waived. Rows m01, m16, m17, m23
+and m27 left the table because the statistics RAM and the tagged results
+window removed their lines, and rows m31 to m36 were drawn to replace them.
+Before they left, m17 was killed by ``klt_hist_engine_reset_pulse`` and m22,
+which stays, gained ``parser_fwd_pins``. Row m19 points at the line its text
+moved to.
 
 Waived rows
 -----------
@@ -249,40 +251,9 @@ Waived rows
      - The cast of ``MaxOctave`` (30) widens from 5 to 15 bits. The unsigned
        compare with the 5-bit octave gives the same result for every input.
 
-Neither waiver is backed by a completed equivalence proof of the unit. An eqy
-run on the conversion unit did not finish its partitioning within 15 minutes.
-A Yosys ``equiv_simple`` and ``equiv_induct`` run on m15 proved every matched
-signal except 25 bits of the rotation sum, whose cone does not contain the
-changed line, so ``equiv_status`` still failed. The same run on m04 did not
-finish within 10 minutes. For m15, ``sat -prove`` on the changed compare alone
-shows the old and new expressions equal for every octave.
-
-Surviving rows
---------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 8 92
-
-   * - Id
-     - Test that would kill it
-   * - m17
-     - ``c_upd_q`` in the statistics pipeline leaves reset set, so the first
-       cycles after reset write the middle and upper sum slices of the stream
-       and copy held in the unreset stage registers. Those hold zero whenever reset
-       spans two clock edges, because ``p1_q`` is reset. A test must pulse
-       ``rst_ni`` low between two rising edges while an update is in the
-       statistics pipeline, then add one update of latency L to that stream
-       and read its sum. The sum must be L. With the fault it also holds part of
-       the sum and latency from before the reset.
-   * - m22
-     - A frame that waits for a TCP write-back pins every forwarding entry
-       written back meanwhile. With the fault those pins stay until the frame
-       starts, instead of being released when its own answer (of another rule)
-       arrives. The parser has one more forwarding entry than descriptors. A
-       test should hold one frame answered but not started while frames of
-       nine other TCP rules commit (ten or more TCP rules enabled). The commit
-       of the ninth must not wait and every message must come out. With the
-       fault no entry is free, so the commit is expected to stall behind the
-       pinned frame. This was not run, and the deep-event ``parser_perf``
-       test passes with the fault.
+The equivalence check proved m15 equal: the conversion unit synthesized with
+the fault is identical to the unit without it, and both were proven equal to
+the fault-free RTL (``make eqcheck``'s flow, run on a copy). For m04 the check
+of the conversion unit alone reports ``host_rsp_o`` as different, which is
+what the waiver describes. A proof that includes the register block was not
+completed, so the m04 waiver rests on the argument above.
