@@ -65,7 +65,7 @@ below the producer index is in memory. The ring is full when ``producer - consum
 ring size, and the DMA never writes an entry at or beyond ``consumer + size``.
 The consumer index must lie between ``producer - size`` and ``producer``.
 Base and size may change only while the ring is disabled and has no burst
-outstanding. A new consumer index reaches the full test one cycle after it is
+outstanding, and not in the cycle in which ``enable`` is set. A new consumer index reaches the full test one cycle after it is
 written and the burst lengths two cycles after.
 
 Taking entries

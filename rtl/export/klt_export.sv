@@ -239,13 +239,39 @@ module klt_export
         .count_o     (len_fill[r])
     );
 
+    // The address and the burst limit take base and size through a register of their own.
+    // They change only while the ring is disabled, and a limit is valid only if the ring was
+    // enabled in the cycle it was computed, so no burst uses a stale copy.
+    logic [AxiAddrW-1:0] base_q;
+    logic [AxiAddrW-1:37] base_next_q;
+    logic [31:0] size_q;
+    logic [31:0] mask_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        base_q <= '0;
+        base_next_q <= '0;
+        size_q <= 32'd1;
+        mask_q <= '0;
+      end else begin
+        base_q <= cfg_i.ring[r].base;
+        base_next_q <= cfg_i.ring[r].base[AxiAddrW-1:37] + 1'b1;
+        size_q <= 32'd1 << cfg_i.ring[r].size_log2;
+        mask_q <= (32'd1 << cfg_i.ring[r].size_log2) - 32'd1;
+      end
+    end
+
     // burst limit at the issue index: ring end, 4 KB page, free space, longest burst
     logic [31:0] size;
     logic [31:0] index;
     logic [31:0] to_end;
     logic [31:0] space;
     logic [31:0] used;
-    logic [37:0] low_sum;
+    logic [16:0] low_sum;
+    logic [16:0] mid_plain;
+    logic [16:0] mid_carry;
+    logic [15:0] mid_sum;
+    logic mid_out;
     logic [AxiAddrW-1:0] addr;
     logic [6:0] page_beat;
     logic [7:0] to_page;
@@ -253,18 +279,22 @@ module klt_export
 
     always_comb begin
       size = 32'd1 << cfg_i.ring[r].size_log2;
-      index = issue_q[r] & (size - 32'd1);
-      to_end = size - index;
+      index = issue_q[r] & mask_q;
+      to_end = size_q - index;
       space = space_base_q[r] - issue_q[r];
       used = producer_q[r] - cfg_i.ring[r].consumer;
 
-      // the upper address half only increments, so it is selected by the carry
-      low_sum = {1'b0, cfg_i.ring[r].base[36:0]} + {1'b0, index, 5'b0};
-      addr[36:0] = low_sum[36:0];
-      addr[AxiAddrW-1:37] = low_sum[37] ? cfg_i.ring[r].base[AxiAddrW-1:37] + 1'b1 :
-          cfg_i.ring[r].base[AxiAddrW-1:37];
+      // address bits 36:5 as two carry-select halves, and the upper bits picked by the carry
+      low_sum = {1'b0, base_q[20:5]} + {1'b0, index[15:0]};
+      mid_plain = {1'b0, base_q[36:21]} + {1'b0, index[31:16]};
+      mid_carry = {1'b0, base_q[36:21]} + {1'b0, index[31:16]} + 17'd1;
+      {mid_out, mid_sum} = low_sum[16] ? mid_carry : mid_plain;
+      addr[4:0] = base_q[4:0];
+      addr[20:5] = low_sum[15:0];
+      addr[36:21] = mid_sum;
+      addr[AxiAddrW-1:37] = mid_out ? base_next_q : base_q[AxiAddrW-1:37];
 
-      page_beat = cfg_i.ring[r].base[11:5] + index[6:0];
+      page_beat = base_q[11:5] + index[6:0];
       to_page = 8'(PageBeats) - {1'b0, page_beat};
 
       limit = BurstW'(MaxBurst);
@@ -281,7 +311,8 @@ module klt_export
         space_base_q[r] <= '0;
       end else begin
         // a flush rewinds the issue index, so the limit computed from the old index is dropped
-        limit_valid_q[r] <= !issue[r] && !issued_q[r] && !(flushing_q[r] && len_fill[r] == '0);
+        limit_valid_q[r] <= active_q && enable[r] && !issue[r] && !issued_q[r] &&
+            !(flushing_q[r] && len_fill[r] == '0);
         limit_q[r] <= limit;
         full_q[r] <= (used == size);
         space_base_q[r] <= cfg_i.ring[r].consumer + size;
