@@ -56,11 +56,11 @@ n is 2n modulo 2^32, and it is never stepped or slewed.
 
 The increment in use in cycle m is
 
-E(m) = I(m - 1) + s(m),
+E(m) = I(m - 2) + s(m),
 
-where I(m - 1) is ``cfg_i.incr`` (8.32 ns) in the cycle before, taken as 2.56 ns
-(0x2_8F5C_28F6) for m = 0, and s(m) is the slew offset while a slew is active in
-cycle m and 0 otherwise. When I(m - 1) + s(m) is zero or negative, E(m) is 1
+where I(m - 2) is ``cfg_i.incr`` (8.32 ns) two cycles before, taken as 2.56 ns
+(0x2_8F5C_28F6) for m = 0 and m = 1, and s(m) is the slew offset while a slew is
+active in cycle m and 0 otherwise. When I(m - 2) + s(m) is zero or negative, E(m) is 1
 (2^-32 ns) instead, so the time never stands still or runs back. Each such
 cycle m is counted in ``status_o.incr_clamped`` from cycle m + 1, saturating at
 2^32 - 1. The internal value is A(n) = 0 for n <= 4 and

@@ -307,7 +307,8 @@ void drain(Env &env, u64 limit = 2000000) {
   h.run(200);
 }
 
-// time base settings from the register writes, which act two cycles after their handshake
+// time base settings from the register writes, which act two cycles after their handshake, and
+// an increment one cycle later, because the time base takes it through a register of its own
 void run_model(Env &env) {
   kltm::Model &m = env.model;
   Harness &h = *env.h;
@@ -321,11 +322,11 @@ void run_model(Env &env) {
     switch (write.addr) {
       case KLT_TB_INCR_LO:
         incr = (incr & ~0xFFFFFFFFull) | write.data;
-        m.incr_changes.push_back({effective, incr});
+        m.incr_changes.push_back({effective + 1, incr});
         break;
       case KLT_TB_INCR_HI:
         incr = (incr & 0xFFFFFFFFull) | ((u64)(write.data & KLT_TB_INCR_HI_MASK) << 32);
-        m.incr_changes.push_back({effective, incr});
+        m.incr_changes.push_back({effective + 1, incr});
         break;
       case KLT_TB_INTERVAL_LO:
         length = (length & ~0xFFFFFFFFull) | write.data;

@@ -43,6 +43,7 @@ module klt_timebase
   } sched_state_e;
 
   // effective increment
+  logic [IncrW-1:0] incr_in_q;
   logic [IncrW-1:0] incr_q;
   logic signed [SlewSumW-1:0] slewed_incr_q;
   logic signed [SlewSumW-1:0] armed_incr_q;
@@ -73,6 +74,8 @@ module klt_timebase
   logic slew_pending_q;
   logic signed [31:0] slew_armed_offset_q;
   logic signed [31:0] slew_offset_q;
+  logic [31:0] slew_armed_magnitude_q;
+  logic [31:0] slew_magnitude_q;
   logic [31:0] slew_armed_rest_q;
   logic slew_armed_nonzero_q;
   logic [31:0] slew_left_q;
@@ -81,6 +84,7 @@ module klt_timebase
   logic slew_fire;
   logic [7:0] step_hold_q;
   logic step_in_flight;
+  logic step_in_flight_q;
   logic len_switch;
 
   // increment plus a signed slew offset, with the bits above 31 selected by
@@ -94,16 +98,15 @@ module klt_timebase
     return signed'({low[32] ? high + 1'b1 : high, low[31:0]});
   endfunction
 
-  // increment plus offset is zero or negative when the sum less one is negative; the sum less
-  // one is a carry-save add beside the sum itself, so the clamp select is ready with the sum
-  function automatic logic stalls(logic [IncrW-1:0] incr, logic signed [31:0] offset);
-    logic [SlewSumW-1:0] incr_wide;
-    logic [SlewSumW-1:0] offset_wide;
-    logic [SlewSumW-1:0] less_one;
-    incr_wide = SlewSumW'(incr);
-    offset_wide = unsigned'(SlewSumW'(offset));
-    less_one = ~(incr_wide ^ offset_wide) + ((incr_wide | offset_wide) << 1);
-    return less_one[SlewSumW-1];
+  // The increment plus the offset is zero or negative only for a negative offset whose
+  // magnitude reaches the increment, so the clamp is a compare against the negated offset
+  // beside the sum.
+  function automatic logic stalls(logic [IncrW-1:0] incr, logic signed [31:0] offset,
+                                  logic [31:0] magnitude);
+    logic narrow;
+    narrow = (incr[IncrW-1:32] == '0);
+    if (offset[31]) return narrow && (incr[31:0] <= magnitude);
+    else return narrow && (incr[31:0] == '0) && (offset == '0);
   endfunction
 
   logic signed [SlewSumW-1:0] slewed_next;
@@ -112,10 +115,10 @@ module klt_timebase
   logic slewed_stalls;
   logic armed_stalls;
 
-  assign slewed_next = slewed_sum(cfg_i.incr, slew_offset_q);
-  assign armed_next = slewed_sum(cfg_i.incr, slew_armed_offset_q);
-  assign slewed_stalls = stalls(cfg_i.incr, slew_offset_q);
-  assign armed_stalls = stalls(cfg_i.incr, slew_armed_offset_q);
+  assign slewed_next = slewed_sum(incr_in_q, slew_offset_q);
+  assign armed_next = slewed_sum(incr_in_q, slew_armed_offset_q);
+  assign slewed_stalls = stalls(incr_in_q, slew_offset_q, slew_magnitude_q);
+  assign armed_stalls = stalls(incr_in_q, slew_armed_offset_q, slew_armed_magnitude_q);
 
   assign step_addend = step_go_q ? {step_offset_q, {(AccW - TimeW) {1'b0}}} : '0;
 
@@ -219,11 +222,14 @@ module klt_timebase
   // step and slew scheduling
   assign step_fire = step_pending_q && !cfg_i.step_arm && !len_switch && (step_hold_q == '0) &&
       (coherent_time >= step_at_q);
-  assign step_in_flight = step_go_q || (step_delay_q != '0);
+  // the same as step_go_q or any step_delay_q bit, from a flop of its own to keep the OR off
+  // the lead start
+  assign step_in_flight = step_in_flight_q;
   assign slew_fire = slew_pending_q && !cfg_i.slew_arm && (coherent_time >= slew_at_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      incr_in_q <= IncrReset;
       incr_q <= IncrReset;
       slewed_incr_q <= SlewSumW'(IncrReset);
       armed_incr_q <= SlewSumW'(IncrReset);
@@ -236,10 +242,13 @@ module klt_timebase
       step_offset_q <= '0;
       step_at_q <= '0;
       step_go_q <= 1'b0;
+      step_in_flight_q <= 1'b0;
       step_delay_q <= '0;
       step_hold_q <= '0;
       slew_pending_q <= 1'b0;
       slew_armed_offset_q <= '0;
+      slew_armed_magnitude_q <= '0;
+      slew_magnitude_q <= '0;
       slew_armed_rest_q <= '0;
       slew_armed_nonzero_q <= 1'b0;
       slew_offset_q <= '0;
@@ -247,8 +256,9 @@ module klt_timebase
       slew_at_q <= '0;
       slew_active_q <= 1'b0;
     end else begin
-      incr_q <= (cfg_i.incr == '0) ? IncrW'(1) : cfg_i.incr;
-      incr_clamp_q <= (cfg_i.incr == '0);
+      incr_in_q <= cfg_i.incr;
+      incr_q <= (incr_in_q == '0) ? IncrW'(1) : incr_in_q;
+      incr_clamp_q <= (incr_in_q == '0);
       slewed_incr_q <= slewed_stalls ? SlewSumW'(1) : slewed_next;
       slewed_clamp_q <= slewed_stalls;
       armed_incr_q <= armed_stalls ? SlewSumW'(1) : armed_next;
@@ -264,6 +274,7 @@ module klt_timebase
         step_pending_q <= 1'b0;
       end
       step_go_q <= step_fire;
+      step_in_flight_q <= step_fire || step_go_q || (step_delay_q[StepPublishDelay-2:0] != '0);
       if (cfg_i.step_arm || len_switch) begin
         step_hold_q <= 8'(StepHoldCycles);
       end else if (step_hold_q != '0) begin
@@ -282,8 +293,12 @@ module klt_timebase
       end
 
       // the count is loaded in the first active cycle, to keep it off the compare
+      // a slew fires no earlier than two cycles after its arm, when the magnitude is ready
+      slew_armed_magnitude_q <= 32'(-slew_armed_offset_q);
+
       if (slew_fire) begin
         slew_offset_q <= slew_armed_offset_q;
+        slew_magnitude_q <= slew_armed_magnitude_q;
         slew_active_q <= slew_armed_nonzero_q;
       end else if (slew_active_q && slew_first_q) begin
         slew_left_q <= slew_armed_rest_q;

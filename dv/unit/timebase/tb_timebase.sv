@@ -68,6 +68,7 @@ module tb_timebase;
   acc_t step_hist[HistDepth];
   logic go_hist[HistDepth];
   logic [IncrW-1:0] prev_incr;
+  logic [IncrW-1:0] older_incr;
   logic prev_step_arm;
   logic prev_slew_arm;
   klt_tb_cfg_t prev_cfg;
@@ -131,6 +132,7 @@ module tb_timebase;
       now_hist[i] = '0;
     end
     prev_incr = IncrReset;
+    older_incr = IncrReset;
     prev_step_arm = 1'b0;
     prev_slew_arm = 1'b0;
     prev_len = '0;
@@ -256,8 +258,8 @@ module tb_timebase;
     check(status.slew_pending == slew_pending, "slew pending");
     check(status.slew_active == (cycle <= slew_end), "slew active");
 
-    // increment used in this cycle
-    inc = {56'h0, prev_incr};
+    // increment used in this cycle, from the setting two cycles before
+    inc = {56'h0, older_incr};
     if (cycle <= slew_end) inc = inc + {{64{slew_offset[31]}}, slew_offset};
     if ($signed(inc) <= 0) begin
       inc = 1;
@@ -361,6 +363,7 @@ module tb_timebase;
       hold_until = cycle + StepHold;
     end
     prev_pps = pps;
+    older_incr = prev_incr;
     prev_incr = cfg.incr;
     prev_step_arm = cfg.step_arm;
     prev_slew_arm = cfg.slew_arm;
