@@ -101,8 +101,8 @@ u64 Model::incr_at(i64 k) const {
   return value;
 }
 
-// increment used in cycle m + 1 from I(m): the active slew added, and never below one unit
-u64 Model::slew_incr(i64 m, u64 incr) const {
+// increment for cycle m + 1 from I(m) with the active slew, before and after the clamp to one unit
+i128 Model::slewed(i64 m, u64 incr) const {
   i128 value = incr;
   for (size_t i = 0; i < slews.size(); i++) {
     const Slew &slew = slews[i];
@@ -112,7 +112,33 @@ u64 Model::slew_incr(i64 m, u64 incr) const {
       if (later.fire > slew.fire && (i64)later.fire <= m + 1) replaced = true;
     if (!replaced) value += slew.offset;
   }
+  return value;
+}
+
+u64 Model::slew_incr(i64 m, u64 incr) const {
+  i128 value = slewed(m, incr);
   return value < 1 ? 1 : (u64)value;
+}
+
+u64 Model::incr_clamped(i64 n) const {
+  // E is constant between these cycles
+  std::vector<i64> edges = {0, n};
+  for (const auto &change : incr_changes) edges.push_back(tb_cycle(change.first) + 1);
+  for (const Slew &slew : slews) {
+    if (!slew.fire) continue;
+    edges.push_back((i64)slew.fire);
+    edges.push_back((i64)slew.fire + (i64)slew.cycles);
+  }
+  std::sort(edges.begin(), edges.end());
+  edges.erase(std::unique(edges.begin(), edges.end()), edges.end());
+
+  u64 count = 0;
+  for (size_t i = 0; i + 1 < edges.size(); i++) {
+    i64 first = edges[i], next = edges[i + 1];
+    if (first < 0 || next > n || first >= next) continue;
+    if (slewed(first - 1, incr_at(first - 1)) < 1) count += (u64)(next - first);
+  }
+  return std::min<u64>(count, 0xFFFFFFFFull);
 }
 
 // sum of E(k + 1) for k = -1 .. last, E being I(k) with the slew and the floor of one unit
@@ -194,14 +220,84 @@ void Model::compute_slews() {
   }
 }
 
+// the hold of each step counts from the later of its arm and the last length switch
 void Model::compute_steps() {
   std::sort(steps.begin(), steps.end(), [](const Step &a, const Step &b) { return a.arm_cycle < b.arm_cycle; });
-  for (Step &step : steps) step.fire = 0;
   for (Step &step : steps) {
-    i64 from = tb_cycle(step.arm_cycle) + 2;
-    i64 fire = first_reaching(from, step.at, from + (1ll << 40));
-    step.fire = fire > 0 ? (u64)fire : 0;
+    step.fire = 0;
+    step.hold = 0;
   }
+  for (size_t i = 0; i < steps.size(); i++) {
+    Step &step = steps[i];
+    std::vector<LengthSwitch> known = compute_switches();
+    i64 hold = tb_cycle(step.arm_cycle);
+    i64 fire = -1;
+    for (;;) {
+      fire = first_reaching(hold + StepHold, step.at, hold + StepHold + (1ll << 40));
+      if (fire < 0) break;
+      i64 later = hold;
+      for (const LengthSwitch &change : known)
+        if (change.cycle > hold && change.cycle <= fire) later = std::max(later, change.cycle);
+      if (later == hold) break;
+      hold = later;
+    }
+    if (fire < 0) continue;
+
+    // an arm up to the cycle before the firing one replaces the step
+    if (i + 1 < steps.size() && tb_cycle(steps[i + 1].arm_cycle) <= fire - 1) continue;
+    step.fire = (u64)fire;
+    step.hold = hold;
+  }
+  switches = compute_switches();
+}
+
+// new lengths in force, with the steps fired so far restarting a running lead
+std::vector<LengthSwitch> Model::compute_switches() const {
+  std::map<i64, u64> requested;
+  requested[0] = 1000000;
+  for (const auto &change : interval_changes) requested[std::max<i64>(tb_cycle(change.first), 0)] = change.second;
+
+  struct Start {
+    i64 cycle;
+    bool step;
+    u64 length;
+  };
+  std::vector<Start> starts;
+  u64 previous = 0;
+  for (const auto &entry : requested) {
+    if (entry.second != previous) starts.push_back({entry.first, false, entry.second});
+    previous = entry.second;
+  }
+  for (const Step &step : steps)
+    if (step.fire) starts.push_back({(i64)step.fire, true, 0});
+  std::stable_sort(starts.begin(), starts.end(), [](const Start &a, const Start &b) { return a.cycle < b.cycle; });
+
+  std::vector<LengthSwitch> result;
+  bool running = false;
+  LengthSwitch lead;
+  i64 restart_until = -1;
+  u64 value = 0;
+  for (const Start &start : starts) {
+    if (running && lead.lead + LengthLead < start.cycle) {
+      lead.cycle = lead.lead + LengthLead;
+      result.push_back(lead);
+      running = false;
+    }
+    if (start.step) {
+      restart_until = start.cycle + TimeLag + 1;
+      if (running) lead.lead = restart_until;
+      continue;
+    }
+    value = start.length;
+    running = true;
+    lead.length = value;
+    lead.lead = start.cycle <= restart_until ? restart_until : start.cycle;
+  }
+  if (running) {
+    lead.cycle = lead.lead + LengthLead;
+    result.push_back(lead);
+  }
+  return result;
 }
 
 // a negative age, seen by an event released late, is live
@@ -209,7 +305,7 @@ bool Model::aged(u32 stamp, u64 key, u32 limit) const {
   u32 now = (u32)(key >> 10) & 0x3FFFFF;
   u32 age = (now - stamp) & 0x3FFFFF;
   if (age & 0x200000) return false;
-  return age > limit;
+  return age > std::min<u64>(limit, AgeLimitMax);
 }
 
 unsigned Model::order_set(unsigned session, u64 order_id) const {
@@ -655,90 +751,101 @@ void Model::find_changed_rules() {
 
 // intervals
 
+u64 Model::skipped_by(i64 n) const {
+  u64 count = 0;
+  for (i64 cycle : skipped_cycles) count += cycle <= n;
+  return std::min<u64>(count, 0xFFFFFFFFull);
+}
+
 void Model::compute_boundaries(i64 end) {
   boundary_keys.clear();
   boundary_cycles.clear();
+  skipped_cycles.clear();
   boundaries_skipped = 0;
 
-  // cycles that start a new computation of the next boundary
-  struct Recompute {
+  // length switches and visible steps, in cycle order
+  struct Change {
     i64 cycle;
-    bool step;
-    u64 length;
-    bool early = false;  // a step whose boundary was computed from its arm on
+    const LengthSwitch *length;
+    const Step *step;
   };
-  std::vector<Recompute> recomputes;
-  u64 length = 0;
-  std::vector<std::pair<i64, u64>> lengths = {{0, 1000000}};
-  for (const auto &change : interval_changes) lengths.push_back({std::max<i64>(tb_cycle(change.first), 0), change.second});
-  std::stable_sort(lengths.begin(), lengths.end(), [](auto &a, auto &b) { return a.first < b.first; });
-  for (const auto &entry : lengths) {
-    if (entry.second != length) recomputes.push_back({entry.first, false, entry.second});
-    length = entry.second;
-  }
-  auto length_at = [&](i64 cycle) {
-    u64 value = 0;
-    i64 changed = 0;
-    for (const auto &entry : lengths) {
-      if (entry.first > cycle) break;
-      if (entry.second != value) changed = entry.first;
-      value = entry.second;
-    }
-    return std::make_pair(value, changed);
-  };
-  for (const Step &step : steps) {
-    if (!step.fire) continue;
-    i64 visible = (i64)step.fire + TimeLag + 1;
-    i64 armed = tb_cycle(step.arm_cycle);
-    auto [span, changed] = length_at(visible);
-    auto [span_before, changed_before] = length_at(visible - 1);
-    bool early = span != 0 && visible >= std::max(armed, changed) + 137 && span == span_before &&
-                 changed == changed_before && (i64)step.fire != armed + 2;
-    if (early) {
-      i128 target = (step.at + step.offset) >> 16;
-      i128 first = (target / (i128)span + 1) * (i128)span;
-      i128 whole = now(visible) >> 16;
-      early = first > whole || first + (i128)span > whole;
-    }
-    recomputes.push_back({visible, true, 0, early});
-  }
-  std::stable_sort(recomputes.begin(), recomputes.end(), [](auto &a, auto &b) { return a.cycle < b.cycle; });
-  recomputes.push_back({end, false, ~0ull});
+  std::vector<Change> changes;
+  for (const LengthSwitch &item : switches) changes.push_back({item.cycle, &item, nullptr});
+  for (const Step &step : steps)
+    if (step.fire) changes.push_back({(i64)step.fire + TimeLag + 1, nullptr, &step});
+  std::stable_sort(changes.begin(), changes.end(), [](const Change &a, const Change &b) { return a.cycle < b.cycle; });
 
-  u64 current = 0;
+  auto above = [](i128 whole, u64 length) { return (whole / (i128)length + 1) * (i128)length; };
+
+  u64 length = 0;
   bool have_next = false;
   i128 next = 0;
-  i64 compare_from = 0, allowed_from = 0, last_accepted = 0;
+  i64 compare_from = 0, allowed_from = 0, last_accepted = 0, last_reached = -1;
   bool accepted_any = false;
-  for (const Recompute &event : recomputes) {
-    while (have_next && current) {
-      i64 limit = std::min(event.cycle, end);
+
+  // the schedule in force up to a cycle
+  auto compare_until = [&](i64 limit) {
+    limit = std::min(limit, end);
+    while (have_next && length) {
       i64 from = std::max(compare_from, allowed_from);
       if (from > limit) break;
       i64 reached = first_reaching(from, next << 16, limit);
-      if (reached < 0 || reached > limit || (reached == event.cycle && !event.step)) break;
+      if (reached < 0 || reached > limit) break;
       if (!accepted_any || reached - last_accepted >= (i64)cfg.min_boundary_cycles) {
         boundary_keys.push_back(2 * (u64)reached);
         boundary_cycles.push_back(reached);
         last_accepted = reached;
         accepted_any = true;
       } else {
+        skipped_cycles.push_back(reached);
         boundaries_skipped++;
       }
-      next += current;
-      allowed_from = reached + 3;
+      last_reached = reached;
+      next += length;
+      allowed_from = reached + 4;
     }
-    if (event.length == ~0ull) break;
-    if (!event.step) current = event.length;
-    if (current) {
-      i128 whole = now(event.cycle) >> 16;
-      next = (whole / current + 1) * current;
-      have_next = true;
-      compare_from = event.cycle + (event.early ? 2 : 133);
+  };
+
+  for (const Change &change : changes) {
+    i64 x = change.cycle;
+    if (x > end) break;
+    i128 whole = now(x) >> 16;
+    u64 new_length = change.length ? change.length->length : length;
+    if (!new_length) {
+      // boundaries stop in the switch cycle, and a step without a length changes nothing
+      if (change.length) {
+        compare_until(x - 1);
+        length = 0;
+        have_next = false;
+      }
+      continue;
+    }
+
+    // the first of the two computed ahead that lies above the time, else the serial remainder
+    i128 ahead;
+    if (change.length) {
+      ahead = above(now(change.length->lead) >> 16, new_length);
     } else {
-      have_next = false;
+      const Step &step = *change.step;
+      i128 from = std::max(step.at, now(step.hold));
+      ahead = above((from + step.offset) >> 16, new_length);
     }
+    bool serial = false;
+    i128 value = ahead;
+    if (value <= whole) value += new_length;
+    if (value <= whole) {
+      serial = true;
+      value = above(whole, new_length);
+    }
+
+    compare_until(serial ? x : x + 1);
+    length = new_length;
+    next = value;
+    have_next = true;
+    compare_from = serial ? x + SerialCycles : x + (last_reached == x + 1 ? 3 : 2);
+    allowed_from = 0;
   }
+  compare_until(end);
 }
 
 void Model::start_interval(u32 number, u64 key, i128 time) {

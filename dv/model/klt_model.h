@@ -26,6 +26,10 @@ constexpr int TimeFrac = 16;
 constexpr int QFrac = 24;
 constexpr int Log2Frac = 18;
 constexpr int TimeLag = 4;  // cycles from an increment or step to the time it moves
+constexpr int LengthLead = 134;
+constexpr int StepHold = 135;
+constexpr int SerialCycles = 133;
+constexpr u64 AgeLimitMax = 1u << 20;
 
 enum Kind { KindNone = 0, KindUpdate = 1, KindOrder = 2, KindAck = 3, KindFill = 4, KindSeqOnly = 5, KindToken = 7 };
 
@@ -172,6 +176,14 @@ struct Step {
   i128 at = 0;        // 64.16 ns
   i128 offset = 0;    // signed 64.16 ns
   u64 fire = 0;       // time base cycle in which it fires (computed)
+  i64 hold = 0;       // time base cycle p, the later of the arm and the last length switch (computed)
+};
+
+// a new interval length taking effect
+struct LengthSwitch {
+  i64 cycle = 0;  // s
+  i64 lead = 0;   // c, the last lead start
+  u64 length = 0;
 };
 
 struct Slew {
@@ -333,7 +345,13 @@ class Model {
   std::vector<Alarm> alarms;
   std::vector<u64> boundary_keys;
   std::vector<i64> boundary_cycles;
+  std::vector<i64> skipped_cycles;
+  std::vector<LengthSwitch> switches;
   u64 boundaries_skipped = 0;
+
+  // cycles m < n whose increment was clamped, as status_o.incr_clamped shows in cycle n
+  u64 incr_clamped(i64 n) const;
+  u64 skipped_by(i64 n) const;
   Counters counters;
   std::array<std::vector<i128>, NumPorts> port_ts;
 
@@ -401,7 +419,9 @@ class Model {
 
   void find_changed_rules();
   void compute_steps();
+  std::vector<LengthSwitch> compute_switches() const;
   void compute_slews();
+  i128 slewed(i64 m, u64 incr) const;
   u64 slew_incr(i64 m, u64 incr) const;
   void compute_boundaries(i64 end);
   u64 incr_at(i64 k) const;
