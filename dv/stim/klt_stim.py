@@ -376,6 +376,22 @@ def case_step_boundary(case):
         case.add(1, t + 300, feed_frame("B", update_msg(0, 50 + n)))
 
 
+def case_interval_lead(case):
+    # run from time base zero: A/B pairs every 40 ns across the 60 us boundary
+    for n in range(20):
+        t = 59_600 + n * 40
+        case.add(0, t, feed_frame("A", update_msg(0, 50 + n)))
+        case.add(1, t + 300, feed_frame("B", update_msg(0, 50 + n)))
+
+
+def case_step_late(case):
+    # run from time base zero: A/B pairs every 100 ns while three steps fire
+    for n in range(270):
+        t = 48_000 + n * 100
+        case.add(0, t, feed_frame("A", update_msg(0, 50 + n)))
+        case.add(1, t + 60, feed_frame("B", update_msg(0, 50 + n)))
+
+
 def case_slew_clamp(case):
     # A/B pairs 100 ns apart before, during and after a slew that holds the time
     for n in range(300):

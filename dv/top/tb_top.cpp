@@ -106,6 +106,7 @@ std::vector<RegSpec> register_table() {
       {KLT_TB_STEP_COUNT, 0, 0, "TB_STEP_COUNT"},
       {KLT_TB_INTERVAL_NUM, 0, 0, "TB_INTERVAL_NUM"},
       {KLT_TB_BOUNDARIES_SKIPPED, 0, 0, "TB_BOUNDARIES_SKIPPED"},
+      {KLT_TB_INCR_CLAMPED, 0, 0, "TB_INCR_CLAMPED"},
       {KLT_FEED_AGE_LIMIT, KLT_FEED_AGE_LIMIT_RESET, KLT_AGE_LIMIT_MASK, "FEED_AGE_LIMIT"},
       {KLT_ORDER_AGE_LIMIT, KLT_ORDER_AGE_LIMIT_RESET, KLT_AGE_LIMIT_MASK, "ORDER_AGE_LIMIT"},
       {KLT_ORDER_SALT, 0, 0xFFFFFFFF, "ORDER_SALT"},
@@ -817,29 +818,62 @@ void test_negative_step(Env &env) {
   traffic_test(env, "negative_step", options);
 }
 
+// register samples against the model
+
+struct Poll {
+  kltm::i64 cycle;  // time base cycle sampled
+  u32 value;
+};
+
+void poll_until(Env &env, u32 addr, u64 until, std::vector<Poll> &polls) {
+  Harness &h = *env.h;
+  while (h.cycle < until) {
+    u32 value = h.read32(addr);
+    polls.push_back({env.model.tb_cycle(h.last_ar_cycle + 1), value});
+  }
+}
+
+// accept the model's count of any of the last four cycles, because the depth of the status path is not specified
+void check_polls(Env &env, const std::vector<Poll> &polls, const std::function<u32(kltm::i64)> &expected,
+                 const char *name) {
+  u64 wrong = 0;
+  for (const Poll &poll : polls) {
+    bool seen = false;
+    for (kltm::i64 back = 0; back < 4 && !seen; back++) seen = poll.value == expected(poll.cycle - back);
+    if (!seen && ++wrong <= 5)
+      env.check.note("%s reads %u in cycle %lld, model %u", name, poll.value, (long long)poll.cycle,
+                     expected(poll.cycle));
+  }
+  env.check.check(!polls.empty() && wrong == 0, "%s: %llu of %zu samples differ from the model", name,
+                  (unsigned long long)wrong, polls.size());
+}
+
 // a slew that would make the increment negative: the time advances one unit per cycle
 void test_slew_clamp(Env &env) {
+  constexpr u32 SlewCycles = 30000;
   auto samples = std::make_shared<std::vector<TimeSample>>();
+  auto clamped = std::make_shared<std::vector<Poll>>();
   TrafficOptions options;
   options.tune = [](Env &e) { e.cfg.incr = 0x40000000ull; };
-  options.during = [samples](Env &e) {
+  options.during = [samples, clamped](Env &e) {
     Harness &h = *e.h;
     TimeSample now = read_time(h);
     i128 at = now.time + ((i128)500 << 16);
     h.write32(KLT_TB_SLEW_OFFSET, (u32)-0x66666666);
-    h.write32(KLT_TB_SLEW_CYCLES, 30000);
+    h.write32(KLT_TB_SLEW_CYCLES, SlewCycles);
     for (unsigned w = 0; w < 3; w++)
       h.write32(KLT_TB_SLEW_AT(w), (u32)(at >> (32 * w)) & (w == 2 ? 0xFFFFu : 0xFFFFFFFFu));
     h.write32(KLT_TB_ARM, KLT_TB_ARM_SLEW);
 
-    // time while the slew is active
-    h.run(4000);
+    // time and clamped count while the slew is active
+    poll_until(e, KLT_TB_INCR_CLAMPED, h.cycle + 4000, *clamped);
     for (unsigned n = 0; n < 4; n++) {
       samples->push_back(read_time(h));
       h.run(5000);
     }
+    poll_until(e, KLT_TB_INCR_CLAMPED, h.cycle + 12000, *clamped);
   };
-  options.extra = [samples](Env &e, std::vector<HostRecord> &host) {
+  options.extra = [samples, clamped](Env &e, std::vector<HostRecord> &host) {
     const kltm::Model &m = e.model;
     if (!e.check.check(!m.slews.empty() && m.slews.front().fire, "model has no slew")) return;
     for (size_t n = 1; n < samples->size(); n++) {
@@ -851,6 +885,16 @@ void test_slew_clamp(Env &env) {
     for (const HostRecord &r : host) zero += r.outcome == kltm::OutMeasured && r.latency == 0;
     e.check.check(zero > 0, "no A/B pair measured at zero under the slew");
     std::printf("slew fires in cycle %llu, %u pairs measured at zero\n", (unsigned long long)m.slews.front().fire, zero);
+
+    // every slewed cycle is clamped
+    kltm::i64 fire = (kltm::i64)m.slews.front().fire;
+    u64 model_total = m.incr_clamped(fire + SlewCycles + 10);
+    e.check.check(model_total == SlewCycles && m.incr_clamped(fire) == 0, "model clamps %llu cycles, the slew lasts %u",
+                  (unsigned long long)model_total, SlewCycles);
+    check_polls(e, *clamped, [&m](kltm::i64 n) { return (u32)m.incr_clamped(n); }, "TB_INCR_CLAMPED");
+    u32 total = e.h->read32(KLT_TB_INCR_CLAMPED);
+    u64 expected = m.incr_clamped(m.tb_cycle(e.h->last_ar_cycle + 1));
+    e.check.check(total == expected, "TB_INCR_CLAMPED %u at the end, model %llu", total, (unsigned long long)expected);
   };
   traffic_test(env, "slew_clamp", options);
 }
@@ -892,6 +936,360 @@ void test_step_boundary(Env &env) {
     e.check.check(e.h->read32(KLT_TB_STEP_COUNT) == 1, "step count %u", e.h->read32(KLT_TB_STEP_COUNT));
   };
   traffic_test(env, "step_boundary", options);
+}
+
+// harness cycle in which the time reaches ns at the configured increment
+u64 cycle_at(Env &env, i128 ns) {
+  TimeSample sample = read_time(*env.h);
+  u64 sampled = sample.read_cycle + 1;
+  i128 rate = (i128)(env.cfg.incr >> 16);
+  i128 remaining = (ns << 16) - sample.time;
+  return remaining <= 0 ? sampled : sampled + (u64)((remaining + rate - 1) / rate);
+}
+
+void run_to(Env &env, u64 cycle) {
+  env.check.check(cycle > env.h->cycle, "cycle %llu already passed, the test is at %llu", (unsigned long long)cycle,
+                  (unsigned long long)env.h->cycle);
+  if (cycle > env.h->cycle) env.h->run(cycle - env.h->cycle);
+}
+
+// first time base cycle from which the model's time is at or past ns
+kltm::i64 reaching(const kltm::Model &m, kltm::i64 from, i128 ns) {
+  i128 target = ns << 16;
+  if (m.now(from) >= target) return from;
+  kltm::i64 low = from, high = from + 1;
+  while (m.now(high) < target) {
+    low = high;
+    high = from + 2 * (high - from);
+  }
+  while (high - low > 1) {
+    kltm::i64 mid = low + (high - low) / 2;
+    if (m.now(mid) >= target)
+      high = mid;
+    else
+      low = mid;
+  }
+  return high;
+}
+
+// end time of the first finished interval
+i128 first_snapshot_end(Env &env) {
+  auto beats = read_ring(*env.h, KLT_RING_SNAPSHOTS);
+  if (!env.check.check(!beats.empty(), "no snapshot")) return -1;
+  return (i128)beats.front().field(144, 64);
+}
+
+// first time base cycle with the time at ns, at the reset increment and without steps
+kltm::i64 plain_reaching(Env &env, i128 ns) {
+  kltm::Model plain;
+  plain.cycle0 = env.model.cycle0;
+  return reaching(plain, 0, ns);
+}
+
+// a write whose value the time base sees from cycle c, two cycles after the handshake
+bool write_for_cycle(Env &env, u32 addr, u32 data, kltm::i64 cycle) {
+  Harness &h = *env.h;
+  u64 before = h.cycle;
+  h.write32(KLT_SCRATCH, 0);
+  u64 delay = h.write_log.back().cycle - before;
+  u64 handshake = env.model.cycle0 + (u64)cycle - 2;
+  run_to(env, handshake - delay);
+  h.write32(addr, data);
+  return env.check.check(h.write_log.back().cycle == handshake, "write to 0x%04x in cycle %llu, meant for %llu", addr,
+                         (unsigned long long)h.write_log.back().cycle, (unsigned long long)handshake);
+}
+
+// new lengths: one ahead of its first multiple, one with an old boundary inside its lead, one a cycle too late
+void test_interval_lead(Env &env) {
+  struct Request {
+    i128 multiple_ns;
+    u32 length;
+    kltm::i64 lead;  // cycles from the request to the first cycle at the multiple
+  };
+  static const Request requests[3] = {
+      {60000, 60000, kltm::LengthLead + 20}, {120000, 50000, 60}, {210000, 70000, kltm::LengthLead}};
+  static const i128 watched[] = {60000, 120000, 150000, 200000, 210000, 250000, 280000};
+  auto requested = std::make_shared<std::vector<kltm::i64>>();
+  auto polls = std::make_shared<std::vector<Poll>>();
+  TrafficOptions options;
+  options.absolute = true;
+  options.during = [=](Env &e) {
+    constexpr u64 Window = 250;
+    size_t next = 0;
+    for (i128 ns : watched) {
+      kltm::i64 reached = plain_reaching(e, ns);
+      u64 harness_reached = e.model.cycle0 + (u64)reached;
+      poll_until(e, KLT_TB_BOUNDARIES_SKIPPED, harness_reached - Window, *polls);
+      if (next < 3 && requests[next].multiple_ns == ns) {
+        kltm::i64 cycle = reached - requests[next].lead;
+        poll_until(e, KLT_TB_BOUNDARIES_SKIPPED, e.model.cycle0 + cycle - 20, *polls);
+        write_for_cycle(e, KLT_TB_INTERVAL_LO, requests[next].length, cycle);
+        requested->push_back(cycle);
+        next++;
+      }
+      poll_until(e, KLT_TB_BOUNDARIES_SKIPPED, harness_reached + Window, *polls);
+    }
+  };
+  options.extra = [=](Env &e, std::vector<HostRecord> &host) {
+    const kltm::Model &m = e.model;
+    check_swap(e, host, 1);
+    if (!e.check.check(requested->size() == 3, "%zu of 3 lengths written", requested->size())) return;
+
+    // each length takes effect after the lead
+    for (size_t n = 0; n < 3; n++) {
+      bool found = false;
+      for (const kltm::LengthSwitch &item : m.switches)
+        found = found || (item.cycle == (*requested)[n] + kltm::LengthLead && item.length == requests[n].length);
+      e.check.check(found, "model has no switch to %u ns in cycle %lld", requests[n].length,
+                    (long long)((*requested)[n] + kltm::LengthLead));
+      std::printf("length %u ns requested in cycle %lld, the time reaches %lld ns in cycle %lld\n",
+                  requests[n].length, (long long)(*requested)[n], (long long)requests[n].multiple_ns,
+                  (long long)reaching(m, 0, requests[n].multiple_ns));
+    }
+
+    // on time at 60 us, then skipped by the spacing rule at 120, 150, 200 and 280 us, never at 210 or 250 us
+    if (!e.check.check(!m.boundary_cycles.empty(), "model has no boundary")) return;
+    kltm::i64 first = reaching(m, 0, 60000);
+    e.check.check(m.boundary_cycles.front() == first, "model boundary in cycle %lld, the time reaches 60 us in %lld",
+                  (long long)m.boundary_cycles.front(), (long long)first);
+    const i128 skipped_ns[4] = {120000, 150000, 200000, 280000};
+    e.check.check(m.skipped_cycles.size() >= 4, "model skips %zu boundaries", m.skipped_cycles.size());
+    for (size_t n = 0; n < 4 && n < m.skipped_cycles.size(); n++) {
+      kltm::i64 want = reaching(m, 0, skipped_ns[n]);
+      e.check.check(m.skipped_cycles[n] == want,
+                    "model skips boundary %zu in cycle %lld, the time reaches %lld ns in %lld", n,
+                    (long long)m.skipped_cycles[n], (long long)skipped_ns[n], (long long)want);
+    }
+    i128 end_time = first_snapshot_end(e);
+    e.check.check(end_time == m.now(first), "interval 0 ends at %.3f ns, model %.3f ns", (double)end_time / 65536.0,
+                  (double)m.now(first) / 65536.0);
+    check_polls(e, *polls, [&m](kltm::i64 n) { return (u32)m.skipped_by(n); }, "TB_BOUNDARIES_SKIPPED");
+  };
+  traffic_test(env, "interval_lead", options);
+}
+
+// a length requested in the last cycle that still makes 60 us its first boundary
+void test_interval_edge(Env &env) {
+  auto requested = std::make_shared<kltm::i64>(-1);
+  TrafficOptions options;
+  options.absolute = true;
+  options.during = [=](Env &e) {
+    kltm::i64 cycle = plain_reaching(e, 60000) - kltm::LengthLead - 1;
+    if (write_for_cycle(e, KLT_TB_INTERVAL_LO, 60000, cycle)) *requested = cycle;
+  };
+  options.extra = [=](Env &e, std::vector<HostRecord> &host) {
+    const kltm::Model &m = e.model;
+    check_swap(e, host, 1);
+    if (!e.check.check(*requested >= 0 && !m.boundary_cycles.empty(), "no request or no model boundary")) return;
+
+    // the time reaches 60 us in the cycle after the switch, and the new schedule compares from the one after that
+    kltm::i64 switched = *requested + kltm::LengthLead;
+    kltm::i64 reached = reaching(m, 0, 60000);
+    e.check.check(reached == switched + 1 && m.now(switched) < ((i128)60000 << 16),
+                  "60 us reached in cycle %lld, the switch is in %lld", (long long)reached, (long long)switched);
+    e.check.check(m.boundary_cycles.front() == switched + 2, "model boundary in cycle %lld, expected %lld",
+                  (long long)m.boundary_cycles.front(), (long long)(switched + 2));
+    i128 end_time = first_snapshot_end(e);
+    e.check.check(end_time == m.now(switched + 2), "interval 0 ends at %.3f ns, model %.3f ns",
+                  (double)end_time / 65536.0, (double)m.now(switched + 2) / 65536.0);
+  };
+  traffic_test(env, "interval_lead", options);
+}
+
+// a length so short that the time passes both multiples computed ahead, which leaves the serial computation
+void test_interval_serial(Env &env) {
+  constexpr u32 Length = 100;
+  auto requested = std::make_shared<kltm::i64>(-1);
+  auto polls = std::make_shared<std::vector<Poll>>();
+  TrafficOptions options;
+  options.absolute = true;
+  options.during = [=](Env &e) {
+    kltm::i64 cycle = plain_reaching(e, 50000);
+    if (write_for_cycle(e, KLT_TB_INTERVAL_LO, Length, cycle)) *requested = cycle;
+    poll_until(e, KLT_TB_BOUNDARIES_SKIPPED, e.h->cycle + 2000, *polls);
+    e.h->run(8000);
+    poll_until(e, KLT_TB_BOUNDARIES_SKIPPED, e.h->cycle + 1000, *polls);
+  };
+  options.extra = [=](Env &e, std::vector<HostRecord> &host) {
+    const kltm::Model &m = e.model;
+    check_swap(e, host, 1);
+    if (!e.check.check(*requested >= 0 && !m.boundary_cycles.empty(), "no request or no model boundary")) return;
+
+    kltm::i64 switched = *requested + kltm::LengthLead;
+    i128 ahead = ((m.now(*requested) >> 16) / Length + 1) * Length;
+    e.check.check(ahead + Length <= (m.now(switched) >> 16), "a multiple computed ahead still lies above the time");
+    kltm::i64 expected = switched + kltm::SerialCycles;
+    e.check.check(m.boundary_cycles.front() == expected, "model boundary in cycle %lld, expected %lld",
+                  (long long)m.boundary_cycles.front(), (long long)expected);
+    i128 end_time = first_snapshot_end(e);
+    e.check.check(end_time == m.now(expected), "interval 0 ends at %.3f ns, model %.3f ns", (double)end_time / 65536.0,
+                  (double)m.now(expected) / 65536.0);
+    check_polls(e, *polls, [&m](kltm::i64 n) { return (u32)m.skipped_by(n); }, "TB_BOUNDARIES_SKIPPED");
+    e.check.check(m.skipped_by(polls->empty() ? 0 : polls->back().cycle) > 200, "model skips %llu boundaries",
+                  (unsigned long long)m.skipped_by(polls->empty() ? 0 : polls->back().cycle));
+  };
+  traffic_test(env, "interval_lead", options);
+}
+
+// steps armed inside the hold of their time, with their time reached, and just after a length switch
+void test_step_late(Env &env) {
+  constexpr i128 Multiple = 100000;
+  auto arms = std::make_shared<std::vector<kltm::i64>>();
+  auto ats = std::make_shared<std::vector<i128>>();
+  auto requested = std::make_shared<kltm::i64>(-1);
+  auto status = std::make_shared<std::vector<Poll>>();
+  auto skips = std::make_shared<std::vector<Poll>>();
+  auto times = std::make_shared<std::vector<TimeSample>>();
+  TrafficOptions options;
+  options.absolute = true;
+  options.settle = 40000;
+  options.during = [=](Env &e) {
+    Harness &h = *e.h;
+    auto armed = [&] { arms->push_back(e.model.tb_cycle(h.write_log.back().cycle + 2)); };
+
+    // 250 ns ahead, +2 us
+    run_to(e, cycle_at(e, 50000));
+    times->push_back(read_time(h));
+    ats->push_back(times->back().time + ((i128)250 << 16));
+    arm_step(h, ats->back(), (i128)2000 << 16);
+    armed();
+    poll_until(e, KLT_TB_STATUS, h.cycle + 250, *status);
+    times->push_back(read_time(h));
+
+    // 1 us in the past, +1 us
+    h.run(1500);
+    ats->push_back(read_time(h).time - ((i128)1000 << 16));
+    arm_step(h, ats->back(), (i128)1000 << 16);
+    armed();
+    poll_until(e, KLT_TB_STATUS, h.cycle + 250, *status);
+    times->push_back(read_time(h));
+
+    // 10 us intervals 2.5 us before a multiple, then a step at 1 us to 60 cycles short of 100 us
+    h.run(1500);
+    TimeSample now = read_time(h);
+    i128 multiple = ((now.time >> 16) / 10000 + 2) * 10000;
+    u64 write_at = cycle_at(e, multiple - 2500) - 2;
+    i128 rate = (i128)(e.cfg.incr >> 16);
+    u64 visible = write_at + 2 + kltm::LengthLead + kltm::StepHold + kltm::TimeLag + 1;
+    i128 predicted = now.time + (i128)(visible - (now.read_cycle + 1)) * rate;
+    i128 offset = ((Multiple << 16) - 60 * rate) - predicted;
+    for (unsigned w = 0; w < 3; w++) {
+      h.write32(KLT_TB_STEP_OFFSET(w), (u32)(offset >> (32 * w)) & (w == 2 ? 0xFFFFu : 0xFFFFFFFFu));
+      h.write32(KLT_TB_STEP_AT(w), (u32)(((i128)1000 << 16) >> (32 * w)) & (w == 2 ? 0xFFFFu : 0xFFFFFFFFu));
+    }
+    run_to(e, write_at);
+    h.write32(KLT_TB_INTERVAL_LO, 10000);
+    *requested = e.model.tb_cycle(h.write_log.back().cycle + 2);
+    run_to(e, write_at + 40);
+    h.write32(KLT_TB_ARM, KLT_TB_ARM_STEP);
+    armed();
+    poll_until(e, KLT_TB_STATUS, h.cycle + kltm::LengthLead + kltm::StepHold, *status);
+    poll_until(e, KLT_TB_BOUNDARIES_SKIPPED, h.cycle + 250, *skips);
+    times->push_back(read_time(h));
+  };
+  options.extra = [=](Env &e, std::vector<HostRecord> &) {
+    const kltm::Model &m = e.model;
+    if (!e.check.check(arms->size() == 3 && m.steps.size() == 3 && *requested >= 0, "%zu arms, model %zu steps",
+                       arms->size(), m.steps.size()))
+      return;
+
+    // the first two fire 135 cycles after their arm, the third 135 cycles after the switch
+    kltm::i64 switched = *requested + kltm::LengthLead;
+    const kltm::i64 holds[3] = {(*arms)[0], (*arms)[1], switched};
+    for (size_t n = 0; n < 3; n++) {
+      const kltm::Step &step = m.steps[n];
+      e.check.check((kltm::i64)step.fire == holds[n] + kltm::StepHold && step.hold == holds[n],
+                    "step %zu armed in cycle %lld fires in cycle %llu, expected %lld", n, (long long)(*arms)[n],
+                    (unsigned long long)step.fire, (long long)(holds[n] + kltm::StepHold));
+      std::printf("step %zu armed in cycle %lld, fires in cycle %llu\n", n, (long long)(*arms)[n],
+                  (unsigned long long)step.fire);
+    }
+    e.check.check(m.now((*arms)[0]) < (*ats)[0] && m.now((*arms)[0] + kltm::StepHold) >= (*ats)[0],
+                  "first step's time is not inside its hold");
+    e.check.check(m.now((*arms)[1]) >= (*ats)[1], "second step's time not reached at its arm");
+    e.check.check((*arms)[2] < switched, "third step armed in cycle %lld, not before the switch in %lld",
+                  (long long)(*arms)[2], (long long)switched);
+    for (const TimeSample &sample : *times) {
+      kltm::i64 cycle = m.tb_cycle(sample.read_cycle + 1);
+      e.check.check(sample.time == m.now(cycle), "TB_TIME %.3f ns in cycle %lld, model %.3f ns",
+                    (double)sample.time / 65536.0, (long long)cycle, (double)m.now(cycle) / 65536.0);
+    }
+    check_polls(e, *status, [&m](kltm::i64 n) {
+      u32 pending = 0;
+      for (const kltm::Step &step : m.steps)
+        pending |= n > m.tb_cycle(step.arm_cycle) && n < (kltm::i64)step.fire;
+      return pending;
+    }, "TB_STATUS.STEP_PENDING");
+    e.check.check(e.h->read32(KLT_TB_STEP_COUNT) == 3, "TB_STEP_COUNT %u", e.h->read32(KLT_TB_STEP_COUNT));
+
+    // the step carries the time past the 10 us schedule's boundary, and 100 us comes on time
+    kltm::i64 visible = (kltm::i64)m.steps[2].fire + kltm::TimeLag + 1;
+    if (!e.check.check(!m.boundary_cycles.empty() && !m.skipped_cycles.empty(), "model has no boundary")) return;
+    e.check.check(m.boundary_cycles.front() == visible, "first boundary in cycle %lld, the step is visible in %lld",
+                  (long long)m.boundary_cycles.front(), (long long)visible);
+    kltm::i64 on_time = reaching(m, visible, Multiple);
+    e.check.check(m.skipped_cycles.front() == on_time && on_time < visible + kltm::SerialCycles,
+                  "100 us boundary in cycle %lld, the time reaches it in %lld, the step is visible in %lld",
+                  (long long)m.skipped_cycles.front(), (long long)on_time, (long long)visible);
+    std::printf("third step visible in cycle %lld at %.3f ns, 100 us reached %lld cycles later\n", (long long)visible,
+                (double)m.now(visible) / 65536.0, (long long)(on_time - visible));
+    i128 end_time = first_snapshot_end(e);
+    e.check.check(end_time == m.now(visible), "interval 0 ends at %.3f ns, model %.3f ns", (double)end_time / 65536.0,
+                  (double)m.now(visible) / 65536.0);
+    check_polls(e, *skips, [&m](kltm::i64 n) { return (u32)m.skipped_by(n); }, "TB_BOUNDARIES_SKIPPED");
+  };
+  traffic_test(env, "step_late", options);
+}
+
+// a second live request while the first is outstanding is refused
+void test_live_refused(Env &env) {
+  TrafficOptions options;
+  options.extra = [](Env &e, std::vector<HostRecord> &) {
+    Harness &h = *e.h;
+    const kltm::Interval &interval = e.model.intervals.back();
+    auto count_of = [&](unsigned stream) {
+      auto found = interval.streams.find(stream);
+      return found == interval.streams.end() ? (u64)0 : found->second.stats.count;
+    };
+    e.check.check(count_of(StreamAb) != count_of(StreamBLeads), "streams %u and %u both count %llu", StreamAb,
+                  StreamBLeads, (unsigned long long)count_of(StreamAb));
+    h.write32(KLT_IRQ_ENABLE, KLT_IRQ_LIVE_DONE);
+    h.write32(KLT_IRQ_STATUS, KLT_IRQ_LIVE_DONE);
+
+    h.write32(KLT_LIVE_REQ, StreamAb);
+    h.write32(KLT_LIVE_REQ, StreamBLeads);
+    u32 status = h.read32(KLT_LIVE_STATUS);
+    e.check.check(status == (KLT_LIVE_STATUS_BUSY | KLT_LIVE_STATUS_REFUSED),
+                  "LIVE_STATUS 0x%x after a second request while busy", status);
+    bool done = h.run_until([&] { return (h.read32(KLT_LIVE_STATUS) & KLT_LIVE_STATUS_DONE) != 0; }, 2000);
+    if (!e.check.check(done, "first live request never answered")) return;
+    status = h.read32(KLT_LIVE_STATUS);
+    e.check.check(status == (KLT_LIVE_STATUS_DONE | KLT_LIVE_STATUS_REFUSED), "LIVE_STATUS 0x%x after the answer",
+                  status);
+    u32 count = h.read32(KLT_LIVE_COUNT);
+    e.check.check(count == count_of(StreamAb), "LIVE_COUNT %u, stream %u has %llu", count, StreamAb,
+                  (unsigned long long)count_of(StreamAb));
+
+    // one answer only
+    e.check.check(h.read32(KLT_IRQ_STATUS) & KLT_IRQ_LIVE_DONE, "LIVE_DONE not raised");
+    h.write32(KLT_IRQ_STATUS, KLT_IRQ_LIVE_DONE);
+    h.run(2000);
+    e.check.check(!(h.read32(KLT_IRQ_STATUS) & KLT_IRQ_LIVE_DONE), "a second LIVE_DONE for the refused request");
+    e.check.check(h.read32(KLT_LIVE_STATUS) == status && h.read32(KLT_LIVE_COUNT) == count,
+                  "live registers changed after the answer");
+
+    // the next accepted request clears REFUSED
+    h.write32(KLT_LIVE_REQ, StreamBLeads);
+    status = h.read32(KLT_LIVE_STATUS);
+    e.check.check(status == KLT_LIVE_STATUS_BUSY, "LIVE_STATUS 0x%x after an accepted request", status);
+    done = h.run_until([&] { return (h.read32(KLT_LIVE_STATUS) & KLT_LIVE_STATUS_DONE) != 0; }, 2000);
+    if (!e.check.check(done, "third live request never answered")) return;
+    e.check.check(h.read32(KLT_LIVE_STATUS) == KLT_LIVE_STATUS_DONE, "LIVE_STATUS 0x%x after the third answer",
+                  h.read32(KLT_LIVE_STATUS));
+    e.check.check(h.read32(KLT_LIVE_COUNT) == count_of(StreamBLeads), "LIVE_COUNT %u, stream %u has %llu",
+                  h.read32(KLT_LIVE_COUNT), StreamBLeads, (unsigned long long)count_of(StreamBLeads));
+  };
+  traffic_test(env, "single_ab", options);
 }
 
 void test_order_before_b(Env &env) {
@@ -1027,7 +1425,6 @@ void test_full_load(Env &env) {
 }
 
 // host conversion of a live marker under full load, and a second request while it is busy
-constexpr u32 ConvRefused = 0x4;
 
 void test_conv_load(Env &env) {
   struct Request {
@@ -1052,7 +1449,8 @@ void test_conv_load(Env &env) {
     // a second request while the first is busy is refused and changes nothing else
     h.write32(KLT_CONV_REQ, (2u << KLT_CONV_REQ_PCT_SHIFT) | StreamAb);
     u32 status = h.read32(KLT_CONV_STATUS);
-    e.check.check((status & KLT_CONV_STATUS_BUSY) && (status & ConvRefused) && !(status & KLT_CONV_STATUS_DONE),
+    e.check.check((status & KLT_CONV_STATUS_BUSY) && (status & KLT_CONV_STATUS_REFUSED) &&
+                      !(status & KLT_CONV_STATUS_DONE),
                   "CONV_STATUS 0x%x after a request while busy", status);
     e.check.check((h.read32(KLT_CONV_REQ) & KLT_CONV_REQ_PCT_MASK) >> KLT_CONV_REQ_PCT_SHIFT == 1,
                   "CONV_REQ fields changed by the refused request");
@@ -1074,7 +1472,8 @@ void test_conv_load(Env &env) {
     request->hi = h.read32(KLT_CONV_VALUE_HI);
     request->flags = h.read32(KLT_CONV_FLAGS);
     status = h.read32(KLT_CONV_STATUS);
-    e.check.check((status & KLT_CONV_STATUS_DONE) && !(status & KLT_CONV_STATUS_BUSY) && (status & ConvRefused),
+    e.check.check((status & KLT_CONV_STATUS_DONE) && !(status & KLT_CONV_STATUS_BUSY) &&
+                      (status & KLT_CONV_STATUS_REFUSED),
                   "CONV_STATUS 0x%x after DONE", status);
 
     // no second answer comes
@@ -1679,6 +2078,11 @@ int main(int argc, char **argv) {
       {"negative_step", [&] { test_negative_step(env); }},
       {"step_boundary", [&] { test_step_boundary(env); }},
       {"slew_clamp", [&] { test_slew_clamp(env); }},
+      {"interval_lead", [&] { test_interval_lead(env); }},
+      {"interval_edge", [&] { test_interval_edge(env); }},
+      {"interval_serial", [&] { test_interval_serial(env); }},
+      {"step_late", [&] { test_step_late(env); }},
+      {"live_refused", [&] { test_live_refused(env); }},
       {"order_before_b", [&] { test_order_before_b(env); }},
       {"full_load", [&] { test_full_load(env); }},
       {"conv_load", [&] { test_conv_load(env); }},
