@@ -30,7 +30,8 @@ harness contains these components.
    * - AXI4-Lite master
      - one access at a time, AW and W together, addresses and fields from
        ``klt_regs.h``. Logs the handshake cycle of every write, from which the
-       model takes the time base settings (they act two cycles later).
+       model takes the time base settings. A written value reaches the time
+       base two cycles after its handshake.
    * - Host memory
      - AXI4 write slave with configurable AW and W ready probability, write
        response latency and SLVERR injection on a chosen burst. Checks every
@@ -92,9 +93,13 @@ A TCP rule that changes at an applying boundary keeps its state for frames with
 keys before the boundary key, and frames at or after it start from a new state,
 as the flow table section gives for the outgoing and the new generation. Table
 ages are taken from the event's key, as the tables section gives, with a
-negative age live. A step armed early enough has its boundary compared two
-cycles after it becomes visible, under the conditions of the time base section,
-and every other recomputation waits 133 cycles. The model does not model event
+negative age live. A new interval length takes effect after the lead of the
+time base section, counted from the cycle in which it reaches the time base, and
+a step is held from the later of its arm and the last length switch. The
+schedule computed ahead for either is compared from two cycles after it takes
+effect. The serial computation, with its wait of 133 cycles, is used only when
+the time has passed both multiples computed ahead. Increments clamped to one
+unit are counted as ``TB_INCR_CLAMPED`` counts them. The model does not model event
 drops, so a test that overloads the block checks the accounting of its drops
 instead of a record-by-record comparison.
 
@@ -180,6 +185,11 @@ Tests
      - three PPS pulses: ``TB_PPS_TIME`` is the time of the cycle that
        samples the last rising edge, ``TB_PPS_COUNT`` is 3 and the PPS
        interrupt is raised
+   * - ``top_live_refused``
+     - after one A/B pair, a live request for stream 0 and one for stream 1
+       while the first is busy. The second sets ``REFUSED`` and the answer
+       carries stream 0's count with one ``LIVE_DONE``. The next accepted
+       request clears ``REFUSED`` and answers for stream 1.
    * - ``top_single_ab``
      - one update on line A and its B copy 300 ns later
    * - ``top_feed_mix``
@@ -225,8 +235,40 @@ Tests
        the slew the increment is clamped to one unit of 2^-32 ns, so four
        ``TB_TIME`` samples 5,000 cycles apart move by at most one unit of
        2^-16 ns, pairs during the slew are measured at zero, and every record
-       matches the model. The count of clamped cycles has no register yet and
-       is not checked.
+       matches the model. ``TB_INCR_CLAMPED``, polled under the slew and read
+       after it, follows the model's count, which ends at the 30,000 cycles of
+       the slew.
+   * - ``top_interval_lead``
+     - from reset, with A/B pairs across 60 us. A 60 us length requested 20
+       cycles before the last cycle that allows it gives the first boundary in
+       the first cycle at 60 us. A 50 us length requested 60
+       cycles before 120 us leaves the old boundary at 120 us on time, and one
+       of 70 us requested a single cycle too late for 210 us skips that
+       multiple and takes 280 us. The later boundaries fall within the
+       spacing rule, so ``TB_BOUNDARIES_SKIPPED`` is polled around each
+       multiple and must count at 120, 150, 200 and 280 us, never at 210 or
+       250 us, within three cycles of the model.
+   * - ``top_interval_edge``
+     - a 60 us length requested in the last cycle whose switch comes before
+       the time reaches 60 us. The time reaches 60 us in the cycle after the
+       switch, and the boundary, whose end time is read from the snapshot,
+       comes one cycle later.
+   * - ``top_interval_serial``
+     - a 100 ns length requested as the time reaches 50 us. The time passes
+       both multiples computed ahead during the lead, so the first boundary
+       comes from the serial computation, 133 cycles after the switch, and
+       the later ones are skipped by the spacing rule.
+   * - ``top_step_late``
+     - three steps under A/B pairs every 100 ns: one armed 250 ns before its
+       time, one with its time 1 us in the past, and one with its time in the
+       past armed 40 cycles after a request for 10 us intervals. The first
+       two fire after the hold from their arm, the third after the hold from
+       the length switch. ``TB_STATUS`` shows each step pending until it
+       fires and ``TB_TIME`` samples equal the model. The third step carries
+       the time past the new schedule's first boundary, which comes in the
+       cycle the step becomes visible, to 60 cycles before 100 us, and the
+       100 us boundary follows on time although the step's time lies 99 us
+       back.
    * - ``top_order_before_b``
      - an order cites an update between its A and B copies
    * - ``top_aging``
@@ -474,6 +516,16 @@ Cover points
      - ``top_negative_step``
    * - step shortly before a boundary
      - ``top_step_boundary``
+   * - interval length requested ahead of a multiple, at the last cycle of
+       its lead, one cycle too late, and with an old boundary in the lead
+     - ``top_interval_lead``, ``top_interval_edge``
+   * - serial boundary computation after a lead
+     - ``top_interval_serial``
+   * - step armed inside its hold, with its time reached, and after a length
+       switch
+     - ``top_step_late``
+   * - live request while one is outstanding
+     - ``top_live_refused``
    * - increment clamped under a slew
      - ``top_slew_clamp``
    * - AXI backpressure, long write response, SLVERR
