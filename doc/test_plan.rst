@@ -97,11 +97,11 @@ negative age live. A new interval length takes effect after the lead of the
 time base section, counted from the cycle in which it reaches the time base, and
 a step is held from the later of its arm and the last length switch. The
 schedule computed ahead for either is compared from two cycles after it takes
-effect. The serial computation, with its wait of 133 cycles, is used only when
-the time has passed both multiples computed ahead. Increments clamped to one
-unit are counted as ``TB_INCR_CLAMPED`` counts them. The model does not model event
-drops, so a test that overloads the block checks the accounting of its drops
-instead of a record-by-record comparison.
+effect, and the serial computation is used only when the time has passed both
+multiples computed ahead. The model also counts the cycles whose increment is
+clamped to one unit. It does not model event drops, so a test that overloads
+the block checks the accounting of its drops instead of a record-by-record
+comparison.
 
 Only one constant is taken from the block: the cycle in which the time base
 leaves reset, found from a ``TB_TIME``/``TB_TAP`` read at start-up, because the
@@ -241,10 +241,10 @@ Tests
    * - ``top_interval_lead``
      - from reset, with A/B pairs across 60 us. A 60 us length requested 20
        cycles before the last cycle that allows it gives the first boundary in
-       the first cycle at 60 us. A 50 us length requested 60
-       cycles before 120 us leaves the old boundary at 120 us on time, and one
-       of 70 us requested a single cycle too late for 210 us skips that
-       multiple and takes 280 us. The later boundaries fall within the
+       the first cycle at 60 us. A 50 us length requested 60 cycles before
+       120 us leaves the old boundary at 120 us on time, and one of 70 us
+       requested a single cycle too late for 210 us skips that multiple and
+       takes 280 us. The later boundaries fall within the
        spacing rule, so ``TB_BOUNDARIES_SKIPPED`` is polled around each
        multiple and must count at 120, 150, 200 and 280 us, never at 210 or
        250 us, within three cycles of the model.
