@@ -130,7 +130,7 @@ def main():
     opts = ap.parse_args()
 
     builds, tests = read_lists(opts.area)
-    tests = [t for t in tests if fnmatch.fnmatch(t[0], opts.pattern)]
+    tests = [t for t in tests if any(fnmatch.fnmatch(t[0], p) for p in opts.pattern.split(","))]
     needed = sorted({t[1] for t in tests})
     missing = [b for b in needed if b not in builds]
     known = known_issues()
