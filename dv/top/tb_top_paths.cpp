@@ -140,16 +140,17 @@ void test_host_conv(Env &env) {
                   want.value_ns, want.bin);
     }
 
-    // percentile 3 is ignored
+    // percentile 3 is refused: REFUSED set, nothing else changes
     u32 before = h.read32(KLT_CONV_STATUS);
     h.write32(KLT_IRQ_STATUS, KLT_IRQ_CONV_DONE);
     h.write32(KLT_CONV_REQ, (3u << KLT_CONV_REQ_PCT_SHIFT) | StreamAb);
     u32 after = h.read32(KLT_CONV_STATUS);
     h.run(500);
-    e.check.check(after == before && h.read32(KLT_CONV_STATUS) == before &&
+    u32 expected = before | KLT_CONV_STATUS_REFUSED;
+    e.check.check(after == expected && h.read32(KLT_CONV_STATUS) == expected &&
                       !(h.read32(KLT_IRQ_STATUS) & KLT_IRQ_CONV_DONE),
-                  "request for percentile 3: CONV_STATUS 0x%x then 0x%x, was 0x%x", after, h.read32(KLT_CONV_STATUS),
-                  before);
+                  "request for percentile 3: CONV_STATUS 0x%x then 0x%x, expected 0x%x", after,
+                  h.read32(KLT_CONV_STATUS), expected);
   };
   traffic_test(env, "conv", options);
 }
