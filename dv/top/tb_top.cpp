@@ -1,6 +1,7 @@
 #include <array>
 #include <cmath>
 #include <cstdio>
+#include <cstdlib>
 #include <cstring>
 #include <functional>
 #include <map>
@@ -651,7 +652,9 @@ void compare_alarms(Env &env) {
 
 // numpy percentiles over the exported records against the exact scan
 void numpy_check(Env &env, const std::vector<HostRecord> &host, const std::vector<ScanRow> &rows) {
-  std::string base = "build/test/logs/" + env.test;
+  // the runner names its build folder in KLT_BUILD, one per simulator
+  const char *build = std::getenv("KLT_BUILD");
+  std::string base = std::string(build ? build : "build/test") + "/logs/" + env.test;
   FILE *records = std::fopen((base + ".records.csv").c_str(), "w");
   FILE *scan = std::fopen((base + ".scan.csv").c_str(), "w");
   if (!env.check.check(records && scan, "cannot write the percentile check inputs")) return;
