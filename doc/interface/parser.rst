@@ -339,8 +339,10 @@ port that is not yet committed or rolled back, the key of the oldest committed
 frame whose events have not all reached the FIFO output stage, and the floor.
 The floor is ``tb_i.tap`` of the previous cycle less 2 x ``Cfg.FePipeDepth``
 + 2 columns (98 in the shipped configurations), which covers frames still in
-the front end. The watermark never decreases and is updated two cycles after
-its inputs change. In the first two cycles after reset it is set to the floor.
+the front end. The watermark never decreases and is updated three cycles after
+its inputs change. It passes the key of a committed frame at most three cycles
+after the frame's last event is first visible at ``ev_o``, as the merger
+requires. In the first two cycles after reset it is set to the floor.
 
 Counters
 --------

@@ -56,6 +56,7 @@ module klt_parser_evq
   } transit_t;
 
   logic [AddrW:0] landed_q;
+  logic [AddrW:0] landed_next;
   logic [AddrW:0] commit_end;
   logic commit_events;
   logic transit_push;
@@ -73,7 +74,10 @@ module klt_parser_evq
   assign commit_entry = '{end_ptr: commit_end, key: commit_key_i};
   assign transit_push = (spill_valid_q || commit_events) && transit_room;
   assign transit_in = spill_valid_q ? spill_q : commit_entry;
-  assign transit_pop = transit_o && (landed_q == transit_head.end_ptr);
+  // A frame leaves the list as its last event lands, not a cycle later. The watermark takes
+  // three more registers, and the merger's quiet window allows no more than that.
+  assign landed_next = landed_q + (AddrW + 1)'(read_pipe_q[Latency-1]);
+  assign transit_pop = transit_o && (landed_next == transit_head.end_ptr);
   assign transit_key_o = transit_head.key;
 
   klt_fifo #(
@@ -120,7 +124,7 @@ module klt_parser_evq
       if (rollback_i) wr_spec_q <= wr_commit_q;
       else if (write) wr_spec_q <= wr_spec_q + 1'b1;
       if (commit_i) wr_commit_q <= commit_end;
-      if (read_pipe_q[Latency-1]) landed_q <= landed_q + 1'b1;
+      landed_q <= landed_next;
       if (read) rd_q <= rd_q + 1'b1;
       read_pipe_q[0] <= read;
       for (int unsigned i = 1; i < Latency; i++) read_pipe_q[i] <= read_pipe_q[i-1];

@@ -106,6 +106,7 @@ module tb_merger_evq;
   logic wm_frames_valid_q[NumPorts];
   klt_key_t wm_leaving_q[NumPorts];
   logic wm_leaving_valid_q[NumPorts];
+  klt_key_t wm_candidate_q[NumPorts];
   klt_key_t wm_q[NumPorts];
 
   // accounting
@@ -160,8 +161,9 @@ module tb_merger_evq;
       candidate = wm_floor_q[p];
       if (wm_frames_valid_q[p] && key_lt(wm_frames_q[p], candidate)) candidate = wm_frames_q[p];
       if (wm_leaving_valid_q[p] && key_lt(wm_leaving_q[p], candidate)) candidate = wm_leaving_q[p];
+      wm_candidate_q[p] <= candidate;
       if (!rst_n) wm_q[p] <= tb_out.tap - WmBack;
-      else if (key_lt(wm_q[p], candidate)) wm_q[p] <= candidate;
+      else if (key_lt(wm_q[p], wm_candidate_q[p])) wm_q[p] <= wm_candidate_q[p];
     end
   end
 

@@ -1164,6 +1164,39 @@ module tb_parser;
     end
   end
 
+  // the watermark passes a frame's key at most three cycles after its last event is first shown,
+  // unless the front end's floor of that cycle still holds it back
+  localparam klt_key_t WmBack = KeyW'(2 * Cfg.FePipeDepth + 2);
+
+  typedef struct {
+    klt_key_t key;
+    klt_key_t floor_key;
+    longint unsigned due;
+  } wm_due_t;
+
+  wm_due_t wm_due[$];
+  bit head_shown = 0;
+
+  always @(negedge clk) begin
+    if (!rst_n || !dut.watermark_init_q) begin
+      wm_due.delete();
+      head_shown = 0;
+    end else begin
+      while (wm_due.size() > 0 && wm_due[0].due <= cycle) begin
+        model.check(
+            $signed(watermark - wm_due[0].key) > 0 || $signed(watermark - wm_due[0].floor_key) >= 0,
+            $sformatf("watermark %0h has not passed key %0h three cycles after its last event showed",
+                      watermark, wm_due[0].key));
+        void'(wm_due.pop_front());
+      end
+      if (ev_valid && !head_shown && model.exp_events.size() > 0) begin
+        if (model.exp_events.size() == 1 || model.exp_events[1].frame != model.exp_events[0].frame)
+          wm_due.push_back('{key: ev.key, floor_key: tb.tap - WmBack, due: cycle + 3});
+      end
+      head_shown = ev_valid && !ev_ready;
+    end
+  end
+
   // watermark never decreases and never passes an uncommitted frame
   klt_key_t wm_prev;
   bit wm_prev_valid = 0;
