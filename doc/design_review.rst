@@ -122,7 +122,9 @@ added the findings SR-1 to SR-6.
      - The skew is 1,024 cycles, which covers a long frame's wait for its own
        commit. A port is left out only after four cycles without an event,
        and the event queue tracks a quarter of its depth in committed frames
-       plus one shared spare entry. The merger section states the long-frame
+       plus one shared spare entry. The parser holds sixteen frames in
+       flight, enough for the short frames behind a long one on its own
+       port. The merger section states the long-frame
        load that is absorbed without loss and where overload drops are
        counted.
      - top_long_frame, top_long_frame2, top_long_frame8, top_long_overload, top_long_overload2, merger_evq_envelope, merger_evq_overload_one, merger_evq_overload_two, merger_evq_overload_all

@@ -274,7 +274,7 @@ Surviving rows
      - A frame that waits for a TCP write-back pins every forwarding entry
        written back meanwhile. With the fault those pins stay until the frame
        starts, instead of being released when its own answer (of another rule)
-       arrives. The parser has one more forwarding entry than descriptors. A
+       arrives. The parser has nine forwarding entries. A
        test should hold one frame answered but not started while frames of
        nine other TCP rules commit (ten or more TCP rules enabled). The commit
        of the ninth must not wait and every message must come out. With the

@@ -177,8 +177,22 @@ The event-queue testbench, whose parser model commits such a frame about 270
 cycles after its key, measures its last release 517 cycles after the key
 (``make test``, test ``merger_evq_envelope``).
 
+The port of the long frame can carry the same short frames before and after
+it. The frames that follow it reach the parser from about 200 cycles after its
+key, one every 10.5 cycles, and wait for its commit, because a port's frames
+commit in order. Each of them holds a frame descriptor of the parser, so the
+port needs 1 + (t_c - 200) / 10.5, about 10 descriptors. Their events add about
+32 to the backlog at H, and the drain rate falls to 255/256 - 8/10.5 = 0.23
+event per cycle, so R grows to about 2,200 cycles.
+
+A second long frame does not need an empty backlog at its key. Until it
+commits, no event with a later key can be released, so the merger spends that
+time on the older backlog. The next long frame on any port can therefore start
+R - t_c after the key of the previous one, about 1,320 cycles after it with the
+other seven ports loaded and about 1,900 cycles after it with all eight loaded.
+
 The block therefore takes one such frame on one port, and another one on any
-port once R has passed, with nothing lost, no late event and no skew
+port once R - t_c has passed, with nothing lost, no late event and no skew
 exclusion. The queues are sized for it:
 
 .. list-table::
@@ -196,6 +210,10 @@ exclusion. The queues are sized for it:
    * - frames in transit per port (``EventFifoDepth`` / 4)
      - 45
      - 64
+     - 16
+   * - frames in flight per port (parser descriptors)
+     - about 10 on the long port
+     - 16
      - 16
    * - skew (``Cfg.MergerSkewCycles``)
      - t_c, about 280 cycles, without a held event
@@ -234,7 +252,7 @@ input. They are handled as follows:
   FIFO drops counter (index 128 + 16 n + 8). Events of one port that are kept
   leave in their order.
 - A frame whose words do not all fit the payload buffer, or that arrives
-  while eight frames of the port are in flight, yields no events and counts
+  while sixteen frames of the port are in flight, yields no events and counts
   one in the same FIFO drops counter.
 
 For each port n and frames with a good CRC, the messages of a run are
@@ -300,7 +318,7 @@ has left.
 
 A second testbench puts the merger behind eight of the parser's event queues
 at full size. Its parser model accepts frames into a 4,096-byte payload buffer
-with eight descriptors, writes one message per cycle from 20 cycles after the
+with sixteen descriptors, writes one message per cycle from 20 cycles after the
 frame's start, commits 14 cycles after the frame's end at the earliest and
 forms the watermark as the parser does. It checks the per-port order and
 content of every release, the key order, and that every message sent is

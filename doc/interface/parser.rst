@@ -59,7 +59,7 @@ Ports
      - out
      - counter increments, one cycle each
 
-The front end never waits for the parser. A frame that arrives while eight
+The front end never waits for the parser. A frame that arrives while sixteen
 frames of the port are in flight, or whose words no longer fit the payload
 buffer (``Cfg.PayloadBufDepth`` words of 8 bytes, counting every word of
 every frame from its first word until it is committed), yields no events and

@@ -7,10 +7,14 @@ package klt_parser_pkg;
   localparam int unsigned FrameWordW = OffW - 3;
   localparam int unsigned FcsBytes = 4;
 
-  // frames in flight per port, and forwarding entries (one more than frames)
-  localparam int unsigned NumDesc = 8;
-  localparam int unsigned DescW = 3;
-  localparam int unsigned NumFwd = NumDesc + 1;
+  // frames in flight per port, enough for the short frames that arrive while a 1,522-byte frame
+  // of six-byte messages is still being extracted
+  localparam int unsigned NumDesc = 16;
+  localparam int unsigned DescW = 4;
+
+  // Forwarding entries are pinned only by frames with a lookup in flight, at most four, so nine
+  // entries stay enough as the descriptors grow.
+  localparam int unsigned NumFwd = 9;
   localparam int unsigned FwdW = 4;
 
   // cycles after an accepted write-back during which new lookups may miss it

@@ -5,7 +5,7 @@ module tb_merger_evq;
   localparam int unsigned NumPorts = Cfg.NumPorts;
   localparam int unsigned WmBack = 2 * Cfg.FePipeDepth + 2;
   localparam int unsigned BufBytes = 8 * Cfg.PayloadBufDepth;
-  localparam int unsigned MaxFrames = 8;
+  localparam int unsigned MaxFrames = 16;
 
   // frame shapes: one 6-byte-message frame of the maximum size, and a 64-byte one-message frame
   localparam int unsigned LongBytes = 1522;
@@ -198,7 +198,7 @@ module tb_merger_evq;
     prev_port  = port;
   endtask
 
-  // frame arrivals: the payload buffer and the eight descriptors limit what a port accepts
+  // frame arrivals: the payload buffer and the descriptors limit what a port accepts
   task automatic arrive(input int p);
     frame_t f;
     logic   start;

@@ -434,6 +434,18 @@ task automatic test_fwd_pins();
   run_frames();
 endtask
 
+// a 1,518-byte segment of six-byte messages, then one-message frames back to back at line rate;
+// every frame that arrives while the segment is extracted must find a descriptor
+task automatic test_long_burst();
+  int r = RuleSmall;
+  ev_ready_pct = 100;
+  model.tcp_open(r, 32'h20, 40);
+  model.append(model.tcp_stream[r], model.small_msgs(243));
+  model.tcp_seg(r, 0, 1458, 1, 2);
+  for (int i = 0; i < 24; i++) model.udp_frame(RuleFeedA, model.feed_payload(1, 16, 16), 1, 2 + i % 2);
+  run_frames();
+endtask
+
 task automatic run_test(string name);
   case (name)
     "basic": test_basic();
@@ -447,6 +459,7 @@ task automatic run_test(string name);
     "perf": test_perf();
     "short_frame": test_short_frame();
     "fwd_pins": test_fwd_pins();
+    "long_burst": test_long_burst();
     default: begin
       model.check(0, {"unknown test ", name});
     end
