@@ -389,7 +389,8 @@ Long frames
 
 The long-frame tests follow the envelope of the merger section. One
 1,522-byte frame of six-byte messages is taken at a time on any port, and the
-next one once 1,600 cycles have passed since the key of the previous one.
+next one once 1,320 cycles (seven other ports at full load) or 1,900 cycles
+(every port at full load) have passed since the key of the previous one.
 Inside the envelope (``top_long_frame``, ``top_long_frame2`` and
 ``top_long_frame8``) every record, counter and snapshot must match the model,
 with no late event, no skew exclusion and no drop.
