@@ -59,7 +59,7 @@ Ports
      - out
      - counter increments, one cycle each
 
-The front end never waits for the parser. A frame that arrives while eight
+The front end never waits for the parser. A frame that arrives while sixteen
 frames of the port are in flight, or whose words no longer fit the payload
 buffer (``Cfg.PayloadBufDepth`` words of 8 bytes, counting every word of
 every frame from its first word until it is committed), yields no events and
@@ -339,8 +339,10 @@ port that is not yet committed or rolled back, the key of the oldest committed
 frame whose events have not all reached the FIFO output stage, and the floor.
 The floor is ``tb_i.tap`` of the previous cycle less 2 x ``Cfg.FePipeDepth``
 + 2 columns (98 in the shipped configurations), which covers frames still in
-the front end. The watermark never decreases and is updated two cycles after
-its inputs change. In the first two cycles after reset it is set to the floor.
+the front end. The watermark never decreases and is updated three cycles after
+its inputs change. It passes the key of a committed frame at most three cycles
+after the frame's last event is first visible at ``ev_o``, as the merger
+requires. In the first two cycles after reset it is set to the floor.
 
 Counters
 --------

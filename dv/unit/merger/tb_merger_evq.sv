@@ -5,7 +5,7 @@ module tb_merger_evq;
   localparam int unsigned NumPorts = Cfg.NumPorts;
   localparam int unsigned WmBack = 2 * Cfg.FePipeDepth + 2;
   localparam int unsigned BufBytes = 8 * Cfg.PayloadBufDepth;
-  localparam int unsigned MaxFrames = 8;
+  localparam int unsigned MaxFrames = 16;
 
   // frame shapes: one 6-byte-message frame of the maximum size, and a 64-byte one-message frame
   localparam int unsigned LongBytes = 1522;
@@ -106,6 +106,7 @@ module tb_merger_evq;
   logic wm_frames_valid_q[NumPorts];
   klt_key_t wm_leaving_q[NumPorts];
   logic wm_leaving_valid_q[NumPorts];
+  klt_key_t wm_candidate_q[NumPorts];
   klt_key_t wm_q[NumPorts];
 
   // accounting
@@ -160,8 +161,9 @@ module tb_merger_evq;
       candidate = wm_floor_q[p];
       if (wm_frames_valid_q[p] && key_lt(wm_frames_q[p], candidate)) candidate = wm_frames_q[p];
       if (wm_leaving_valid_q[p] && key_lt(wm_leaving_q[p], candidate)) candidate = wm_leaving_q[p];
+      wm_candidate_q[p] <= candidate;
       if (!rst_n) wm_q[p] <= tb_out.tap - WmBack;
-      else if (key_lt(wm_q[p], candidate)) wm_q[p] <= candidate;
+      else if (key_lt(wm_q[p], wm_candidate_q[p])) wm_q[p] <= wm_candidate_q[p];
     end
   end
 
@@ -196,7 +198,7 @@ module tb_merger_evq;
     prev_port  = port;
   endtask
 
-  // frame arrivals: the payload buffer and the eight descriptors limit what a port accepts
+  // frame arrivals: the payload buffer and the descriptors limit what a port accepts
   task automatic arrive(input int p);
     frame_t f;
     logic   start;
