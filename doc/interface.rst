@@ -173,6 +173,38 @@ tap time after the last accepted one is ignored and counted, and that interval
 runs to the next multiple. This keeps a time-base step from swapping histogram
 copies before the previous exact scan has cleared one.
 
+Latency
+-------
+
+Under full load (eight ports of back-to-back 64-byte frames of one message
+each) every measurement reaches its histogram update and alarm decision at
+most 96 cycles after the last byte of the message that closes it. The stages
+are budgeted as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - From the last byte of the closing message
+     - Cycles
+   * - front end, CRC verdict, parser commit, flow-table lookup (answered
+       seven cycles after its request) and the TCP same-rule wait
+     - 24
+   * - merger, including the watermark wait (watermarks follow a commit by
+       three cycles) and the release queue
+     - 17
+   * - feed store and order table, with two-cycle RAM reads
+     - 14
+   * - binner
+     - 24
+   * - histogram update, tracker and alarm decision
+     - 12
+   * - total
+     - 91
+
+``make test`` (top_full_load) follows every measurement of a full-load run by
+its message index and measured 80 to 91 cycles over 6,000 measurements.
+
 Reset
 -----
 
