@@ -7,8 +7,12 @@ listed in ``dv/known_issues.txt``, so ``make test`` runs and reports them
 without failing the suite. Planted faults named ``mutant-<id>`` there are
 reported by ``make mutants`` without failing it.
 
-Failing tests and surviving planted faults
-------------------------------------------
+Failing tests
+-------------
+
+No test of ``make test`` fails under Verilator. Under the team's simulator
+(``make test SIM=poppy``), which draws other random initial states and
+stimulus from the same seed, two tests fail:
 
 .. list-table::
    :header-rows: 1
@@ -16,29 +20,28 @@ Failing tests and surviving planted faults
 
    * - Item
      - Reason
-   * - ``top_long_frame`` fails
-     - On one port, 1,522-byte frames of six-byte messages, with the other
-       seven ports at full load. The parser's event-queue assertion
-       ``a_transit_room`` fires on the short-frame ports while the merger holds
-       them behind the long frame, and the merger counts 45 skew exclusions
-       where none are expected (DR-15). No event, record or histogram entry is
-       lost and the late count is 0. The cause is not yet found. Draining 245
-       committed events takes about 245 cycles after the frame ends, which the
-       384-cycle skew may not cover.
-   * - planted fault m17 survives
-     - The histogram statistics pipeline leaving reset with an update pending
-       is visible only with a reset shorter than two clock edges during an
-       update. No test does that yet.
-   * - planted fault m22 survives
-     - A parser forwarding entry pinned until its own frame starts needs a
-       test with ten TCP rules and one answered frame held while nine others
-       commit. No test does that yet.
-   * - planted faults m04 and m15 waived
-     - Both are argued unobservable in ``doc/mutants.rst``, but neither has a
-       completed equivalence proof (the equivalence runs timed out).
+   * - ``klt_pct_tracker_reduced_reset``
+     - At the reduced configuration the moving p99.9 marker of stream 0 ends
+       interval 2 at bin 288 against the exact scan's 243, so 59 of 60
+       interval ends are within one bin (98.3%, target 99%). The same test
+       passes under Verilator, and seeds 3 and 5 under Verilator also show one
+       miss in 60. A p99.9 jump in the last updates before a swap cannot be
+       followed by any probe.
+   * - ``timebase_random``
+     - The random draw puts the time within about 300,000 ns of the 2^64 ns
+       wrap, where the next multiple of the interval length wraps too, and the
+       assertion ``a_first_above_base`` of the length prediction fires. The
+       time base does not define its behaviour across the 64-bit wrap.
 
-Missed targets and steps not run
---------------------------------
+``make test SIM=poppy`` was run once on every test at an earlier revision.
+Eight top-level tests failed there only because the harness wrote the
+percentile check inputs into the Verilator build folder, and one because it
+expected no status change for a refused conversion request. Both were fixed,
+and those tests, the two above and every test added after that run passed or
+failed as stated here on the final revision.
+
+Missed targets and steps not passed
+-----------------------------------
 
 .. list-table::
    :header-rows: 1
@@ -47,38 +50,69 @@ Missed targets and steps not run
    * - Item
      - Reason
    * - 2.56 ns not met at full size
-     - ``make synth`` (one attempt): 2,008,157 cells, 2,109 register-file
-       tiles, worst negative slack -374 ps before layout (the synthesis
-       layout estimate misses by 81 ps). Worst slack per unit: parser -374
-       (extractor plan to window data), export -345 (write response input to
-       the producer index), flow table -261 (match to generation), tracker
-       -176 (before its window state moved into a RAM, and it now meets the
-       clock alone with 38 ps to spare), register block -108 (counter write-subtract), time base -51 (slew
-       activation compare), merger -38, histogram engine -21. The other units
-       meet the clock. Hold was not timed.
-   * - layout, equivalence and netlist simulation not run
-     - No ``make pnr`` target exists yet, so no layout at the reduced
-       configuration, no equivalence check of a netlist against the RTL, and
-       no top-level test of the synthesized netlist started from unknown state
-       were run.
-   * - parser latency budget row
-     - The parser takes a mean of 23 and at most 30 cycles from the last word
-       of a one-message frame to the event being visible, against the 22-cycle
-       row that also covers the front end. The end-to-end figure is met:
-       ``top_full_load`` measures 88 cycles from the last byte to the alarm
-       interrupt against the 96-cycle target.
+     - ``make synth`` after two rounds of pipelining: worst slack -391 ps,
+       total negative slack -47.8 ns, 1,827,111 cells (down from 2,001,137)
+       and 2,149 register-file tiles. Worst slack per unit: parser -391
+       (extractor context to the segment position, ``u_extract.ctx_q`` to
+       ``pos_q``, and the header stage ``u_hdr.pos_q`` to ``lanes_q``), time
+       base -175 (interval length from the register block into the length
+       prediction remainder), merger -134 (last released key), export -84
+       (ring configuration from the register block into the free-space base),
+       conversion unit -62 (one divider stage), feed store -40 (counter
+       outputs), register block -7 (counter sum). The flow table, front end,
+       order table, binner, histogram engine and tracker meet the clock. The
+       best figure of the parser was -235 ps, before it took sixteen frame
+       descriptors for the long-frame envelope. Every unit meets the clock
+       when synthesized alone (``make synth-unit``), so the misses are mostly
+       paths between units and the whole design's wire estimate. No timing
+       exception beyond the PPS and reset false paths was added. Hold is not
+       timed at full size.
+   * - layout of five units
+     - ``make pnr`` lays out the units of the reduced configuration one by one.
+       The time base, front end, merger, order table, binner, conversion unit,
+       tracker and export meet setup at WC and hold at BC with no router DRC.
+       The feed store (2,135 violations), parser (1,155) and histogram engine
+       (3,480 and unrouted nets) end with router DRC violations, mostly on M4
+       and around their register-file macros. The flow table (18,402 pins)
+       fails pin placement, and the register block was stopped in placement.
+       These runs are of an earlier revision of the RTL, and no unit was laid
+       out again after the timing, area and function changes of the parser,
+       flow table, merger, tables, histogram engine, tracker, conversion unit,
+       export, register block and time base.
+   * - whole block not laid out
+     - The reduced block synthesizes to about 1.19 million cells with 203
+       register-file macros, so layout, equivalence and netlist simulation are
+       done unit by unit or on the synthesized netlist only.
+   * - equivalence of routed netlists
+     - ``make eqcheck`` proves each unit's synthesized netlist of the reduced
+       configuration equal to its RTL. Routed netlists were not proven, and
+       the proofs were run on the same earlier revision as the layout.
+   * - netlist simulation
+     - ``make netsim`` starts the synthesized reduced block from unknown state
+       and every control output is known after reset. top_single_ab (4 of
+       1,409 checks) and top_feed_orders (8 of 6,089) fail because the
+       top-level harness and model assume the full configuration (64 streams),
+       so live-statistics reads of streams 4 and 5 land on streams 0 and 1.
+       The reduced RTL fails the same checks in the same way.
    * - write response bound 250 cycles
      - Records are sustained at full load, also during a snapshot, while write
        responses come within 250 cycles. The plan's figure of about 300 cycles
        was not met (``export_snap_load_slow``).
    * - area
-     - The tracker keeps its window counts in a RAM and in a copy of it for
-       the host lane, but still has about 71,000 registers. A parser instance
-       is about 80,000 cells. Moving the per-stream statistics into RAM is not
-       done.
-   * - register counter timing
-     - ``klt_sat_counter`` adds the increment and subtracts a host write in one
-       cycle, which is the register block's worst path.
+     - ``make synth`` reports about 453,000 flops at full size, with nearly
+       as many hold multiplexers (AO32 cells), because the library's flops
+       have no enable. A trial of ``make synth`` with the synthesis tool's
+       clock gating, on an earlier revision, cut the cells from 1.93 to 1.36
+       million but worsened the worst slack from -274 to -421 ps, so it is not
+       used. Flop arrays above 4,096 bits that remain: the register
+       block's rule shadow and applied copies (11,328 bits each), threshold
+       shadow and applied copies (10,176 bits each) and counter sums (11,288
+       bits), because every shadow copy is applied in one cycle and every
+       counter saturates with a same-cycle subtract; the flow table's held rule
+       set (11,328 bits), because all rules are matched every cycle; the
+       histogram engine's input queue (64 by 282 bits); the export's record and
+       snapshot queues (64 and 32 entries of 256 bits); the tracker's word
+       occupancy bits (8,192). The last three were not moved into RAM.
 
 Weaknesses and limits
 ---------------------
@@ -89,11 +123,6 @@ Weaknesses and limits
 
    * - Item
      - Reason
-   * - aging at the exact limit
-     - The tables judge an entry's age against the tap time of the cycle in
-       which the event reaches them, not against the event's key. An outcome
-       at an age exactly equal to the limit therefore depends on pipeline
-       timing.
    * - alarm ring entry
      - An alarm record (``klt_alarm_t``, 300 bits) does not fit a 256-bit
        entry, so the entry leaves out the key and bits 79 to 64 of the time.
@@ -102,13 +131,20 @@ Weaknesses and limits
      - The feed and order tables take new age limits and the hash salt from
        the cycle after an apply, also for events already in the pipeline. The
        salt should only be changed with apply-now on an idle block.
-   * - rule change and TCP state
-     - The last frames of a changed rule that are still served from the
-       outgoing rule set receive a zero TCP state.
-   * - histogram probes
-     - Probes are accepted only in slots without a bin update. Updates are
-       never delayed, as required, but probes get fewer slots than the plan
-       allows.
+   * - table key window
+     - Aging by key assumes that every event reaches the order table within
+       32,768 columns of its key, which the scrub margin covers. The unit
+       tests tables_aging, tables_wrap and tables_overflow jump the tap time
+       right after events and so step outside that window, although they pass.
+   * - markers with few samples
+     - A moving marker that is placed at a stream's first sample of an
+       interval can end the interval far from the exact scan when many samples
+       of a new range arrive just before the boundary (top_interval_lead and
+       top_interval_edge print a marker at bin 23 against a scan at bin 264).
+       The 99% target is asserted only in the random runs, where it holds.
+   * - apply-now and the tracker
+     - An apply-now restarts the tracker's counts but does not clear the
+       histogram, so it is meant only for a block without traffic.
    * - front end limits
      - A gap below the 25G minimum with /S/ in lane 4 of the word that holds /T/
        ends the previous frame as truncated. A frame with no bytes is counted
@@ -116,10 +152,10 @@ Weaknesses and limits
        in which it passes the maximum, and its reported length saturates at
        16,383.
    * - time base limits
-     - Increment plus slew is not checked to stay positive. A PPS edge close
-       to a clock edge can be captured one cycle late. A boundary multiple
-       reached while the schedule is recomputed (133 cycles after a step or a
-       length change) fires late.
+     - A PPS edge close to a clock edge can be captured one cycle late. A
+       boundary within 133 cycles after a step, or after a new length takes
+       effect, fires late only when the time advances by more than the
+       interval length while its schedule is computed ahead.
    * - register-file models
      - The simulation models of the platform's register files assume
        active-high enables, a write mask bit of 1 to write and a read of the
@@ -127,16 +163,10 @@ Weaknesses and limits
        these.
    * - reduced configuration
      - The reduced configuration holds 64 events per port, so a frame with
-       more than 64 messages loses the excess there.
-   * - results window
-     - A results RAM reply that arrives after the register block's 64-cycle
-       time-out could be taken by the next read of the window.
-   * - top-level gaps
-     - Order-table overflow, host conversion, slews, per-packet sequence
-       numbers, VLAN rule matching, restarting a stopped ring and error
-       responses on the snapshot and alarm rings are tested only in the unit
-       testbenches, not at the top level. The marker miss rate is printed, not
-       asserted, at the top level.
+       more than 64 messages loses the excess there, counted.
+   * - planted fault m04
+     - Waived as unobservable at the register block, but its equivalence proof
+       covers only the conversion unit, where the fault is visible.
    * - proofs
      - The merger and export proofs are bounded at 13 and 11 cycles. The
        merger proof keeps keys within 16 columns of the tap time, so the quiet
