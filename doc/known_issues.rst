@@ -85,8 +85,9 @@ Missed targets and steps not passed
        done unit by unit or on the synthesized netlist only.
    * - equivalence of routed netlists
      - ``make eqcheck`` proves each unit's synthesized netlist of the reduced
-       configuration equal to its RTL. Routed netlists were not proven, and
-       the proofs were run on the same earlier revision as the layout.
+       configuration equal to its RTL, on the final revision. Routed
+       netlists were not proven, and the whole block was not proven in one
+       piece.
    * - netlist simulation
      - ``make netsim`` starts the synthesized reduced block from unknown state
        and every control output is known after reset. top_single_ab (4 of
