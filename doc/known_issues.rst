@@ -90,7 +90,8 @@ Missed targets and steps not passed
        piece.
    * - netlist simulation
      - ``make netsim`` starts the synthesized reduced block from unknown state
-       and every control output is known after reset. top_single_ab (4 of
+       and every control output is known after reset. It was run on the same
+       earlier revision as the layout and not repeated. top_single_ab (4 of
        1,409 checks) and top_feed_orders (8 of 6,089) fail because the
        top-level harness and model assume the full configuration (64 streams),
        so live-statistics reads of streams 4 and 5 land on streams 0 and 1.
