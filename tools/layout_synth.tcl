@@ -10,33 +10,7 @@ if {[info exists ::env(SYNTH_THREADS)]} {
 }
 file mkdir $out_dir
 
-# slow corner, regular threshold voltage, macros last
-set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
-foreach group {
-  AO_RVT_SS_nldm_211120.lib.gz
-  INVBUF_RVT_SS_nldm_220122.lib.gz
-  OA_RVT_SS_nldm_211120.lib.gz
-  SEQ_RVT_SS_nldm_220123.lib
-  SIMPLE_RVT_SS_nldm_211120.lib.gz
-} {
-  read_liberty $lib_dir/asap7sc7p5t_$group
-}
-set macros {fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46}
-foreach macro $macros {
-  read_liberty $lib_dir/$macro.lib
-}
-set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
-
-# sources
-set sources {}
-set list_file [open rtl/klt.f]
-foreach line [split [read $list_file] "\n"] {
-  set line [string trim $line]
-  if {$line ne "" && [string index $line 0] ne "#"} {
-    lappend sources $line
-  }
-}
-close $list_file
+source tools/synth_inputs.tcl
 
 # units below the top take the reduced configuration as a parameter, since
 # their own default is the full size
