@@ -615,6 +615,25 @@ package klt_pkg;
     logic [MaxStreams-1:0][NumPctFmt-1:0] alarm_en;
   } klt_pct_cfg_t;
 
+  // host access to configuration held by its owning unit (flow table, tracker)
+  typedef struct packed {
+    logic space;
+    logic [5:0] entry;
+    logic [4:0] word;
+  } klt_cfg_addr_t;
+
+  typedef struct packed {
+    klt_cfg_addr_t addr;
+    logic [31:0] data;
+    logic [3:0] strb;
+  } klt_cfg_wr_t;
+
+  // one stream's percentiles of a finished interval, tracker to histogram engine
+  typedef struct packed {
+    logic [NumPctFmt-1:0][QFracW-1:0] q;
+    logic [NumPctFmt-1:0][BinW-1:0] marker;
+  } klt_pct_snap_t;
+
   typedef struct packed {
     logic [63:0] base;
     logic [4:0] size_log2;
