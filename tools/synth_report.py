@@ -2,8 +2,10 @@
 """Print cells, flops, tiles, area and worst slack per unit from the reports of tools/synth.tcl.
 
 usage: synth_report.py OUT_DIR
-Every line of cells.txt must parse, every unit must have its slack report, and the
-units with the top's own cells must sum to the design's total, or the script fails.
+Every line of cells.txt must parse, every unit must have its slack report, the
+units with the top's own cells must sum to the design's total, and synth.log must
+hold gatesyn's layout estimate of the clock (FLOW-040) and its latest path
+(FLOW-046), or the script fails.
 """
 import pathlib
 import re
@@ -82,10 +84,24 @@ def read_cells(path):
 def read_slack(path):
     if not path.is_file():
         raise ReportError(f"missing report {path.name}")
-    match = re.search(r"slack (-?[0-9.]+)", path.read_text())
+    match = re.search(r"^Endpoint (\S+), slack (-?[0-9.]+), from (\S+)$", path.read_text(), re.M)
     if not match:
-        raise ReportError(f"{path.name}: no slack")
-    return float(match.group(1))
+        raise ReportError(f"{path.name}: no worst endpoint")
+    return float(match.group(2)), match.group(3), match.group(1)
+
+
+def read_estimate(path):
+    # the layout estimate is only in the log: FLOW-040 gives the slack, FLOW-046 the path
+    text = path.read_text() if path.is_file() else ""
+    clock = re.search(r"\[FLOW-040\] .*the clock of (\d+) ps is "
+                      r"(?:met with (-?[0-9.]+) ps to spare|missed by (-?[0-9.]+) ps)", text)
+    if not clock:
+        raise ReportError("synth.log: no layout estimate of the clock (FLOW-040)")
+    slack = float(clock.group(2)) if clock.group(2) is not None else -float(clock.group(3))
+    path_note = re.search(r"\[FLOW-046\] the latest path runs from (\S+) to (\S+?)[,;]", text)
+    if not path_note:
+        raise ReportError("synth.log: no latest path of the layout estimate (FLOW-046)")
+    return slack, path_note.group(1), path_note.group(2)
 
 
 def read_summary(path):
@@ -106,6 +122,7 @@ def main():
     try:
         sections = read_cells(out / "cells.txt")
         summary = read_summary(out / "summary.txt")
+        estimate = read_estimate(out / "synth.log")
         if "klt_top" not in sections or "design hierarchy" not in sections:
             raise ReportError("cells.txt: no klt_top or design hierarchy section")
         top = sections["klt_top"]
@@ -128,7 +145,7 @@ def main():
                 row["tiles"] += count * sum(n for t, n in section["types"].items() if TILE.match(t))
             if row["instances"] == 0:
                 raise ReportError(f"cells.txt: no instance of {module} in klt_top")
-            row["slack"] = read_slack(out / f"unit_{unit}.txt")
+            row["slack"], row["from"], row["to"] = read_slack(out / f"unit_{unit}.txt")
             rows.append(row)
         unknown = set(top["sub"]) - seen
         if unknown:
@@ -154,7 +171,12 @@ def main():
     print(f"{'total':<12} {'':>4} {cells:>9} {sum(r['flops'] for r in rows):>8} "
           f"{sum(r['tiles'] for r in rows):>6} {area:>11.1f} {summary['worst negative slack']:>9.1f}")
     print(f"worst slack {summary['worst negative slack']:.1f} ps, total negative slack "
-          f"{summary['total negative slack']:.1f} ps at a {PERIOD_PS} ps clock")
+          f"{summary['total negative slack']:.1f} ps at a {PERIOD_PS} ps clock (path report)")
+    print(f"layout estimate slack {estimate[0]:.1f} ps, latest path {estimate[1]} -> {estimate[2]}")
+    print("worst path of each unit:")
+    for r in rows:
+        if r["slack"] is not None:
+            print(f"  {r['unit']:<12} {r['slack']:>9.1f}  {r['from']} -> {r['to']}")
     return 0
 
 
