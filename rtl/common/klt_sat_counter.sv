@@ -12,7 +12,10 @@ module klt_sat_counter #(
 );
 
   localparam int unsigned SumW = Width + 2;
-  localparam int unsigned LowW = SumW / 2;
+  localparam int unsigned LowW = SumW / 3;
+  localparam int unsigned MidW = (SumW - LowW) / 2;
+  localparam int unsigned HighW = SumW - LowW - MidW;
+  localparam int unsigned HighLsb = LowW + MidW;
 
   logic [SumW-1:0] total_q;
   logic [Width-1:0] count;
@@ -23,8 +26,11 @@ module klt_sat_counter #(
   logic [SumW-1:0] save_sum;
   logic [SumW-1:0] save_carry;
   logic [LowW:0] low;
-  logic [SumW-LowW-1:0] high_plain;
-  logic [SumW-LowW-1:0] high_carry;
+  logic [MidW:0] mid_plain;
+  logic [MidW:0] mid_carry;
+  logic [MidW:0] mid;
+  logic [HighW-1:0] high_plain;
+  logic [HighW-1:0] high_carry;
   logic [SumW-1:0] total;
 
   // the register keeps the raw sum and the clamp is applied on the way out, so the clamp runs
@@ -50,12 +56,15 @@ module klt_sat_counter #(
     1'b1
   };
 
-  // carry select, the upper half summed for both carries (a - ~b is a + b + 1) and picked by the
-  // lower half's carry out
+  // carry select in three blocks, the upper two summed for both carries in (a - ~b is a + b + 1)
+  // and picked in turn, so the loop through the clamp holds a third of the carry chain
   assign low = {1'b0, save_sum[LowW-1:0]} + {1'b0, save_carry[LowW-1:0]};
-  assign high_plain = save_sum[SumW-1:LowW] + save_carry[SumW-1:LowW];
-  assign high_carry = save_sum[SumW-1:LowW] - ~save_carry[SumW-1:LowW];
-  assign total = {low[LowW] ? high_carry : high_plain, low[LowW-1:0]};
+  assign mid_plain = {1'b0, save_sum[HighLsb-1:LowW]} + {1'b0, save_carry[HighLsb-1:LowW]};
+  assign mid_carry = {1'b0, save_sum[HighLsb-1:LowW]} - {1'b1, ~save_carry[HighLsb-1:LowW]};
+  assign high_plain = save_sum[SumW-1:HighLsb] + save_carry[SumW-1:HighLsb];
+  assign high_carry = save_sum[SumW-1:HighLsb] - ~save_carry[SumW-1:HighLsb];
+  assign mid = low[LowW] ? mid_carry : mid_plain;
+  assign total = {mid[MidW] ? high_carry : high_plain, mid[MidW-1:0], low[LowW-1:0]};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) total_q <= '0;
