@@ -64,8 +64,8 @@ module klt_fifo #(
   a_count_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= CountW'(Depth));
   a_pop_data_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
-      pop_valid_o && !pop_ready_i |=> pop_valid_o && $stable(
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pop_valid_o && !pop_ready_i && !flush_i |=> pop_valid_o && $stable(
       pop_data_o
   ));
 `endif
