@@ -76,6 +76,34 @@ With the reset increment the published time drifts from an ideal 2.56 ns per
 cycle by 5.6e-11 ns per cycle, which is below one unit of ``now`` over the first
 270,000 cycles.
 
+Time arithmetic
+---------------
+
+Because A is kept modulo 2^96, the time wraps from 2^64 ns to 0, and ``now``
+and every time derived from it are taken modulo 2^64 ns. T(n) denotes the
+integer nanoseconds of ``now(n)`` (bits 79..16). Three rules compare and
+extend times across the wrap.
+
+A scheduled time X (64.16 ns) is reached in cycle n when ``now(n)`` - X,
+taken modulo 2^80 in units of 2^-16 ns, is below 2^79, that is, when the
+difference read as a signed 64.16 value is zero or positive. A time less than
+2^63 ns behind the current time therefore counts as reached, and a time
+2^63 ns or more behind counts as ahead.
+
+An integer time X (ns) is reached by an integer time T when T - X modulo 2^64
+is below 2^63, and X lies above T when it is not reached by T, that is, when
+T - X read as a signed 64-bit value is negative.
+
+The multiples of an interval length L are counted modulo 2^64. For an integer
+time T and L >= 1, let K = (floor(T / L) + 1) x L, computed without a limit
+on width. The next multiple N(T, L) is K when K is below 2^64, and 0 when K
+is 2^64 or more. Because 2^64 counts as the multiple 0, the last interval
+before the wrap ends at the wrap and is 2^64 mod L ns long, shorter than L
+unless L divides 2^64. For L = 1,000,000 ns the last multiple below the wrap
+is 18,446,744,073,709,000,000, the interval that starts there lasts 551,616
+ns, and the next one runs from 0 to 1,000,000 ns. The multiple after a
+boundary B is N(B, L), so the multiple after 0 is L.
+
 Steps and slews
 ---------------
 
@@ -83,16 +111,16 @@ A one-cycle ``cfg_i.step_arm`` in cycle a captures ``step_offset`` (signed
 64.16 ns) and ``step_at`` (64.16 ns). The step is pending from cycle a + 1. Let
 p be the later of a and the last cycle in which a new interval length took
 effect (see Interval boundaries). The step fires in the first cycle f >= p + 135
-in which ``now(f)`` >= ``step_at``. The hold of 135 cycles gives the time base
+in which ``step_at`` is reached. The hold of 135 cycles gives the time base
 the time to compute the boundary schedule after the step before the step becomes
 visible. When the step fires in cycle f, the offset enters A(f + 5), and
 ``step_cnt`` is one higher from cycle f + 5. A step armed with a time already
-reached fires in cycle p + 135. Another arm replaces a pending step, also when
+reached (less than 2^63 ns behind) fires in cycle p + 135. Another arm replaces a pending step, also when
 it comes in the cycle f - 1 in which the step would otherwise have been decided.
 
 A one-cycle ``cfg_i.slew_arm`` in cycle a captures ``slew_offset`` (signed
 0.32 ns), ``slew_cycles`` and ``slew_at``. The slew has no hold. It fires in
-the first cycle f >= a + 2 in which ``now(f)`` >= ``slew_at``. A slew that
+the first cycle f >= a + 2 in which ``slew_at`` is reached. A slew that
 fires in cycle f is active in cycles f to f + slew_cycles - 1,
 so it changes E for that many cycles. A slew of zero cycles does nothing, and a
 slew that fires while another one is active replaces it.
@@ -107,7 +135,9 @@ PPS capture
 ``pps_i`` passes a two-stage synchronizer, and only its rising edges count.
 When ``pps_i`` is sampled high at the end of cycle e after being sampled low in
 cycle e - 1 (or at the release of reset), ``status_o.pps_time`` becomes
-``now(e)`` and ``status_o.pps_count`` increments, both from cycle e + 3. The
+``now(e)`` and ``status_o.pps_count`` increments, both from cycle e + 3.
+The capture is the time as it stands and wraps with it, so a capture after the
+wrap reads below one taken before it. The
 synchronizer delay is compensated by capturing a copy of the time that is two
 cycles old. Because the input is asynchronous, a real edge near the clock edge
 can be taken one cycle later, which shifts the capture by one increment. The
@@ -119,18 +149,18 @@ Interval boundaries
 
 The interval length L in force is given in ns (34 bits), and L = 0 disables
 boundaries. The time base keeps the next boundary B, which is always a multiple
-of L.
+of L counted modulo 2^64 as in Time arithmetic.
 
 A new length requested on ``cfg_i.interval_len`` takes effect 134 cycles after
 the request, so that its first boundary can be computed ahead while the old
 length stays in force. A lead starts in every cycle c in which
 ``interval_len`` differs from its value in the previous cycle (the value before
 cycle 0 counts as 0), and, while a lead runs, in each cycle f to f + 5 of a step
-that fires in cycle f. From cycle c the time base computes M, the smallest
-multiple of the requested length L' above the integer nanoseconds of
-``now(c)``, and M + L'. In cycle s = c + 134, unless another lead starts in that
-cycle, the new length takes effect: L becomes L', and B becomes the first of M
-and M + L' that lies above the integer nanoseconds of ``now(s)``. A boundary of
+that fires in cycle f. From cycle c the time base computes M = N(T(c), L') for
+the requested length L', and its successor M' = N(M, L'). In cycle
+s = c + 134, unless another lead starts in that cycle, the new length takes
+effect: L becomes L', and B becomes M if M lies above T(s), otherwise M' if M'
+lies above T(s). A boundary of
 the new schedule can be reached from cycle s + 2, or from s + 3 when a boundary
 is reached in cycle s + 1.
 
@@ -140,35 +170,33 @@ of L' reached before cycle s is no boundary. A new length whose first boundary
 is to be the multiple X must be requested in a cycle c with ``now(c + 134)``
 below X, which is at least 134 cycles (343 ns at 2.56 ns per cycle) before the
 time reaches X. When L' is 0, boundaries stop in cycle s. When neither M nor
-M + L' lies above ``now(s)``, which needs the time to advance by more than L'
+M' lies above T(s), which needs the time to advance by more than L'
 during the lead, B is computed serially in cycle s.
 
-The serial computation finds the smallest multiple of L above the integer
-nanoseconds of ``now(t)`` in a cycle t. It is a remainder taken one bit at a
+The serial computation finds N(T(t), L) for a cycle t. It is a remainder taken one bit at a
 time, so B is not compared before cycle t + 133, and another serial start
 during the computation starts it again. Besides the case above, it is used in
 the cycle t = f + 5 in which a step becomes visible, unless the step's schedule
 was computed ahead.
 
 The schedule after a step is computed ahead. From cycle p (the later of the
-arm and the last length switch, as in Steps and slews) the time base finds the
-smallest multiple of L above the integer nanoseconds of
-max(``step_at``, ``now(p)``) + ``step_offset`` (B_s), which takes 140 cycles.
-The hold makes t = f + 5 at least p + 140, so B_s is always ready when the step
-becomes visible. When B_s or B_s + L lies above the integer nanoseconds of
-``now(t)``, B takes that value,
-and a boundary can be reached from cycle t + 2, or from t + 3 when a boundary
-is reached in cycle t + 1. The step fires no earlier than ``step_at`` and than
-cycle p, and the time never decreases, so ``now(t)`` is at least
-max(``step_at``, ``now(p)``) + ``step_offset``. The first of B_s and B_s + L
-above ``now(t)`` is then the smallest multiple above it, unless the time
-advanced by more than L between the later of ``step_at`` and ``now(p)`` and
-cycle f. Only then is the serial computation used after a step, and a boundary
-that falls in the 133 cycles after the step is late.
+arm and the last length switch, as in Steps and slews) the time base takes the
+step's start time S, which is ``now(p)`` when ``step_at`` is reached in cycle p
+and ``step_at`` otherwise, and finds B_s = N(T_s, L), where T_s is the integer
+nanoseconds of S + ``step_offset`` modulo 2^80 (64.16 ns). This takes 140
+cycles. The hold makes t = f + 5 at least p + 140, so B_s is always ready when
+the step becomes visible. B becomes B_s if B_s lies above T(t), otherwise
+N(B_s, L) if that lies above T(t), and a boundary can be reached from cycle
+t + 2, or from t + 3 when a boundary is reached in cycle t + 1. The step fires
+no earlier than ``step_at`` and than cycle p, so ``now(t)`` is at or past
+S + ``step_offset``, and the value taken is N(T(t), L) unless the time advanced
+by more than L between S and cycle f. Only then is the serial computation used
+after a step, and a boundary that falls in the 133 cycles after the step is
+late.
 
-The time reaches B in the first cycle n, no earlier than that, with
-``now(n)`` >= B. B then advances by L, and the next boundary can be reached no
-earlier than cycle n + 4. Because a step keeps the old B until its own
+The time reaches B in the first cycle n, no earlier than that, in which B is
+reached by T(n). B then becomes N(B, L), and the next boundary can be reached no
+earlier than cycle n + 4. A boundary at 0 is reached when the time wraps. Because a step keeps the old B until its own
 recomputation, a step that carries the time past B reaches it in cycle f + 5.
 
 A boundary reached in cycle n is accepted when no boundary has been accepted
