@@ -7,6 +7,8 @@ rtl/common/klt_rst_sync.sv
 rtl/common/klt_sat_counter.sv
 rtl/common/klt_table_walk.sv
 rtl/timebase/klt_timebase_multiple.sv
+rtl/timebase/klt_timebase_clock.sv
+rtl/timebase/klt_timebase_schedule.sv
 rtl/timebase/klt_timebase.sv
 rtl/fe/klt_fe_corr.sv
 rtl/fe/klt_port_fe.sv

@@ -14,7 +14,9 @@ module klt_timebase_multiple #(
 );
 
   localparam int unsigned SplitW = 17;
+  localparam int unsigned WordW = 32;
   localparam int unsigned CountW = $clog2(NsW);
+  localparam int unsigned GapW = LenW + 2;
 
   typedef enum logic [2:0] {
     StateIdle,
@@ -22,8 +24,7 @@ module klt_timebase_multiple #(
     StateSubtract,
     StateAddLow,
     StateAddHigh,
-    StateNextLow,
-    StateNextHigh,
+    StateWrap,
     StateReady
   } state_e;
 
@@ -32,28 +33,40 @@ module klt_timebase_multiple #(
   logic [NsW-1:0] base_q;
   logic [NsW-1:0] dividend_q;
   logic [LenW-1:0] remainder_q;
-  logic [LenW-1:0] gap_q;
+  logic [GapW-1:0] gap_q;
+  logic [GapW-1:0] gap_twice_q;
   logic [CountW-1:0] count_q;
   logic phase_q;
   logic [SplitW:0] low_q;
-  logic carry_q;
+  logic first_carry_q;
+  logic second_carry_q;
+  logic first_wrap_q;
+  logic second_wrap_q;
+  logic [NsW-1:0] first_sum_q;
+  logic [NsW-1:0] second_sum_q;
   logic [NsW-1:0] first_q;
   logic [NsW-1:0] second_q;
   logic [LenW:0] partial;
   logic [LenW-SplitW:0] high;
-  logic [SplitW:0] gap_low;
-  logic [LenW-SplitW-1:0] gap_high;
-  logic [LenW-SplitW-1:0] gap_high_borrow;
+  logic [WordW:0] first_low;
+  logic [WordW:0] second_low;
+  logic [NsW-WordW:0] first_high;
+  logic [NsW-WordW:0] second_high;
 
   assign partial = {remainder_q, dividend_q[NsW-1]};
   assign high = partial[LenW:SplitW] - (LenW - SplitW + 1)'(len_q[LenW-1:SplitW]) -
       (LenW - SplitW + 1)'(low_q[SplitW]);
 
-  // length less remainder, the upper half chosen by the borrow of the lower
-  assign gap_low = {1'b0, len_q[SplitW-1:0]} - {1'b0, remainder_q[SplitW-1:0]};
-  assign gap_high = len_q[LenW-1:SplitW] - remainder_q[LenW-1:SplitW];
-  assign gap_high_borrow = gap_high - 1'b1;
+  // both multiples as base plus a gap, the carries out of the top word marking a wrap
+  assign first_low = {1'b0, base_q[WordW-1:0]} + {1'b0, gap_q[WordW-1:0]};
+  assign second_low = {1'b0, base_q[WordW-1:0]} + {1'b0, gap_twice_q[WordW-1:0]};
+  assign first_high = {1'b0, base_q[NsW-1:WordW]} + (NsW - WordW + 1)'(gap_q[GapW-1:WordW]) +
+      (NsW - WordW + 1)'(first_carry_q);
+  assign second_high = {1'b0, base_q[NsW-1:WordW]} +
+      (NsW - WordW + 1)'(gap_twice_q[GapW-1:WordW]) + (NsW - WordW + 1)'(second_carry_q);
 
+  // The top dividend bit is taken into the remainder at the start. It is below any length of
+  // two or more, and a length of one leaves no remainder, so the first quotient step is skipped.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= StateIdle;
@@ -62,17 +75,23 @@ module klt_timebase_multiple #(
       dividend_q <= '0;
       remainder_q <= '0;
       gap_q <= '0;
+      gap_twice_q <= '0;
       count_q <= '0;
       phase_q <= 1'b0;
       low_q <= '0;
-      carry_q <= 1'b0;
+      first_carry_q <= 1'b0;
+      second_carry_q <= 1'b0;
+      first_wrap_q <= 1'b0;
+      second_wrap_q <= 1'b0;
+      first_sum_q <= '0;
+      second_sum_q <= '0;
       first_q <= '0;
       second_q <= '0;
     end else if (start_i) begin
       len_q <= len_i;
       base_q <= base_i;
-      dividend_q <= base_i;
-      remainder_q <= '0;
+      dividend_q <= base_i << 1;
+      remainder_q <= LenW'(base_i[NsW-1] && (len_i != LenW'(1)));
       count_q <= '0;
       phase_q <= 1'b0;
       state_q <= StateDivide;
@@ -87,36 +106,34 @@ module klt_timebase_multiple #(
                 {high[LenW-SplitW-1:0], low_q[SplitW-1:0]};
             dividend_q <= dividend_q << 1;
             count_q <= count_q + 1'b1;
-            if (count_q == CountW'(NsW - 1)) state_q <= StateSubtract;
+            if (count_q == CountW'(NsW - 2)) state_q <= StateSubtract;
           end
           phase_q <= !phase_q;
         end
         StateSubtract: begin
-          gap_q <= {
-            gap_low[SplitW] ? gap_high_borrow[LenW-SplitW-1:0] : gap_high[LenW-SplitW-1:0],
-            gap_low[SplitW-1:0]
-          };
+          gap_q <= GapW'(len_q) - GapW'(remainder_q);
+          gap_twice_q <= {1'b0, len_q, 1'b0} - GapW'(remainder_q);
           state_q <= StateAddLow;
         end
         StateAddLow: begin
-          {carry_q, first_q[31:0]} <= {1'b0, base_q[31:0]} + {1'b0, gap_q[31:0]};
+          {first_carry_q, first_sum_q[WordW-1:0]} <= first_low;
+          {second_carry_q, second_sum_q[WordW-1:0]} <= second_low;
           state_q <= StateAddHigh;
         end
         StateAddHigh: begin
-          first_q[NsW-1:32] <= base_q[NsW-1:32] + (NsW - 32)'(gap_q[LenW-1:32]) +
-              (NsW - 32)'(carry_q);
-          state_q <= StateNextLow;
+          {first_wrap_q, first_sum_q[NsW-1:WordW]} <= first_high;
+          {second_wrap_q, second_sum_q[NsW-1:WordW]} <= second_high;
+          state_q <= StateWrap;
         end
-        StateNextLow: begin
-          {carry_q, second_q[31:0]} <= {1'b0, first_q[31:0]} + {1'b0, len_q[31:0]};
-          state_q <= StateNextHigh;
+        // 2^64 counts as the multiple 0, and the one after it is the length itself
+        StateWrap: begin
+          first_q  <= first_wrap_q ? '0 : first_sum_q;
+          second_q <= first_wrap_q ? NsW'(len_q) : (second_wrap_q ? '0 : second_sum_q);
+          state_q  <= StateReady;
         end
-        StateNextHigh: begin
-          second_q[NsW-1:32] <= first_q[NsW-1:32] + (NsW - 32)'(len_q[LenW-1:32]) +
-              (NsW - 32)'(carry_q);
-          state_q <= StateReady;
-        end
-        default: ;
+        StateReady: ;
+        StateIdle:  ;
+        default:    ;
       endcase
     end
   end
@@ -127,13 +144,18 @@ module klt_timebase_multiple #(
   assign second_o = second_q;
 
 `ifndef SYNTHESIS
+  logic [NsW-1:0] first_gap;
+  assign first_gap = first_q - base_q;
+
   a_remainder_below_length :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       state_q == StateDivide && len_q != '0 |-> remainder_q < len_q);
   a_first_above_base :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ready_o && len_q != '0 && $rose(
-      ready_o
-  ) |-> first_q > base_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ready_o && len_q != '0 |-> first_gap != '0 && first_gap <= NsW'(len_q));
+  a_second_after_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ready_o && len_q != '0 && second_q != '0 |-> second_q - first_q == NsW'(len_q));
 `endif
 
 endmodule

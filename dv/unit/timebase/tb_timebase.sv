@@ -74,6 +74,7 @@ module tb_timebase;
   klt_tb_cfg_t prev_cfg;
   logic [33:0] prev_len;
   logic prev_pps;
+  logic prev_apply;
 
   logic step_pending;
   logic signed [TimeW-1:0] step_offset;
@@ -118,8 +119,24 @@ module tb_timebase;
     return {value, 16'h0};
   endfunction
 
+  // multiples counted modulo 2^64, where 2^64 is the multiple 0
   function automatic longint unsigned next_multiple(longint unsigned t, logic [33:0] len);
-    return (t / 64'(len) + 1) * 64'(len);
+    logic [65:0] product;
+    product = 66'(t / 64'(len) + 1) * 66'(len);
+    return (product[65:64] != 0) ? 64'd0 : product[63:0];
+  endfunction
+
+  // a scheduled time is reached when the time less it, as a signed 64.16 value, is not negative
+  function automatic logic time_reached(klt_time_t now, klt_time_t at);
+    klt_time_t diff;
+    diff = now - at;
+    return !diff[79];
+  endfunction
+
+  function automatic logic ns_above(longint unsigned x, longint unsigned t);
+    longint unsigned diff;
+    diff = t - x;
+    return diff[63];
   endfunction
 
   task automatic model_reset();
@@ -137,6 +154,7 @@ module tb_timebase;
     prev_slew_arm = 1'b0;
     prev_len = '0;
     prev_pps = 1'b0;
+    prev_apply = 1'b0;
     step_pending = 1'b0;
     slew_pending = 1'b0;
     slew_offset = '0;
@@ -182,6 +200,7 @@ module tb_timebase;
     logic lead_restart;
     logic switch_now;
     logic lead_fits;
+    longint unsigned lead_pick;
     longint unsigned now_ns;
     longint unsigned next_ns;
     acc_t next_acc;
@@ -206,9 +225,9 @@ module tb_timebase;
       check(tb_out.token.time_at == now, "token time");
       check(tb_out.token.interval == interval, $sformatf("token interval %0d expected %0d",
                                                          tb_out.token.interval, interval));
-      check(tb_out.token.apply == apply_pending, "token apply");
-      check(tb_out.now[79:16] >= next_multiple_prev, "boundary before its multiple");
-      if (cycle >= 1 && now_hist[slot(cycle-1)][79:16] >= next_multiple_prev &&
+      check(tb_out.token.apply == prev_apply, "token apply");
+      check(!ns_above(next_multiple_prev, tb_out.now[79:16]), "boundary before its multiple");
+      if (cycle >= 1 && !ns_above(next_multiple_prev, now_hist[slot(cycle-1)][79:16]) &&
           !(cycle >= StepCntLag && go_hist[slot(cycle-StepCntLag)])) begin
         late_boundaries++;
         $display("cycle %0d: boundary at %0d ns reached in an earlier cycle", cycle,
@@ -231,7 +250,8 @@ module tb_timebase;
     check(status.pps_count == pps_count, "pps count");
 
     // step and slew decisions of this cycle
-    step_go = step_pending && !prev_step_arm && (now >= step_at) && (cycle >= hold_until);
+    step_go = step_pending && !prev_step_arm && time_reached(now, step_at) &&
+        (cycle >= hold_until);
     if (step_go) steps_seen++;
     if (prev_step_arm) begin
       step_pending = 1'b1;
@@ -240,7 +260,7 @@ module tb_timebase;
     end else if (step_go) begin
       step_pending = 1'b0;
     end
-    slew_go = slew_pending && !prev_slew_arm && (now >= slew_at);
+    slew_go = slew_pending && !prev_slew_arm && time_reached(now, slew_at);
     if (slew_go) begin
       slew_offset = slew_armed_offset;
       slew_end = cycle + longint'(slew_armed_cycles) - 1;
@@ -287,10 +307,14 @@ module tb_timebase;
     lead_restart = (cfg.interval_len != prev_len) || (lead_active && in_flight);
     switch_now = lead_active && !lead_restart && (cycle == lead_start + LeadCycles);
     lead_fits = 1'b0;
+    lead_pick = 0;
     if (switch_now && lead_len != 0) begin
       longint unsigned first;
+      longint unsigned second;
       first = next_multiple(lead_base, lead_len);
-      lead_fits = (first > now_ns) || (first + 64'(lead_len) > now_ns);
+      second = next_multiple(first, lead_len);
+      lead_fits = ns_above(first, now_ns) || ns_above(second, now_ns);
+      lead_pick = ns_above(first, now_ns) ? first : second;
     end
     if (lead_restart) begin
       lead_active = 1'b1;
@@ -301,7 +325,7 @@ module tb_timebase;
       lead_active = 1'b0;
     end
     restart = step_restart || (switch_now && !lead_fits);
-    reached = sched_on && (cycle >= valid_from) && (next_ns >= next_boundary);
+    reached = sched_on && (cycle >= valid_from) && !ns_above(next_boundary, next_ns);
     accept = reached && (last_pulse < 0 || (cycle + 1 - last_pulse) >= MinCycles);
     expect_boundary = accept;
     next_multiple_prev = next_boundary;
@@ -317,7 +341,7 @@ module tb_timebase;
     if (switch_now && lead_fits) begin
       sched_len = lead_len;
       sched_on = 1'b1;
-      next_boundary = next_multiple(now_ns, sched_len);
+      next_boundary = lead_pick;
       valid_from = cycle + PredictCycles + (reached ? 1 : 0);
       lead_taken++;
     end else if (restart) begin
@@ -334,9 +358,13 @@ module tb_timebase;
         if (step_restart && cycle - pred_start >= PredictLag) begin
           acc_t landing;
           longint unsigned first;
-          landing = {(step_at > pred_now) ? step_at : pred_now, 16'h0} + sext_time(step_offset);
+          longint unsigned second;
+          landing = {time_reached(pred_now, step_at) ? pred_now : step_at, 16'h0} +
+              sext_time(step_offset);
           first = next_multiple(landing[95:32], sched_len);
-          if (first > now_ns || first + 64'(sched_len) > now_ns) begin
+          second = next_multiple(first, sched_len);
+          if (ns_above(first, now_ns) || ns_above(second, now_ns)) begin
+            next_boundary = ns_above(first, now_ns) ? first : second;
             valid_from = cycle + PredictCycles + (reached ? 1 : 0);
             predicted_seen++;
           end else begin
@@ -347,7 +375,7 @@ module tb_timebase;
         end
       end
     end else if (reached) begin
-      next_boundary = next_boundary + 64'(sched_len);
+      next_boundary = next_multiple(next_boundary, sched_len);
       valid_from = cycle + NextCycles;
     end
 
@@ -363,6 +391,7 @@ module tb_timebase;
       hold_until = cycle + StepHold;
     end
     prev_pps = pps;
+    prev_apply = apply_pending;
     older_incr = prev_incr;
     prev_incr = cfg.incr;
     prev_step_arm = cfg.step_arm;
@@ -416,7 +445,7 @@ module tb_timebase;
   task automatic step_to(input longint unsigned target_ns, input longint unsigned before_ns);
     klt_time_t now;
     now = tb_out.now;
-    arm_step(signed'(ns(target_ns - before_ns) - now - ns(64'd10)), '0);
+    arm_step(signed'(ns(target_ns - before_ns) - now - ns(64'd10)), now);
     wait_cycles(8);
   endtask
 
