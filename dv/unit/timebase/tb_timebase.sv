@@ -767,6 +767,71 @@ module tb_timebase;
     check(late_boundaries == 0, $sformatf("late boundaries %0d", late_boundaries));
   endtask
 
+  // The time is placed just below the 2^64 ns wrap. With 800,000 ns the last multiple below the
+  // wrap is 18,446,744,073,708,800,000, so the interval that ends at the wrap lasts 751,616 ns.
+  task automatic test_wrap();
+    localparam longint unsigned WrapLen = 64'd800_000;
+    localparam longint unsigned LastMultiple = 64'd18_446_744_073_708_800_000;
+    localparam longint unsigned Wrap = 64'd0;
+    int unsigned clamps_before;
+    cfg.interval_len = 34'(WrapLen);
+    wait_cycles(300);
+
+    // boundaries at the last multiple, at the wrap and at the first multiple after it
+    move_to(LastMultiple - 64'd3_000);
+    check(predicted_seen == 1, $sformatf("schedule computed ahead %0d", predicted_seen));
+    wait_cycles(2000);
+    check(boundaries_seen == 1, $sformatf("boundary at the last multiple, seen %0d",
+                                          boundaries_seen));
+    pps_pulse(2);
+    wait_until(Wrap - 64'd500);
+    pps_pulse(1);
+    wait_cycles(400);
+    check(boundaries_seen == 2 && skips_seen == 0, $sformatf(
+          "boundary at the wrap, seen %0d, skipped %0d", boundaries_seen, skips_seen));
+    check(tb_out.now[79:16] < 64'd2_000, "time wrapped to zero");
+    wait_cycles(320_000);
+    check(boundaries_seen == 3, $sformatf("boundary after the wrap, seen %0d", boundaries_seen));
+
+    // a step and a slew scheduled after the wrap, armed before it, so only a signed
+    // compare holds them until the time wraps
+    wait_spacing();
+    move_to(Wrap - 64'd20_000);
+    steps_seen = 0;
+    clamps_before = clamps_seen;
+    arm_step(signed'(ns(64'd100)), ns(64'd3_000));
+    arm_slew(-32'sd400_000, 32'd500, ns(64'd1_000));
+    wait_cycles(1000);
+    check(status.step_pending && status.slew_pending, "step and slew held until the wrap");
+    pps_pulse(3);
+    wait_until(Wrap - 64'd100);
+    pps_pulse(1);
+    wait_cycles(3000);
+    check(steps_seen == 1 && !status.step_pending, $sformatf("step after the wrap, seen %0d",
+                                                              steps_seen));
+    check(!status.slew_pending && !status.slew_active, "slew after the wrap");
+    check(clamps_seen == clamps_before, "no clamped increments");
+
+    // a new length whose first multiple is the wrap, requested 100 ns before it, so that the
+    // multiple after it is taken
+    wait_spacing();
+    move_to(Wrap - 64'd3_000);
+    lead_taken = 0;
+    wait_until(Wrap - 64'd100);
+    cfg.interval_len = 34'(64'd700_000);
+    wait_cycles(400);
+    check(lead_taken == 1, $sformatf("length taken with its schedule ready %0d", lead_taken));
+
+    // a backward step from just after the wrap to just below the last multiple of 700,000 ns
+    wait_spacing();
+    move_to(64'd18_446_744_073_709_000_000 - 64'd1_000);
+    wait_cycles(1000);
+    check(late_seen == 0, $sformatf("serial schedules %0d", late_seen));
+    check(late_boundaries == 0, $sformatf("late boundaries %0d", late_boundaries));
+    $display("wrap: %0d boundaries, %0d skipped, %0d computed ahead, %0d pps", boundaries_seen,
+             skips_seen, predicted_seen, pps_seen);
+  endtask
+
   // interval lengths of about MinBoundaryCycles cycles put consecutive
   // boundaries exactly at and one below the minimum spacing
   task automatic test_spacing();
@@ -862,6 +927,7 @@ module tb_timebase;
       "step_late": test_step_late();
       "reset": test_reset();
       "random": test_random();
+      "wrap": test_wrap();
       default: begin
         $display("unknown test %s", test_name);
         errors++;
