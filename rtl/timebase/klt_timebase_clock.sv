@@ -66,12 +66,13 @@ module klt_timebase_clock
   endfunction
 
   // increment, step and slew state
-  logic [IncrW-1:0] incr_q;
-  logic signed [SlewSumW-1:0] slewed_incr_q;
-  logic signed [SlewSumW-1:0] armed_incr_q;
-  logic incr_clamp_q;
-  logic slewed_clamp_q;
-  logic armed_clamp_q;
+  acc_t first_incr_q;
+  acc_t go_incr_q;
+  acc_t idle_incr_q;
+  logic first_clamp_q;
+  logic go_clamp_q;
+  logic idle_clamp_q;
+  logic slew_armed_last_q;
   logic [31:0] clamp_count_q;
 
   logic step_pending_q;
@@ -92,13 +93,20 @@ module klt_timebase_clock
   logic slew_reached_q;
   logic signed [31:0] slew_offset_q;
   logic slew_active_q;
-  logic slew_second_q;
   logic [31:0] slew_left_q;
   logic slew_go;
   logic slew_active;
-  logic slew_use_armed;
-  logic signed [31:0] armed_offset;
-  klt_time_t slew_compare_at;
+  logic slew_active_next;
+
+  // candidate increments for the next cycle
+  acc_t incr_next;
+  acc_t slewed_next;
+  acc_t armed_next;
+  logic incr_clamp_next;
+  logic slewed_clamp_next;
+  logic armed_clamp_next;
+  acc_t first_next;
+  logic first_clamp_next;
 
   // the interval length is taken by the schedule
   logic unused_len;
@@ -115,42 +123,57 @@ module klt_timebase_clock
   assign step_go = step_pending_q && !cfg_i.step_arm && !len_switch_i && (step_hold_q == '0) &&
       step_reached_q;
   assign slew_go = slew_pending_q && !cfg_i.slew_arm && slew_reached_q;
-  assign slew_compare_at = cfg_i.slew_arm ? cfg_i.slew_at : slew_at_q;
-  assign armed_offset = cfg_i.slew_arm ? cfg_i.slew_offset : slew_armed_offset_q;
-
-  // the first two slewed cycles take the armed sum, later ones the running copy
   assign slew_active = slew_go ? slew_armed_nonzero_q : slew_active_q;
-  assign slew_use_armed = slew_go || slew_second_q;
-  assign increment = !slew_active ? AccW'(incr_q) :
-      (slew_use_armed ? unsigned'(AccW'(armed_incr_q)) : unsigned'(AccW'(slewed_incr_q)));
-  assign clamped = !slew_active ? incr_clamp_q : (slew_use_armed ? armed_clamp_q : slewed_clamp_q);
+
+  // The first two slewed cycles take the armed sum and later ones the running sum. The
+  // increment is chosen a cycle ahead for both outcomes of the slew decision, so that the
+  // decision alone selects it in front of the accumulator. A slew that fires in the cycle
+  // after its arm takes a sum formed straight from the incoming offset.
+  assign incr_next = (cfg_i.incr == '0) ? AccW'(1) : AccW'(cfg_i.incr);
+  assign incr_clamp_next = (cfg_i.incr == '0);
+  assign slewed_clamp_next = stalls(cfg_i.incr, slew_offset_q);
+  assign slewed_next = slewed_clamp_next ? AccW'(1) : unsigned'(AccW'(slewed_sum(
+      cfg_i.incr, slew_offset_q
+  )));
+  assign armed_clamp_next = stalls(cfg_i.incr, slew_armed_offset_q);
+  assign armed_next = armed_clamp_next ? AccW'(1) : unsigned'(AccW'(slewed_sum(
+      cfg_i.incr, slew_armed_offset_q
+  )));
+  assign first_clamp_next = stalls(cfg_i.incr, cfg_i.slew_offset);
+  assign first_next = first_clamp_next ? AccW'(1) : unsigned'(AccW'(slewed_sum(
+      cfg_i.incr, cfg_i.slew_offset
+  )));
+
+  assign increment = !slew_go ? idle_incr_q : (slew_armed_last_q ? first_incr_q : go_incr_q);
+  assign clamped = !slew_go ? idle_clamp_q : (slew_armed_last_q ? first_clamp_q : go_clamp_q);
+
+  always_comb begin
+    slew_active_next = slew_active_q;
+    if (slew_go) slew_active_next = slew_armed_long_q;
+    else if (slew_active_q && slew_left_q == 32'd1) slew_active_next = 1'b0;
+  end
 
   assign step_addend = step_go ? {step_offset_q, {(AccW - TimeW) {1'b0}}} : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      incr_q <= IncrReset;
-      slewed_incr_q <= SlewSumW'(IncrReset);
-      armed_incr_q <= SlewSumW'(IncrReset);
-      incr_clamp_q <= 1'b0;
-      slewed_clamp_q <= 1'b0;
-      armed_clamp_q <= 1'b0;
+      first_incr_q <= AccW'(IncrReset);
+      go_incr_q <= AccW'(IncrReset);
+      idle_incr_q <= AccW'(IncrReset);
+      first_clamp_q <= 1'b0;
+      go_clamp_q <= 1'b0;
+      idle_clamp_q <= 1'b0;
+      slew_armed_last_q <= 1'b0;
       clamp_count_q <= '0;
     end else begin
-      incr_q <= (cfg_i.incr == '0) ? IncrW'(1) : cfg_i.incr;
-      incr_clamp_q <= (cfg_i.incr == '0);
-      slewed_incr_q <= stalls(
-          cfg_i.incr, slew_offset_q
-      ) ? SlewSumW'(1) : slewed_sum(
-          cfg_i.incr, slew_offset_q
-      );
-      slewed_clamp_q <= stalls(cfg_i.incr, slew_offset_q);
-      armed_incr_q <= stalls(
-          cfg_i.incr, armed_offset
-      ) ? SlewSumW'(1) : slewed_sum(
-          cfg_i.incr, armed_offset
-      );
-      armed_clamp_q <= stalls(cfg_i.incr, armed_offset);
+      slew_armed_last_q <= cfg_i.slew_arm;
+      first_incr_q <= (cfg_i.slew_cycles != '0) ? first_next : incr_next;
+      first_clamp_q <= (cfg_i.slew_cycles != '0) ? first_clamp_next : incr_clamp_next;
+      go_incr_q <= slew_armed_nonzero_q ? armed_next : incr_next;
+      go_clamp_q <= slew_armed_nonzero_q ? armed_clamp_next : incr_clamp_next;
+      idle_incr_q <= !slew_active_next ? incr_next : (slew_go ? armed_next : slewed_next);
+      idle_clamp_q <= !slew_active_next ? incr_clamp_next :
+          (slew_go ? armed_clamp_next : slewed_clamp_next);
       if (clamped && clamp_count_q != '1) clamp_count_q <= clamp_count_q + 1'b1;
     end
   end
@@ -198,7 +221,6 @@ module klt_timebase_clock
       slew_reached_q <= 1'b0;
       slew_offset_q <= '0;
       slew_active_q <= 1'b0;
-      slew_second_q <= 1'b0;
       slew_left_q <= '0;
     end else begin
       if (cfg_i.slew_arm) begin
@@ -211,16 +233,18 @@ module klt_timebase_clock
       end else if (slew_go) begin
         slew_pending_q <= 1'b0;
       end
-      slew_reached_q <= reaches(coherent_time, slew_compare_at);
-      slew_second_q  <= slew_go;
+      slew_reached_q <= cfg_i.slew_arm ? reaches(
+          coherent_time, cfg_i.slew_at
+      ) : reaches(
+          coherent_time, slew_at_q
+      );
+      slew_active_q <= slew_active_next;
 
       if (slew_go) begin
         slew_offset_q <= slew_armed_offset_q;
         slew_left_q   <= slew_armed_rest_q;
-        slew_active_q <= slew_armed_long_q;
       end else if (slew_active_q) begin
         slew_left_q <= slew_left_q - 1'b1;
-        if (slew_left_q == 32'd1) slew_active_q <= 1'b0;
       end
     end
   end
