@@ -444,6 +444,12 @@ time base specification, Interval boundaries). A length that changes both
 ``TB_INTERVAL_LO`` and ``TB_INTERVAL_HI`` takes effect 134 cycles after the
 second of the two writes.
 
+The time wraps from 2^64 ns to 0, and the scheduled step and slew times are
+compared with it across the wrap. A scheduled time less than 2^63 ns behind the
+time counts as reached, so software that arms a step for now should write the
+current time rather than 0 (see the time base specification, Time
+arithmetic).
+
 A read of ``TB_TIME(0)`` returns bits 31..0 of the current time and latches bits
 79..32 into ``TB_TIME(1)`` and ``TB_TIME(2)`` and the tap time into ``TB_TAP``,
 all from the same cycle. ``TB_PPS_TIME`` works the same way for the PPS capture.

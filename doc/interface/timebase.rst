@@ -4,7 +4,10 @@ Time base
 The time base keeps the block's time, a count of nanoseconds with 32 fraction
 bits, and publishes it as 64.16 ns. It also keeps the tap time, applies
 scheduled steps and slews, captures the time of PPS edges and marks interval
-boundaries. Every output is a register.
+boundaries. Every input except ``pps_i`` is registered on entry, and every
+output is a register except the pending and active flags of ``status_o``, which
+follow the firing decision of the same cycle. The cycle figures below count
+from the cycle in which ``cfg_i`` and ``apply_pending_i`` carry a value.
 
 Ports
 -----
@@ -219,7 +222,7 @@ since reset, or when the last accepted one was in cycle n - 262,144
      - the number of the interval that starts, one more than before (0
        after reset)
    * - ``tb_o.token.apply``
-     - ``apply_pending_i`` in cycle n
+     - ``apply_pending_i`` in cycle n - 1
 
 A boundary that is not accepted gives no pulse. ``status_o.boundaries_skipped``
 increments from cycle n, saturating at 2^32 - 1, and the interval runs on to
