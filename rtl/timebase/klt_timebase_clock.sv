@@ -66,13 +66,11 @@ module klt_timebase_clock
   endfunction
 
   // increment, step and slew state
-  acc_t first_incr_q;
   acc_t go_incr_q;
   acc_t idle_incr_q;
-  logic first_clamp_q;
+  logic [SliceW-1:0] low_incr_q;
   logic go_clamp_q;
   logic idle_clamp_q;
-  logic slew_armed_last_q;
   logic [31:0] clamp_count_q;
 
   logic step_pending_q;
@@ -84,29 +82,49 @@ module klt_timebase_clock
   logic step_in_flight_q;
   logic step_go;
 
+  logic slew_late_q;
+  logic signed [31:0] slew_late_offset_q;
+  logic [31:0] slew_late_rest_q;
+  logic slew_late_nonzero_q;
+  logic slew_late_long_q;
+  klt_time_t slew_late_at_q;
+  logic signed [31:0] slew_held_offset_q;
+  logic [31:0] slew_held_rest_q;
+  logic slew_held_nonzero_q;
+  logic slew_held_long_q;
+  klt_time_t slew_held_at_q;
   logic slew_pending_q;
-  logic signed [31:0] slew_armed_offset_q;
-  logic [31:0] slew_armed_rest_q;
-  logic slew_armed_nonzero_q;
-  logic slew_armed_long_q;
-  klt_time_t slew_at_q;
-  logic slew_reached_q;
+  logic slew_ready_q;
   logic signed [31:0] slew_offset_q;
   logic slew_active_q;
   logic [31:0] slew_left_q;
+
+  logic slew_arm;
   logic slew_go;
   logic slew_active;
   logic slew_active_next;
+  logic slew_pending_next;
+  logic slew_reached_next;
+  logic slew_ready_next;
+  logic signed [31:0] fire_offset;
+  logic [31:0] fire_rest;
+  logic fire_nonzero;
+  logic fire_long;
+  logic fresh_nonzero;
 
   // candidate increments for the next cycle
   acc_t incr_next;
   acc_t slewed_next;
-  acc_t armed_next;
+  acc_t fire_next;
+  acc_t fresh_next;
+  acc_t go_next;
+  acc_t idle_next;
   logic incr_clamp_next;
   logic slewed_clamp_next;
-  logic armed_clamp_next;
-  acc_t first_next;
-  logic first_clamp_next;
+  logic fire_clamp_next;
+  logic fresh_clamp_next;
+  logic go_clamp_next;
+  logic idle_clamp_next;
 
   // the interval length is taken by the schedule
   logic unused_len;
@@ -117,63 +135,104 @@ module klt_timebase_clock
   logic clamped;
   klt_time_t coherent_time;
 
-  // The arms arrive registered, so a step or slew is decided in the cycle it fires from a
-  // compare registered one cycle before. A slew armed in the cycle before is compared against
-  // the incoming time, to keep the earliest firing two cycles after the arm.
+  // The arms arrive registered, so a step is decided in the cycle it fires from a compare
+  // registered one cycle before.
   assign step_go = step_pending_q && !cfg_i.step_arm && !len_switch_i && (step_hold_q == '0) &&
       step_reached_q;
-  assign slew_go = slew_pending_q && !cfg_i.slew_arm && slew_reached_q;
-  assign slew_active = slew_go ? slew_armed_nonzero_q : slew_active_q;
 
-  // The first two slewed cycles take the armed sum and later ones the running sum. The
-  // increment is chosen a cycle ahead for both outcomes of the slew decision, so that the
-  // decision alone selects it in front of the accumulator. A slew that fires in the cycle
-  // after its arm takes a sum formed straight from the incoming offset.
+  // The slew fields are held from a copy one cycle behind the arm, so that the arm itself drives
+  // few loads. A slew armed in the cycle before its firing takes the late copy.
+  assign slew_arm = cfg_i.slew_arm;
+  assign fire_offset = slew_late_q ? slew_late_offset_q : slew_held_offset_q;
+  assign fire_rest = slew_late_q ? slew_late_rest_q : slew_held_rest_q;
+  assign fire_nonzero = slew_late_q ? slew_late_nonzero_q : slew_held_nonzero_q;
+  assign fire_long = slew_late_q ? slew_late_long_q : slew_held_long_q;
+  assign fresh_nonzero = (cfg_i.slew_cycles != '0);
+
+  // The slew is decided a cycle ahead, and a new arm in the firing cycle only blocks it. A slew
+  // armed in the cycle before is compared against the incoming time, to keep the earliest
+  // firing two cycles after the arm.
+  assign slew_go = slew_ready_q && !slew_arm;
+  assign slew_active = slew_go ? fire_nonzero : slew_active_q;
+  assign slew_pending_next = slew_arm || (slew_pending_q && !slew_go);
+  assign slew_reached_next = slew_arm ? reaches(
+      coherent_time, cfg_i.slew_at
+  ) : (slew_late_q ? reaches(
+      coherent_time, slew_late_at_q
+  ) : reaches(
+      coherent_time, slew_held_at_q
+  ));
+  assign slew_ready_next = slew_pending_next && slew_reached_next;
+
+  always_comb begin
+    slew_active_next = slew_active_q;
+    if (slew_go) slew_active_next = fire_long;
+    else if (slew_active_q && slew_left_q == 32'd1) slew_active_next = 1'b0;
+  end
+
+  // increment sums for every slew the next cycle can see
   assign incr_next = (cfg_i.incr == '0) ? AccW'(1) : AccW'(cfg_i.incr);
   assign incr_clamp_next = (cfg_i.incr == '0);
   assign slewed_clamp_next = stalls(cfg_i.incr, slew_offset_q);
   assign slewed_next = slewed_clamp_next ? AccW'(1) : unsigned'(AccW'(slewed_sum(
       cfg_i.incr, slew_offset_q
   )));
-  assign armed_clamp_next = stalls(cfg_i.incr, slew_armed_offset_q);
-  assign armed_next = armed_clamp_next ? AccW'(1) : unsigned'(AccW'(slewed_sum(
-      cfg_i.incr, slew_armed_offset_q
+  assign fire_clamp_next = stalls(cfg_i.incr, fire_offset);
+  assign fire_next = fire_clamp_next ? AccW'(1) : unsigned'(AccW'(slewed_sum(
+      cfg_i.incr, fire_offset
   )));
-  assign first_clamp_next = stalls(cfg_i.incr, cfg_i.slew_offset);
-  assign first_next = first_clamp_next ? AccW'(1) : unsigned'(AccW'(slewed_sum(
+  assign fresh_clamp_next = stalls(cfg_i.incr, cfg_i.slew_offset);
+  assign fresh_next = fresh_clamp_next ? AccW'(1) : unsigned'(AccW'(slewed_sum(
       cfg_i.incr, cfg_i.slew_offset
   )));
 
-  assign increment = !slew_go ? idle_incr_q : (slew_armed_last_q ? first_incr_q : go_incr_q);
-  assign clamped = !slew_go ? idle_clamp_q : (slew_armed_last_q ? first_clamp_q : go_clamp_q);
+  // increment with and without a firing slew
+  always_comb begin
+    if (slew_arm) begin
+      go_next = fresh_nonzero ? fresh_next : incr_next;
+      go_clamp_next = fresh_nonzero ? fresh_clamp_next : incr_clamp_next;
+    end else begin
+      go_next = fire_nonzero ? fire_next : incr_next;
+      go_clamp_next = fire_nonzero ? fire_clamp_next : incr_clamp_next;
+    end
+  end
 
   always_comb begin
-    slew_active_next = slew_active_q;
-    if (slew_go) slew_active_next = slew_armed_long_q;
-    else if (slew_active_q && slew_left_q == 32'd1) slew_active_next = 1'b0;
+    if (!slew_active_next) begin
+      idle_next = incr_next;
+      idle_clamp_next = incr_clamp_next;
+    end else if (slew_go) begin
+      idle_next = fire_next;
+      idle_clamp_next = fire_clamp_next;
+    end else begin
+      idle_next = slewed_next;
+      idle_clamp_next = slewed_clamp_next;
+    end
   end
+
+  // The low slice takes its own register, chosen by the slew decision a cycle ahead, so that
+  // only an arm in the firing cycle selects it in front of the accumulator. It holds a value
+  // no other register holds, which keeps synthesis from merging it into the wide choice.
+  assign increment[SliceW-1:0] = slew_arm ? idle_incr_q[SliceW-1:0] : low_incr_q;
+  assign increment[AccW-1:SliceW] = slew_go ? go_incr_q[AccW-1:SliceW] : idle_incr_q[AccW-1:SliceW];
+  assign clamped = slew_go ? go_clamp_q : idle_clamp_q;
 
   assign step_addend = step_go ? {step_offset_q, {(AccW - TimeW) {1'b0}}} : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      first_incr_q <= AccW'(IncrReset);
       go_incr_q <= AccW'(IncrReset);
       idle_incr_q <= AccW'(IncrReset);
-      first_clamp_q <= 1'b0;
+      low_incr_q <= IncrReset[SliceW-1:0];
       go_clamp_q <= 1'b0;
       idle_clamp_q <= 1'b0;
-      slew_armed_last_q <= 1'b0;
       clamp_count_q <= '0;
     end else begin
-      slew_armed_last_q <= cfg_i.slew_arm;
-      first_incr_q <= (cfg_i.slew_cycles != '0) ? first_next : incr_next;
-      first_clamp_q <= (cfg_i.slew_cycles != '0) ? first_clamp_next : incr_clamp_next;
-      go_incr_q <= slew_armed_nonzero_q ? armed_next : incr_next;
-      go_clamp_q <= slew_armed_nonzero_q ? armed_clamp_next : incr_clamp_next;
-      idle_incr_q <= !slew_active_next ? incr_next : (slew_go ? armed_next : slewed_next);
-      idle_clamp_q <= !slew_active_next ? incr_clamp_next :
-          (slew_go ? armed_clamp_next : slewed_clamp_next);
+      go_incr_q <= go_next;
+      idle_incr_q <= idle_next;
+      low_incr_q <= slew_ready_next ? go_next[SliceW-1:0] : idle_next[SliceW-1:0];
+      go_clamp_q <= go_clamp_next;
+      idle_clamp_q <= idle_clamp_next;
       if (clamped && clamp_count_q != '1) clamp_count_q <= clamp_count_q + 1'b1;
     end
   end
@@ -212,37 +271,45 @@ module klt_timebase_clock
   // slew scheduling
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      slew_late_q <= 1'b0;
+      slew_late_offset_q <= '0;
+      slew_late_rest_q <= '0;
+      slew_late_nonzero_q <= 1'b0;
+      slew_late_long_q <= 1'b0;
+      slew_late_at_q <= '0;
+      slew_held_offset_q <= '0;
+      slew_held_rest_q <= '0;
+      slew_held_nonzero_q <= 1'b0;
+      slew_held_long_q <= 1'b0;
+      slew_held_at_q <= '0;
       slew_pending_q <= 1'b0;
-      slew_armed_offset_q <= '0;
-      slew_armed_rest_q <= '0;
-      slew_armed_nonzero_q <= 1'b0;
-      slew_armed_long_q <= 1'b0;
-      slew_at_q <= '0;
-      slew_reached_q <= 1'b0;
+      slew_ready_q <= 1'b0;
       slew_offset_q <= '0;
       slew_active_q <= 1'b0;
       slew_left_q <= '0;
     end else begin
-      if (cfg_i.slew_arm) begin
-        slew_pending_q <= 1'b1;
-        slew_armed_offset_q <= cfg_i.slew_offset;
-        slew_armed_rest_q <= cfg_i.slew_cycles - 1'b1;
-        slew_armed_nonzero_q <= (cfg_i.slew_cycles != '0);
-        slew_armed_long_q <= (cfg_i.slew_cycles > 32'd1);
-        slew_at_q <= cfg_i.slew_at;
-      end else if (slew_go) begin
-        slew_pending_q <= 1'b0;
+      slew_late_q <= slew_arm;
+      slew_late_offset_q <= cfg_i.slew_offset;
+      slew_late_rest_q <= cfg_i.slew_cycles - 1'b1;
+      slew_late_nonzero_q <= fresh_nonzero;
+      slew_late_long_q <= (cfg_i.slew_cycles > 32'd1);
+      slew_late_at_q <= cfg_i.slew_at;
+
+      if (slew_late_q) begin
+        slew_held_offset_q <= slew_late_offset_q;
+        slew_held_rest_q <= slew_late_rest_q;
+        slew_held_nonzero_q <= slew_late_nonzero_q;
+        slew_held_long_q <= slew_late_long_q;
+        slew_held_at_q <= slew_late_at_q;
       end
-      slew_reached_q <= cfg_i.slew_arm ? reaches(
-          coherent_time, cfg_i.slew_at
-      ) : reaches(
-          coherent_time, slew_at_q
-      );
-      slew_active_q <= slew_active_next;
+
+      slew_pending_q <= slew_pending_next;
+      slew_ready_q   <= slew_ready_next;
+      slew_active_q  <= slew_active_next;
 
       if (slew_go) begin
-        slew_offset_q <= slew_armed_offset_q;
-        slew_left_q   <= slew_armed_rest_q;
+        slew_offset_q <= fire_offset;
+        slew_left_q   <= fire_rest;
       end else if (slew_active_q) begin
         slew_left_q <= slew_left_q - 1'b1;
       end
@@ -378,7 +445,7 @@ module klt_timebase_clock
   assign step_restart_o = step_delay_q[StepPublishDelay-1];
   assign step_in_flight_o = step_in_flight_q;
   assign step_pending_o = (step_pending_q && !step_go) || cfg_i.step_arm;
-  assign slew_pending_o = (slew_pending_q && !slew_go) || cfg_i.slew_arm;
+  assign slew_pending_o = (slew_pending_q && !slew_go) || slew_arm;
   assign slew_active_o = slew_active;
   assign incr_clamped_o = clamp_count_q;
 
@@ -388,6 +455,11 @@ module klt_timebase_clock
   a_slew_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       slew_active_q && !slew_go |-> slew_left_q != '0);
+  a_slew_ready_pending :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) slew_ready_q |-> slew_pending_q);
+  a_low_increment :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      low_incr_q == (slew_ready_q ? go_incr_q[SliceW-1:0] : idle_incr_q[SliceW-1:0]));
   a_one_step_in_flight :
   assert property (@(posedge clk_i) disable iff (!rst_ni) step_go |-> step_delay_q == '0);
 `endif
