@@ -67,22 +67,25 @@ Histogram engine ports
    * - ``in_valid_i``, ``in_i``
      - in
      - binned measurement or boundary token from the binner
-   * - ``pct_cfg_i``, ``apply_now_i``
+   * - ``apply_now_i``
      - in
-     - applied percentiles (``q``) of the register block, and the immediate
-       apply
+     - apply-now pulse, not used by the engine
    * - ``snap_timeout_i``
      - in
-     - export wait limit in cycles (``EXPORT_SNAP_TIMEOUT``)
+     - export wait limit in cycles (``EXPORT_SNAP_TIMEOUT``), registered at
+       the input
    * - ``probe_valid_i``, ``probe_ready_o``, ``probe_i``
      - in, out, in
      - tracker probes (``klt_probe_t``)
    * - ``hupd_valid_o``, ``hupd_o``
      - out
      - updates, swaps and probe answers for the tracker, no backpressure
-   * - ``markers_i``
+   * - ``snap_rd_valid_o``, ``snap_rd_stream_o``
+     - out
+     - read of one stream's percentile snapshot in the tracker
+   * - ``snap_rd_rvalid_i``, ``snap_rd_data_i``
      - in
-     - the tracker's moving markers stored at the last swap
+     - the snapshot's q and markers (``klt_pct_snap_t``)
    * - ``scan_valid_o``, ``scan_ready_i``, ``scan_o``
      - out, in, out
      - one exact scan result per stream per interval (``klt_scan_res_t``)
@@ -241,28 +244,33 @@ the token:
 1. sends ``HupdSwap``;
 2. makes the other copy current, with the token's ``interval`` and with its
    ``ts`` as start time, and stores the token's ``ts`` as the old copy's end
-   time;
-3. gives the new copy the percentiles ``pct_cfg_i.q`` when the token has
-   ``apply`` = 1 (these also become the engine's active set), else the active
-   set.
+   time.
 
-``apply_now_i`` loads ``pct_cfg_i.q`` into the active set and the current
-copy at once. After reset the active set and both copies hold q = 0, and copy
-0 is current with interval 0 and start time 0.
+After reset copy 0 is current with interval 0 and start time 0.
 
 Exact scan
 ----------
 
 Five cycles after taking a token the engine scans the old copy. For each
-stream 0 to ``Cfg.NumStreams``-1 in turn it reads the stream's statistics and
-then the 128 words, writes each word back as zero, and computes for each
-percentile p with the copy's own q[p] and N = ``count``:
+stream 0 to ``Cfg.NumStreams``-1 in turn it first reads the stream's snapshot
+in the tracker and waits for the answer. It then reads the stream's statistics
+and the 128 words, writes each word back as zero, and computes for each
+percentile p with the snapshot's q[p] and N = ``count``:
 
 * rank = q[p] * N, exact in 32.24 (``klt_rank_t``);
 * ``bin``, the lowest m with cum(m) >= rank, where cum(m) counts bins 0 to m,
   so cum(m-1) < rank <= cum(m) whenever rank > 0;
 * ``below`` = cum(bin-1) and ``bin_count`` = count of ``bin``;
-* ``marker`` = ``markers_i[stream][p]`` and ``miss`` = \|marker - bin\| > 1.
+* ``marker`` = the snapshot's marker p and ``miss`` = \|marker - bin\| > 1.
+
+The snapshot holds the q that was active in the tracker during the scanned
+interval and the markers as they stood at its swap (see the tracker section).
+Scans of intervals before the first apply therefore use the ``PCT_Q`` reset
+values (p50, p99 and p99.9), not zero. The first snapshot read of a scan is
+issued at least three cycles after the token's ``HupdSwap`` is presented, so it
+cannot overtake it, and the tracker answers it once that swap has been captured,
+about eight cycles later. Later reads of the scan are answered two cycles after
+they are issued.
 
 A rank of 0 (N = 0 or q = 0) gives bin 0, ``below`` 0 and the count of bin 0.
 For N = 0 the conversion unit sets ``empty``. When no bin reaches the rank,

@@ -11,8 +11,8 @@ and the block reset. Neither stalls the histogram engine.
 Percentiles
 -----------
 
-A percentile is configured as a fraction q in 0.24 fixed point
-(``pct_cfg_i.q``). For a stream with N samples in the current interval the rank
+A percentile is configured as a fraction q in 0.24 fixed point (``PCT_Q``,
+held by the tracker, see "Configuration"). For a stream with N samples in the current interval the rank
 is q*N in 32.24 fixed point, exact. The tracker adds q to the rank on every
 update of the stream, which gives the same value. The percentile's bin is the
 lowest bin m with cum(m-1) < rank <= cum(m), where cum(m) is the number of
@@ -37,8 +37,8 @@ tracker takes every item.
        ``key``, ``ts``, ``msg_idx`` and ``interval`` of one counted sample
    * - ``HupdSwap``
      - the boundary token. A new interval starts with the item that follows
-       it. With ``apply`` = 1 the tracker loads ``pct_cfg_i`` and ``thresh_i``
-       into its active copy, which governs every update after the swap.
+       it. With ``apply`` = 1 the shadow configuration becomes active for
+       every update after the swap (see "Configuration").
    * - ``HupdProbe``
      - answer to a probe: ``stream``, ``word``, ``probe_tag`` and
        ``word_counts``, the eight counts of the word including every update
@@ -81,11 +81,10 @@ word beyond holds a sample. An evaluation that finds the percentile on the
 other side of the window turns the run around. A marker whose rank is zero
 keeps its last position and starts no run.
 
-``markers_o[s][p]`` holds the markers as they stood when the swap was processed,
-after every update ahead of it. It changes in cycle c + 10 for a ``HupdSwap``
-presented in cycle c and holds until the next swap, and it is zero from reset
-to the first swap. The exact scan compares it with the scan's bin and counts
-the misses, so the tracker's ``miss`` counter output is always zero.
+The markers as they stood when a swap was processed, after every update ahead
+of it, are kept in the snapshot (see "Snapshot read"). The exact scan compares
+them with the scan's bin and counts the misses, so the tracker's ``miss``
+counter output is always zero.
 
 Placement
 ---------
@@ -97,15 +96,16 @@ exact from the start and the marker is the update's bin.
 
 At a swap the markers keep their windows and positions, every count restarts
 at zero with the new copy, and every word bit is cleared. A swap with
-``apply`` = 1 and ``apply_now_i`` make a marker unplaced when its fraction q
-changes, and the markers whose q stays the same keep their windows.
+``apply`` = 1 and ``apply_now_i`` make a marker unplaced when the shadow q of
+its percentile differs from the active one, and the markers whose q stays the
+same keep their windows.
 
 Threshold alarms
 ----------------
 
 Each stream and percentile has an alarm configuration (``klt_thresh_t``):
-threshold bin T, hysteresis bin H, minimum count and enable, and the enable bit
-``pct_cfg_i.alarm_en[s][p]``. Exact counts of the current interval's samples
+threshold bin T, hysteresis bin H, minimum count and enable, set by
+``THRESH_CTRL(s, p)`` and ``THRESH_MIN_COUNT(s, p)``. Exact counts of the current interval's samples
 below T and below H are kept. After every update of the stream, with N its
 count:
 
@@ -116,7 +116,7 @@ count:
    * - Event
      - Condition
    * - fire
-     - armed, both enables set, count below T < rank, and N >= minimum count.
+     - armed, enable set, count below T < rank, and N >= minimum count.
        Firing disarms.
    * - re-arm
      - not firing, and count below H >= rank (the percentile is below H)
@@ -173,12 +173,136 @@ finds its queue full is lost and counted as ``alarm_drop``, while its
 Configuration
 -------------
 
-The active copy (q, alarm enables and thresholds) is taken from ``pct_cfg_i``
-and ``thresh_i`` in the first cycle after reset, at every swap with
-``apply`` = 1, and at ``apply_now_i``. The ranks and counts of an interval use
-the copy loaded at its start. ``apply_now_i`` also restarts every count and
-rank at zero and re-arms every flag, as a swap does, without changing
-``markers_o``. It is meant for a time without traffic.
+The tracker holds the percentiles (``PCT_Q``) and the alarm configuration of
+every stream (``THRESH_CTRL``, ``THRESH_MIN_COUNT``) in a shadow copy, which
+the host reads and writes, and an active copy, which the updates use. The q
+copies are flops. The thresholds of a stream form one 159-bit row (three
+``klt_thresh_t``), and each copy of the rows is a 1R1W RAM of
+``Cfg.NumStreams`` rows with a valid bit per row in flops. A row whose valid bit
+is clear reads as zero, so a partial write merges onto zero. Reset clears every
+valid bit and sets both q copies to the ``PCT_Q`` reset values.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 58
+
+   * - Signal
+     - Dir
+     - Description
+   * - ``tb_i``
+     - in
+     - time base output, ``boundary`` with ``token.apply`` is the applying
+       pulse P
+   * - ``apply_now_i``
+     - in
+     - apply-now pulse of the register block
+   * - ``cfg_wr_valid_i``, ``cfg_wr_ready_o``, ``cfg_wr_i``
+     - in, out, in
+     - host write (``klt_cfg_wr_t``), taken when valid and ready are high
+   * - ``cfg_rd_valid_i``, ``cfg_rd_ready_o``, ``cfg_rd_addr_i``
+     - in, out, in
+     - host read request (``klt_cfg_addr_t``), taken when valid and ready are
+       high
+   * - ``cfg_rd_rvalid_o``, ``cfg_rd_rdata_o``
+     - out
+     - read answer, one cycle, in request order
+   * - ``snap_rd_valid_i``, ``snap_rd_stream_i``
+     - in
+     - snapshot read of one stream by the histogram engine
+   * - ``snap_rd_rvalid_o``, ``snap_rd_data_o``
+     - out
+     - snapshot answer (``klt_pct_snap_t``), one cycle
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 16 16 52
+
+   * - ``space``
+     - ``entry``
+     - ``word``
+     - Register
+   * - 0
+     - stream s
+     - 2p
+     - ``THRESH_CTRL(s, p)``: threshold bin in bits 9:0, hysteresis bin in
+       bits 25:16, enable in bit 31
+   * - 0
+     - stream s
+     - 2p + 1
+     - ``THRESH_MIN_COUNT(s, p)``
+   * - 1
+     - 0
+     - p
+     - ``PCT_Q(p)`` in bits 23:0
+
+Other addresses are not sent by the register block. A write to one changes
+nothing and a read of one returns zero. Bits not listed read as zero.
+
+Host accesses
+~~~~~~~~~~~~~
+
+A write changes only the bytes whose strobe is set and takes effect in the
+shadow copy. A read returns the shadow copy. A read taken in cycle c answers
+with ``cfg_rd_rvalid_o`` in cycle c + 3 at full size and c + 2 at the reduced
+size, whose RAM reads take one cycle less. Requests are served one per cycle in the order they
+are taken, and a read sees every write taken before it. When a read and a write
+are offered in the same cycle the read is taken first, so ``cfg_wr_ready_o`` is
+low in any cycle with ``cfg_rd_valid_i`` high. A write and an update of the same
+stream in one cycle do not interact, because the write changes only the shadow
+copy.
+
+Both ready outputs are high except in these cases:
+
+* in the cycle of the applying pulse P, decoded from ``tb_i``;
+* from P until the swap with ``apply`` = 1 reaches the tracker (the hold);
+* while the copy below runs.
+
+A write taken before P therefore joins that apply, and a write that is offered
+in P or later waits and misses it. Both ready outputs are low during reset.
+
+Apply
+~~~~~
+
+When a ``HupdSwap`` with ``apply`` = 1 is presented in cycle S, the active q
+takes the shadow q at the end of S, and the copy of every shadow row into the
+active RAM starts. It reads one stream per cycle from S + 1 on. An update of a
+stream that is not yet copied reads the shadow row itself, which copies that
+stream in the same read. An update presented before S therefore uses the old
+configuration and every update presented after S the new one, whatever the
+copy's progress. The copy ends after exactly ``Cfg.NumStreams`` cycles (64 at
+full size), and both ready outputs are high again from S + ``Cfg.NumStreams`` +
+1.
+
+The hold therefore lasts from P to S + ``Cfg.NumStreams`` + 1. S follows P by
+the boundary token's path: the merger releases the token once every port's
+watermark has passed the boundary key (see the merger section), after which it
+reaches the tracker 43 cycles later plus the wait in the histogram engine's
+input queue (at most 63 entries). On an idle block S is about P + 110.
+
+``apply_now_i`` in cycle A makes the active q take the shadow q at the end of A
+and starts the same copy from A + 1. A copy already running is left to finish,
+because the shadow copy has not changed since it started. ``apply_now_i`` also
+restarts every count and rank at zero and re-arms every flag, as a swap does,
+without changing the snapshot. It is meant for a time without traffic. The
+ranks and counts of an interval use the q that was active at its start, or
+after its last apply-now.
+
+Snapshot read
+-------------
+
+When a swap is processed the tracker captures, in one cycle, the markers of
+every stream and the active q that governed the finished interval (the q in
+force before the swap's own apply). The capture happens in cycle c + 9 for a
+``HupdSwap`` presented in cycle c. After reset the snapshot holds zero markers
+and the ``PCT_Q`` reset values.
+
+A read (``snap_rd_valid_i`` for one cycle, with ``snap_rd_stream_i``) is
+answered with ``snap_rd_rvalid_o`` for one cycle and ``snap_rd_data_o`` holding
+q and the stream's three markers. It is answered two cycles after the request
+when no swap is in flight, and otherwise two cycles after the capture of the
+last swap presented up to the cycle of the request, so a read never returns the
+markers of an earlier interval. A read must not be issued while an earlier one
+is unanswered. A stream number not below ``Cfg.NumStreams`` reads zero markers.
 
 Host marker request
 -------------------
