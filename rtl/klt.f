@@ -28,8 +28,14 @@ rtl/hist/klt_hist_pkg.sv
 rtl/hist/klt_hist_stats.sv
 rtl/hist/klt_hist_scan.sv
 rtl/hist/klt_hist_engine.sv
+rtl/tracker/klt_pct_pkg.sv
 rtl/tracker/klt_pct_window.sv
 rtl/tracker/klt_pct_probe.sv
+rtl/tracker/klt_pct_cfg.sv
+rtl/tracker/klt_pct_alarm.sv
+rtl/tracker/klt_pct_host.sv
+rtl/tracker/klt_pct_snapshot.sv
+rtl/tracker/klt_pct_records.sv
 rtl/tracker/klt_pct_tracker.sv
 rtl/convert/klt_convert.sv
 rtl/export/klt_export_queue.sv

@@ -1,44 +1,57 @@
 module klt_pct_tracker
   import klt_pkg::*;
+  import klt_pct_pkg::*;
 #(
     parameter klt_cfg_t Cfg = KltCfgFull
 ) (
-    input  logic                                                       clk_i,
-    input  logic                                                       rst_ni,
-    input  logic                                                       hupd_valid_i,
-    input  klt_hupd_t                                                  hupd_i,
-    output logic                                                       probe_valid_o,
-    input  logic                                                       probe_ready_i,
-    output klt_probe_t                                                 probe_o,
-    input  klt_pct_cfg_t                                               pct_cfg_i,
-    input  klt_thresh_t      [MaxStreams-1:0][NumPctFmt-1:0]           thresh_i,
-    input  logic                                                       apply_now_i,
-    output logic             [MaxStreams-1:0][NumPctFmt-1:0][BinW-1:0] markers_o,
-    output logic                                                       alarm_valid_o,
-    output klt_alarm_t                                                 alarm_o,
-    output logic             [MaxStreams-1:0][NumPctFmt-1:0]           alarm_set_o,
-    input  logic                                                       host_marker_valid_i,
-    input  logic             [   StreamW-1:0]                          host_marker_stream_i,
-    input  logic             [   PctIdxW-1:0]                          host_marker_pct_i,
-    output logic                                                       host_conv_valid_o,
-    input  logic                                                       host_conv_ready_i,
-    output klt_conv_req_t                                              host_conv_o,
-    output klt_tracker_cnt_t                                           cnt_o
+    input  logic                                             clk_i,
+    input  logic                                             rst_ni,
+    input  logic                                             hupd_valid_i,
+    input  klt_hupd_t                                        hupd_i,
+    output logic                                             probe_valid_o,
+    input  logic                                             probe_ready_i,
+    output klt_probe_t                                       probe_o,
+    input  klt_tb_out_t                                      tb_i,
+    input  logic                                             apply_now_i,
+    input  logic                                             cfg_wr_valid_i,
+    output logic                                             cfg_wr_ready_o,
+    input  klt_cfg_wr_t                                      cfg_wr_i,
+    input  logic                                             cfg_rd_valid_i,
+    output logic                                             cfg_rd_ready_o,
+    input  klt_cfg_addr_t                                    cfg_rd_addr_i,
+    output logic                                             cfg_rd_rvalid_o,
+    output logic             [          31:0]                cfg_rd_rdata_o,
+    input  logic                                             snap_rd_valid_i,
+    input  logic             [   StreamW-1:0]                snap_rd_stream_i,
+    output logic                                             snap_rd_rvalid_o,
+    output klt_pct_snap_t                                    snap_rd_data_o,
+    output logic                                             alarm_valid_o,
+    output klt_alarm_t                                       alarm_o,
+    output logic             [MaxStreams-1:0][NumPctFmt-1:0] alarm_set_o,
+    input  logic                                             host_marker_valid_i,
+    input  logic             [   StreamW-1:0]                host_marker_stream_i,
+    input  logic             [   PctIdxW-1:0]                host_marker_pct_i,
+    output logic                                             host_conv_valid_o,
+    input  logic                                             host_conv_ready_i,
+    output klt_conv_req_t                                    host_conv_o,
+    output klt_tracker_cnt_t                                 cnt_o
 );
 
   localparam int unsigned NumStreams = Cfg.NumStreams;
   localparam int unsigned NumPct = NumPctFmt;
   localparam int unsigned IndexW = (NumStreams > 1) ? $clog2(NumStreams) : 1;
-  localparam int unsigned LaneW = $clog2(BinsPerWord);
-  localparam int unsigned RankIntW = RankW - QFracW;
   localparam int unsigned LastWord = WordsPerStream - 1;
   localparam int unsigned AlarmFifoDepth = 4;
   localparam int unsigned ProbesInFlight = 4;
+  localparam logic [NumPct-1:0][QFracW-1:0] PctQReset = {24'hffbe77, 24'hfd70a4, 24'h800000};
 
-  typedef logic [CountW-1:0] count_t;
-  typedef logic [BinsPerWord-1:0][CountW-1:0] lanes_t;
-  typedef logic [WordIdxW-1:0] word_t;
-  typedef logic [LaneW-1:0] lane_t;
+  typedef klt_pct_count_t count_t;
+  typedef klt_pct_lanes_t lanes_t;
+  typedef klt_pct_word_t word_t;
+  typedef klt_pct_lane_t lane_t;
+  typedef klt_pct_rank_t rank_t;
+  typedef klt_pct_window_t window_state_t;
+  typedef klt_pct_row_t row_t;
 
   typedef enum logic [1:0] {
     ItemUpdate = 2'd0,
@@ -63,96 +76,11 @@ module klt_pct_tracker
     logic [MsgIdxW-1:0] msg_idx;
   } item_t;
 
-  typedef struct packed {
-    logic [RankIntW-1:0] whole;
-    logic [QFracW-1:0]   frac;
-  } rank_t;
-
-  // alarm side, per stream and percentile
-  typedef struct packed {
-    rank_t  rank;
-    count_t thr_below;
-    count_t hys_below;
-  } alarm_state_t;
-
-  // moving marker side, per stream and percentile
-  typedef struct packed {
-    lanes_t lanes;
-    count_t below;
-    count_t below_end;
-  } window_state_t;
-
-  typedef struct packed {
-    logic en;
-    logic min_ok;
-    logic under_thr;
-    logic under_hys;
-    klt_bin_t threshold;
-  } pct_flags_t;
-
-  // active configuration
-  logic cfg_loaded_q;
-  logic [NumPct-1:0][QFracW-1:0] q_q;
-  klt_thresh_t [NumStreams-1:0][NumPct-1:0] thresh_q;
-  logic [NumStreams-1:0][NumPct-1:0] alarm_en_q;
-  logic load_cfg;
-
-  assign load_cfg = !cfg_loaded_q || apply_now_i ||
-      (hupd_valid_i && hupd_i.kind == HupdSwap && hupd_i.apply);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cfg_loaded_q <= 1'b0;
-      q_q <= '0;
-      for (int s = 0; s < NumStreams; s++) begin
-        alarm_en_q[s] <= '0;
-        for (int p = 0; p < NumPct; p++) thresh_q[s][p] <= '0;
-      end
-    end else if (load_cfg) begin
-      cfg_loaded_q <= 1'b1;
-      q_q <= pct_cfg_i.q;
-      for (int s = 0; s < NumStreams; s++) begin
-        alarm_en_q[s] <= pct_cfg_i.alarm_en[s];
-        for (int p = 0; p < NumPct; p++) thresh_q[s][p] <= thresh_i[s][p];
-      end
-    end
-  end
-
-  // host marker request
-  logic host_req_q;
-  logic [StreamW-1:0] host_stream_q;
-  logic [PctIdxW-1:0] host_pct_q;
-  logic host_busy_q;
-  logic host_inject;
-
-  // a request runs in a lane of its own beside the histogram items
-  assign host_inject = host_req_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      host_req_q <= 1'b0;
-      host_busy_q <= 1'b0;
-      host_stream_q <= '0;
-      host_pct_q <= '0;
-    end else begin
-      if (host_marker_valid_i && !host_busy_q) begin
-        host_req_q <= 1'b1;
-        host_busy_q <= 1'b1;
-        host_stream_q <= host_marker_stream_i;
-        host_pct_q <= host_marker_pct_i;
-      end else if (host_inject) begin
-        host_req_q <= 1'b0;
-      end
-      if (host_conv_valid_o && host_conv_ready_i) host_busy_q <= 1'b0;
-    end
-  end
-
-  // stage 0, classify against the active configuration
+  // stage 0, classify
   logic in_valid;
   item_t in_item;
   logic in_stream_ok;
   logic [StreamW-1:0] in_stream;
-  pct_flags_t [NumPct-1:0] in_flags;
 
   always_comb begin
     in_item  = '0;
@@ -166,7 +94,7 @@ module klt_pct_tracker
       endcase
       in_item.apply = hupd_i.apply;
       for (int p = 0; p < NumPct; p++) begin
-        in_item.replace[p] = hupd_i.kind == HupdSwap && hupd_i.apply && (pct_cfg_i.q[p] != q_q[p]);
+        in_item.replace[p] = hupd_i.kind == HupdSwap && hupd_i.apply && q_change[p];
       end
       in_item.interval = hupd_i.interval;
       in_item.stream = hupd_i.stream;
@@ -184,17 +112,41 @@ module klt_pct_tracker
   assign in_stream_ok = (in_item.kind == ItemSwap) || (32'(in_item.stream) < NumStreams);
   assign in_stream = (32'(in_item.stream) < NumStreams) ? in_item.stream : '0;
 
-  always_comb begin
-    for (int p = 0; p < NumPct; p++) begin
-      klt_thresh_t thr;
-      thr = thresh_q[in_stream][p];
-      in_flags[p].en = thr.enable && alarm_en_q[in_stream][p];
-      in_flags[p].min_ok = (in_item.count >= thr.min_count);
-      in_flags[p].under_thr = (in_item.bin < thr.threshold);
-      in_flags[p].under_hys = (in_item.bin < thr.hysteresis);
-      in_flags[p].threshold = thr.threshold;
-    end
-  end
+
+  assign in_lookup = in_valid && in_item.kind == ItemUpdate && in_stream_ok;
+  assign in_swap_apply = in_valid && in_item.kind == ItemSwap && in_item.apply;
+
+  // percentiles and thresholds, shadowed for the host and applied at swaps
+  klt_thresh_t [NumPct-1:0] s2_thresh;
+  logic [NumPct-1:0][QFracW-1:0] q_active;
+  logic [NumPct-1:0] q_change;
+  logic in_lookup;
+  logic in_swap_apply;
+
+  klt_pct_cfg #(
+      .Cfg   (Cfg),
+      .QReset(PctQReset)
+  ) u_cfg (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .tb_i           (tb_i),
+      .apply_now_i    (apply_now_i),
+      .cfg_wr_valid_i (cfg_wr_valid_i),
+      .cfg_wr_ready_o (cfg_wr_ready_o),
+      .cfg_wr_i       (cfg_wr_i),
+      .cfg_rd_valid_i (cfg_rd_valid_i),
+      .cfg_rd_ready_o (cfg_rd_ready_o),
+      .cfg_rd_addr_i  (cfg_rd_addr_i),
+      .cfg_rd_rvalid_o(cfg_rd_rvalid_o),
+      .cfg_rd_rdata_o (cfg_rd_rdata_o),
+      .lookup_valid_i (in_lookup),
+      .lookup_stream_i(in_stream[IndexW-1:0]),
+      .swap_apply_i   (in_swap_apply),
+      .thresh_o       (s2_thresh),
+      .q_o            (q_active),
+      .q_change_o     (q_change)
+  );
+
 
   // pipeline registers
   localparam int unsigned NumStages = 9;
@@ -203,10 +155,7 @@ module klt_pct_tracker
   item_t [NumStages:1] item_q;
 
   logic [NumPct-1:0][QFracW-1:0] s1_step_q;
-  pct_flags_t [NumPct-1:0] s1_flags_q;
   lanes_t s1_counts_q;
-  pct_flags_t [NumPct-1:0] s2_flags_q;
-  alarm_state_t [NumPct-1:0] s2_alarm_q;
   logic [BinsPerWord/2-1:0][CountW-1:0] s2_pairs_q;
   lanes_t s2_counts_q;
   logic [1:0][CountW-1:0] s3_quads_q;
@@ -227,127 +176,66 @@ module klt_pct_tracker
     item_q[1] <= in_item;
     item_q[1].outside <= (32'(in_item.stream) >= NumStreams);
     for (int k = 2; k <= NumStages; k++) item_q[k] <= item_q[k-1];
-    s1_step_q   <= q_q;
-    s1_flags_q  <= in_flags;
+    s1_step_q   <= q_active;
     s1_counts_q <= hupd_i.word_counts;
   end
 
-  // stage 1, rank and threshold counts
-  alarm_state_t [NumStreams-1:0][NumPct-1:0] alarm_state_q;
-  logic [NumStreams-1:0] alarm_fresh_q;
-  count_t [NumStreams-1:0] stream_count_q;
-  alarm_state_t [NumPct-1:0] s1_alarm;
+  // stages 1 and 2, ranks, threshold counts and the alarm decision
   logic s1_update;
   logic s1_swap;
-  logic [IndexW-1:0] s1_stream;
+  logic s2_update;
+  logic s2_swap;
+  logic [NumPct-1:0] s2_fire;
+  rank_t [NumPct-1:0] s2_rank;
+  logic [IndexW-1:0] host_rank_stream;
+  logic [PctIdxW-1:0] host_rank_pct;
+  logic host_rank_fresh;
+  rank_t host_rank;
+  count_t host_count;
 
   assign s1_update = valid_q[1] && item_q[1].kind == ItemUpdate;
-  assign s1_stream = item_q[1].stream[IndexW-1:0];
   assign s1_swap   = valid_q[1] && item_q[1].kind == ItemSwap;
+  assign s2_update = valid_q[2] && item_q[2].kind == ItemUpdate;
+  assign s2_swap   = valid_q[2] && item_q[2].kind == ItemSwap;
 
-  // the stream's state is read in stage 0, beside the write of the item ahead
-  alarm_state_t [NumPct-1:0] look_alarm_q;
-  alarm_state_t [NumPct-1:0] prev_alarm_q;
-  logic look_same_q;
-  logic look_fresh_q;
-
-  always_ff @(posedge clk_i) begin
-    logic same;
-    same = s1_update && (s1_stream == in_stream[IndexW-1:0]);
-    look_alarm_q <= alarm_state_q[in_stream[IndexW-1:0]];
-    look_same_q  <= same;
-    look_fresh_q <= apply_now_i || s1_swap || (alarm_fresh_q[in_stream[IndexW-1:0]] && !same);
-    prev_alarm_q <= s1_alarm;
-  end
-
-  always_comb begin
-    logic fresh;
-    fresh = look_fresh_q || item_q[1].outside;
-    for (int p = 0; p < NumPct; p++) begin
-      logic [QFracW:0] frac_sum;
-      frac_sum = '0;
-      s1_alarm[p] = fresh ? '0 : (look_same_q ? prev_alarm_q[p] : look_alarm_q[p]);
-      if (s1_update) begin
-        frac_sum = {1'b0, s1_alarm[p].rank.frac} + {1'b0, s1_step_q[p]};
-        s1_alarm[p].rank.frac = frac_sum[QFracW-1:0];
-        s1_alarm[p].rank.whole = s1_alarm[p].rank.whole + RankIntW'(frac_sum[QFracW]);
-        s1_alarm[p].thr_below = s1_alarm[p].thr_below + CountW'(s1_flags_q[p].under_thr);
-        s1_alarm[p].hys_below = s1_alarm[p].hys_below + CountW'(s1_flags_q[p].under_hys);
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      alarm_fresh_q <= '1;
-    end else if (apply_now_i || s1_swap) begin
-      alarm_fresh_q <= '1;
-    end else if (s1_update) begin
-      alarm_fresh_q[s1_stream] <= 1'b0;
-    end
-  end
+  klt_pct_alarm #(
+      .NumStreams(NumStreams)
+  ) u_alarm (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .apply_now_i  (apply_now_i),
+      .in_stream_i  (in_stream[IndexW-1:0]),
+      .s1_update_i  (s1_update),
+      .s1_swap_i    (s1_swap),
+      .s1_outside_i (item_q[1].outside),
+      .s1_stream_i  (item_q[1].stream[IndexW-1:0]),
+      .s1_count_i   (item_q[1].count),
+      .step_i       (s1_step_q),
+      .s2_update_i  (s2_update),
+      .s2_swap_i    (s2_swap),
+      .s2_stream_i  (item_q[2].stream[IndexW-1:0]),
+      .s2_bin_i     (item_q[2].bin),
+      .s2_count_i   (item_q[2].count),
+      .thresh_i     (s2_thresh),
+      .rank_o       (s2_rank),
+      .fire_o       (s2_fire),
+      .alarm_set_o  (alarm_set_o),
+      .host_stream_i(host_rank_stream),
+      .host_pct_i   (host_rank_pct),
+      .host_fresh_o (host_rank_fresh),
+      .host_rank_o  (host_rank),
+      .host_count_o (host_count)
+  );
 
   always_ff @(posedge clk_i) begin
-    if (s1_update) begin
-      for (int p = 0; p < NumPct; p++) alarm_state_q[s1_stream][p] <= s1_alarm[p];
-      stream_count_q[s1_stream] <= item_q[1].count;
-    end
-    s2_alarm_q  <= s1_alarm;
-    s2_flags_q  <= s1_flags_q;
     s2_counts_q <= s1_counts_q;
     for (int i = 0; i < BinsPerWord / 2; i++) begin
       s2_pairs_q[i] <= s1_counts_q[2*i] + s1_counts_q[2*i+1];
     end
-  end
-
-  // stage 2, alarm decision
-  logic [NumStreams-1:0][NumPct-1:0] armed_q;
-  logic [NumPct-1:0] s2_fire;
-  logic [NumPct-1:0] s2_rearm;
-  logic s2_update;
-  logic [IndexW-1:0] s2_stream;
-
-  assign s2_update = valid_q[2] && item_q[2].kind == ItemUpdate;
-  assign s2_stream = item_q[2].stream[IndexW-1:0];
-
-  always_comb begin
-    for (int p = 0; p < NumPct; p++) begin
-      logic frac_nz;
-      logic reached;
-      frac_nz = (s2_alarm_q[p].rank.frac != '0);
-      // count below a bin is under the rank when it is below the rank's ceiling
-      reached = (s2_alarm_q[p].thr_below < s2_alarm_q[p].rank.whole) ||
-          (s2_alarm_q[p].thr_below == s2_alarm_q[p].rank.whole && frac_nz);
-      s2_rearm[p] = (s2_alarm_q[p].hys_below > s2_alarm_q[p].rank.whole) ||
-          (s2_alarm_q[p].hys_below == s2_alarm_q[p].rank.whole && !frac_nz);
-      s2_fire[p] = s2_update && armed_q[s2_stream][p] && s2_flags_q[p].en &&
-          s2_flags_q[p].min_ok && reached;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      armed_q <= '1;
-      alarm_set_o <= '0;
-    end else begin
-      alarm_set_o <= '0;
-      if (apply_now_i || (valid_q[2] && item_q[2].kind == ItemSwap)) begin
-        armed_q <= '1;
-      end else if (s2_update) begin
-        for (int p = 0; p < NumPct; p++) begin
-          if (s2_fire[p]) armed_q[s2_stream][p] <= 1'b0;
-          else if (s2_rearm[p]) armed_q[s2_stream][p] <= 1'b1;
-        end
-      end
-      if (s2_update) alarm_set_o[item_q[2].stream] <= s2_fire;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
     fired_q[3] <= s2_fire;
     for (int p = 0; p < NumPct; p++) begin
-      threshold_q[3][p] <= s2_flags_q[p].threshold;
-      rank_q[3][p] <= s2_alarm_q[p].rank;
+      threshold_q[3][p] <= s2_thresh[p].threshold;
+      rank_q[3][p] <= s2_rank[p];
     end
     for (int k = 4; k <= 9; k++) begin
       fired_q[k] <= fired_q[k-1];
@@ -370,8 +258,6 @@ module klt_pct_tracker
   localparam int unsigned RamLatency = klt_ram_latency(NumStreams, RowW);
   localparam int unsigned ReadStage = 4 - RamLatency;
   localparam int unsigned HostFwdDepth = RamLatency + 1;
-
-  typedef window_state_t [NumPct-1:0] row_t;
 
   word_t [NumStreams-1:0][NumPct-1:0] window_q;
   logic [NumStreams-1:0][NumPct-1:0] placed_q;
@@ -404,7 +290,7 @@ module klt_pct_tracker
   // a new percentile fraction drops the marker, and the next sample places it again
   always_comb begin
     for (int p = 0; p < NumPct; p++) begin
-      replace_now[p] = apply_now_i && (pct_cfg_i.q[p] != q_q[p]);
+      replace_now[p] = apply_now_i && q_change[p];
       replace[p] = replace_now[p] ||
           (valid_q[4] && item_q[4].kind == ItemSwap && item_q[4].replace[p]);
     end
@@ -757,200 +643,68 @@ module klt_pct_tracker
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      marker_q  <= '0;
-      markers_o <= '0;
-    end else begin
-      if (s9_eval) begin
-        for (int p = 0; p < NumPct; p++) begin
-          if (!s9_zero[p]) marker_q[s9_stream][p] <= {s9_window[p], s9_lane[p]};
-        end
-      end
-      if (s9_swap) begin
-        for (int s = 0; s < NumStreams; s++) markers_o[s] <= marker_q[s];
+      marker_q <= '0;
+    end else if (s9_eval) begin
+      for (int p = 0; p < NumPct; p++) begin
+        if (!s9_zero[p]) marker_q[s9_stream][p] <= {s9_window[p], s9_lane[p]};
       end
     end
   end
 
-  // host lane, reading the same state at the same stages as an item in the main lane, so it
-  // sees every item ahead of the one beside it
-  logic [NumStages:1] host_valid_q;
-  logic [NumStages:1][StreamW-1:0] host_lane_stream_q;
-  logic [NumStages:1][PctIdxW-1:0] host_lane_pct_q;
-  logic [NumStages:2] host_lane_outside_q;
-  count_t [NumStages:2] host_lane_count_q;
-  rank_t [NumStages:2] host_lane_rank_q;
-  logic [IndexW-1:0] host_s1_stream;
-  logic host_s1_fresh;
-  rank_t host_s1_rank;
-  logic [IndexW-1:0] host_s3_stream;
-  word_t host_s3_window;
-  logic [HostFwdDepth:0] host_source_q;
-  logic host_same_prev_q;
-  word_t host_look_window_q;
-  logic [IndexW-1:0] host_s4_stream;
-  row_t host_s4_read;
-  window_state_t host_s4_state;
-  word_t host_s4_window;
-  word_t host_s9_window;
-  lanes_t host_s9_lanes;
-  lanes_t host_s9_cum;
-  lane_t host_s9_lane;
-  logic host_s9_zero;
-  logic [IndexW-1:0] host_s9_stream;
-  klt_bin_t host_s9_marker;
-
-  assign host_s1_stream = host_lane_stream_q[1][IndexW-1:0];
-  assign host_s1_fresh = alarm_fresh_q[host_s1_stream] || (32'(host_lane_stream_q[1]) >= NumStreams);
-  assign host_s3_stream = host_lane_stream_q[3][IndexW-1:0];
-  assign host_s4_stream = host_lane_stream_q[4][IndexW-1:0];
-  assign host_s9_stream = host_lane_stream_q[9][IndexW-1:0];
-
-  // the percentile picks among the mapped entries only
-  always_comb begin
-    host_s1_rank   = '0;
-    host_s3_window = '0;
-    host_s4_state  = '0;
-    host_s4_window = '0;
-    host_s9_marker = '0;
-    for (int p = 0; p < NumPct; p++) begin
-      if (host_lane_pct_q[1] == PctIdxW'(p)) host_s1_rank = alarm_state_q[host_s1_stream][p].rank;
-      if (host_lane_pct_q[3] == PctIdxW'(p)) host_s3_window = window_q[host_s3_stream][p];
-      if (host_lane_pct_q[4] == PctIdxW'(p)) begin
-        host_s4_state  = host_s4_read[p];
-        host_s4_window = host_same_prev_q ? prev_window_q[p] : host_look_window_q;
-      end
-      if (host_lane_pct_q[9] == PctIdxW'(p)) host_s9_marker = marker_q[host_s9_stream][p];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) host_valid_q <= '0;
-    else host_valid_q <= {host_valid_q[NumStages-1:1], host_inject};
-  end
-
-  always_ff @(posedge clk_i) begin
-    host_lane_stream_q[1] <= host_stream_q;
-    host_lane_pct_q[1] <= host_pct_q;
-    for (int k = 2; k <= NumStages; k++) begin
-      host_lane_stream_q[k] <= host_lane_stream_q[k-1];
-      host_lane_pct_q[k] <= host_lane_pct_q[k-1];
-    end
-
-    // stage 1, count and rank
-    host_lane_outside_q[2] <= (32'(host_lane_stream_q[1]) >= NumStreams);
-    host_lane_count_q[2] <= host_s1_fresh ? '0 : stream_count_q[host_s1_stream];
-    host_lane_rank_q[2] <= host_s1_fresh ? '0 : host_s1_rank;
-    for (int k = 3; k <= NumStages; k++) begin
-      host_lane_outside_q[k] <= host_lane_outside_q[k-1];
-      host_lane_count_q[k] <= host_lane_count_q[k-1];
-      host_lane_rank_q[k] <= host_lane_rank_q[k-1];
-    end
-  end
-
-  // the main lane reads the window ram in every cycle at full load, so the host lane reads a
-  // copy of its own. the copy takes each write a cycle late from the forwarding register,
-  // because the stage 4 write data has no time for the extra load.
-  logic [RowW-1:0] host_ram_rdata;
-
-  klt_ram_1r1w #(
-      .Depth(NumStreams),
-      .Width(RowW)
-  ) u_host_window_ram (
-      .clk_i  (clk_i),
-      .we_i   (fwd_valid_q[1]),
-      .waddr_i(fwd_stream_q[1]),
-      .wdata_i(RowW'(fwd_row_q[1])),
-      .re_i   (host_valid_q[ReadStage]),
-      .raddr_i(host_lane_stream_q[ReadStage][IndexW-1:0]),
-      .rdata_o(host_ram_rdata)
-  );
-
-  // stage 3, forwarding matches and the window flops, as in the main lane
-  always_ff @(posedge clk_i) begin
-    logic [HostFwdDepth:1] hit;
-    logic fresh;
-    hit[1] = s4_write && (s4_stream == host_s3_stream);
-    for (int k = 2; k <= HostFwdDepth; k++) begin
-      hit[k] = fwd_valid_q[k-1] && (fwd_stream_q[k-1] == host_s3_stream);
-    end
-    fresh = restart || (window_fresh_q[host_s3_stream] && !hit[1]);
-
-    host_source_q <= '0;
-    if (!fresh) begin
-      host_source_q[0] <= 1'b1;
-      for (int k = HostFwdDepth; k >= 1; k--) begin
-        if (hit[k]) host_source_q <= (HostFwdDepth + 1)'(1) << k;
-      end
-    end
-    host_same_prev_q   <= hit[1];
-    host_look_window_q <= host_s3_window;
-  end
-
-  // stage 4, the stream's row from the copy or a forwarded write
-  always_comb begin
-    host_s4_read = host_source_q[0] ? row_t'(host_ram_rdata) : '0;
-    for (int k = 1; k <= HostFwdDepth; k++) begin
-      if (host_source_q[k]) host_s4_read = host_s4_read | fwd_row_q[k];
-    end
-  end
-
-  // stages 5 to 9, the one window asked for
-  klt_pct_window u_host_window (
+  // markers and q of each finished interval, read by the scan one stream at a time
+  klt_pct_snapshot #(
+      .NumStreams(NumStreams),
+      .QReset    (PctQReset)
+  ) u_snapshot (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .valid_i    (host_valid_q[4]),
-      .lanes_i    (host_s4_state.lanes),
-      .below_i    (host_s4_state.below),
-      .below_end_i(host_s4_state.below_end),
-      .rank_i     (host_lane_rank_q[4]),
-      .window_i   (host_s4_window),
-      .window_o   (host_s9_window),
-      .lanes_o    (host_s9_lanes),
-      .cum_o      (host_s9_cum),
-      .lane_o     (host_s9_lane),
-      .low_o      (),
-      .high_o     (),
-      .zero_o     (host_s9_zero)
+      .swap_i     (in_valid && in_item.kind == ItemSwap),
+      .q_i        (q_active),
+      .capture_i  (s9_swap),
+      .markers_i  (marker_q),
+      .rd_valid_i (snap_rd_valid_i),
+      .rd_stream_i(snap_rd_stream_i),
+      .rd_rvalid_o(snap_rd_rvalid_o),
+      .rd_data_o  (snap_rd_data_o)
   );
 
-  // host answer
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      host_conv_valid_o <= 1'b0;
-      host_conv_o <= '0;
-    end else begin
-      if (host_conv_ready_i) host_conv_valid_o <= 1'b0;
-      if (host_valid_q[9]) begin
-        host_conv_valid_o <= 1'b1;
-        host_conv_o.stream <= host_lane_stream_q[9];
-        host_conv_o.pct <= host_lane_pct_q[9];
-        host_conv_o.empty <= (host_lane_count_q[9] == '0) || host_lane_outside_q[9];
-        host_conv_o.rank <= host_lane_rank_q[9];
-        if (host_s9_zero) begin
-          host_conv_o.bin <= host_s9_marker;
-          host_conv_o.below <= '0;
-          host_conv_o.bin_count <= '0;
-        end else begin
-          host_conv_o.bin <= {host_s9_window, host_s9_lane};
-          host_conv_o.below <= host_s9_cum[host_s9_lane];
-          host_conv_o.bin_count <= host_s9_lanes[host_s9_lane];
-        end
-      end
-    end
-  end
+  // host marker requests
+  klt_pct_host #(
+      .NumStreams(NumStreams),
+      .RamLatency(RamLatency)
+  ) u_host (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .marker_valid_i (host_marker_valid_i),
+      .marker_stream_i(host_marker_stream_i),
+      .marker_pct_i   (host_marker_pct_i),
+      .conv_valid_o   (host_conv_valid_o),
+      .conv_ready_i   (host_conv_ready_i),
+      .conv_o         (host_conv_o),
+      .rank_stream_o  (host_rank_stream),
+      .rank_pct_o     (host_rank_pct),
+      .rank_fresh_i   (host_rank_fresh),
+      .rank_i         (host_rank),
+      .count_i        (host_count),
+      .restart_i      (restart),
+      .window_fresh_i (window_fresh_q),
+      .window_i       (window_q),
+      .prev_window_i  (prev_window_q),
+      .write_i        (s4_write),
+      .write_stream_i (s4_stream),
+      .fwd_valid_i    (fwd_valid_q),
+      .fwd_stream_i   (fwd_stream_q),
+      .fwd_row_i      (fwd_row_q),
+      .marker_i       (marker_q),
+      .busy_o         ()
+  );
 
-  // alarm records, one queue per percentile
+  // alarm records
   klt_alarm_t [NumPct-1:0] record;
   logic [NumPct-1:0] rec_push;
-  logic [NumPct-1:0] rec_ready;
-  logic [NumPct-1:0] rec_valid;
-  logic [NumPct-1:0] rec_pop;
-  klt_alarm_t [NumPct-1:0] rec_head;
-  logic [PctIdxW-1:0] rec_rr_q;
   logic [1:0] drops;
 
   always_comb begin
-    drops = '0;
     for (int p = 0; p < NumPct; p++) begin
       record[p] = '0;
       record[p].ts = item_q[9].ts;
@@ -963,61 +717,24 @@ module klt_pct_tracker
       record[p].pct = PctIdxW'(p);
       record[p].stream = item_q[9].stream;
       rec_push[p] = valid_q[9] && fired_q[9][p];
-      if (rec_push[p] && !rec_ready[p]) drops = drops + 1'b1;
     end
   end
 
-  for (genvar p = 0; p < NumPct; p++) begin : g_rec
-    klt_fifo #(
-        .Width($bits(klt_alarm_t)),
-        .Depth(AlarmFifoDepth)
-    ) u_rec_fifo (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .flush_i     (1'b0),
-        .push_valid_i(rec_push[p]),
-        .push_ready_o(rec_ready[p]),
-        .push_data_i (record[p]),
-        .pop_valid_o (rec_valid[p]),
-        .pop_ready_i (rec_pop[p]),
-        .pop_data_o  (rec_head[p]),
-        .count_o     ()
-    );
-  end
-
-  always_comb begin
-    rec_pop = '0;
-    for (int k = NumPct - 1; k >= 0; k--) begin
-      int unsigned p;
-      p = (int'(rec_rr_q) + k) % NumPct;
-      if (rec_valid[p]) rec_pop = NumPct'(1) << p;
-    end
-  end
-
-  always_comb begin
-    alarm_valid_o = 1'b0;
-    alarm_o = '0;
-    for (int p = 0; p < NumPct; p++) begin
-      if (rec_pop[p]) begin
-        alarm_valid_o = 1'b1;
-        alarm_o = rec_head[p];
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rec_rr_q <= '0;
-    end else begin
-      for (int p = 0; p < NumPct; p++) begin
-        if (rec_pop[p]) rec_rr_q <= (p == NumPct - 1) ? '0 : PctIdxW'(p + 1);
-      end
-    end
-  end
+  klt_pct_records #(
+      .Depth(AlarmFifoDepth)
+  ) u_records (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .push_i       (rec_push),
+      .record_i     (record),
+      .alarm_valid_o(alarm_valid_o),
+      .alarm_o      (alarm_o),
+      .drops_o      (drops)
+  );
 
   assign cnt_o.miss = 1'b0;
   assign cnt_o.alarm = alarm_valid_o;
-  assign cnt_o.alarm_drop = 2'(drops);
+  assign cnt_o.alarm_drop = drops;
 
 `ifndef SYNTHESIS
   // probe handshake and answers
@@ -1031,15 +748,6 @@ module klt_pct_tracker
       probe_valid_o |-> 32'(probe_o.stream) < NumStreams && 32'(probe_o.tag) < NumPct);
   a_answer_tag :
   assert property (@(posedge clk_i) disable iff (!rst_ni) s4_probe |-> 32'(s4_tag) < NumPct);
-  a_host_one_in_lane :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({host_inject, host_valid_q}));
-  a_host_answer_taken :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) host_valid_q[9] |-> !host_conv_valid_o);
-  a_host_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      host_conv_valid_o && !host_conv_ready_i |=> host_conv_valid_o && $stable(
-      host_conv_o
-  ));
 
   // the early reads and the forwarding give what a direct read would
   row_t [NumStreams-1:0] shadow_rows;
@@ -1061,26 +769,18 @@ module klt_pct_tracker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       valid_q[4] |-> cur_window == window_q[s4_stream] && cur_placed == placed_q[s4_stream] &&
       cur_occupied == occupied_q[s4_stream]);
-  a_host_source_onehot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(host_source_q));
+
+  // the host lane's reads of the same state, checked against the same reference
   a_host_window_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      host_valid_q[4] && host_source_q != '0 |-> host_s4_read == shadow_rows[host_s4_stream]);
+      u_host.valid_q[4] && u_host.source_q != '0 |-> u_host.s4_read == shadow_rows[u_host.s4_stream]);
   a_host_fresh_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      host_valid_q[4] |-> (host_source_q == '0) == window_fresh_q[host_s4_stream]);
+      u_host.valid_q[4] |-> (u_host.source_q == '0) == window_fresh_q[u_host.s4_stream]);
   a_host_flops_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      host_valid_q[4] && 32'(host_lane_pct_q[4]) < NumPct |->
-      host_s4_window == window_q[host_s4_stream][32'(host_lane_pct_q[4])%NumPct]);
-  a_alarm_read :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      valid_q[1] && !item_q[1].outside |-> look_fresh_q == alarm_fresh_q[s1_stream] &&
-      (look_fresh_q || (look_same_q ? prev_alarm_q : look_alarm_q) == alarm_state_q[s1_stream]));
-
-  // one record leaves per cycle
-  a_one_alarm_out :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(rec_pop));
+      u_host.valid_q[4] && 32'(u_host.pct_q[4]) < NumPct |->
+      u_host.s4_window == window_q[u_host.s4_stream][32'(u_host.pct_q[4])%NumPct]);
 `endif
 
 endmodule

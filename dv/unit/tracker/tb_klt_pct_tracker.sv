@@ -22,6 +22,19 @@ module tb_klt_pct_tracker;
   klt_pct_cfg_t pct_cfg;
   klt_thresh_t [MaxStreams-1:0][NumPctFmt-1:0] thresh;
   logic apply_now;
+  klt_tb_out_t tb;
+  logic cfg_wr_valid;
+  logic cfg_wr_ready;
+  klt_cfg_wr_t cfg_wr;
+  logic cfg_rd_valid;
+  logic cfg_rd_ready;
+  klt_cfg_addr_t cfg_rd_addr;
+  logic cfg_rd_rvalid;
+  logic [31:0] cfg_rd_rdata;
+  logic snap_rd_valid;
+  logic [StreamW-1:0] snap_rd_stream;
+  logic snap_rd_rvalid;
+  klt_pct_snap_t snap_rd_data;
   logic [MaxStreams-1:0][NumPctFmt-1:0][BinW-1:0] markers;
   logic alarm_valid;
   klt_alarm_t alarm;
@@ -44,10 +57,20 @@ module tb_klt_pct_tracker;
       .probe_valid_o       (probe_valid),
       .probe_ready_i       (probe_ready),
       .probe_o             (probe),
-      .pct_cfg_i           (pct_cfg),
-      .thresh_i            (thresh),
+      .tb_i                (tb),
       .apply_now_i         (apply_now),
-      .markers_o           (markers),
+      .cfg_wr_valid_i      (cfg_wr_valid),
+      .cfg_wr_ready_o      (cfg_wr_ready),
+      .cfg_wr_i            (cfg_wr),
+      .cfg_rd_valid_i      (cfg_rd_valid),
+      .cfg_rd_ready_o      (cfg_rd_ready),
+      .cfg_rd_addr_i       (cfg_rd_addr),
+      .cfg_rd_rvalid_o     (cfg_rd_rvalid),
+      .cfg_rd_rdata_o      (cfg_rd_rdata),
+      .snap_rd_valid_i     (snap_rd_valid),
+      .snap_rd_stream_i    (snap_rd_stream),
+      .snap_rd_rvalid_o    (snap_rd_rvalid),
+      .snap_rd_data_o      (snap_rd_data),
       .alarm_valid_o       (alarm_valid),
       .alarm_o             (alarm),
       .alarm_set_o         (alarm_set),
@@ -176,7 +199,9 @@ module tb_klt_pct_tracker;
   function automatic void load_active();
     q_active   = pct_cfg.q;
     thr_active = thresh;
-    en_active  = pct_cfg.alarm_en;
+    for (int s = 0; s < MaxStreams; s++) begin
+      for (int p = 0; p < NumPct; p++) en_active[s][p] = thresh[s][p].enable;
+    end
   endfunction
 
   // reference update of the histogram, ranks, threshold counts and armed flags
@@ -248,6 +273,229 @@ module tb_klt_pct_tracker;
     end
   endfunction
 
+
+  // host configuration port: writes and reads in order, the model's shadow copy follows each
+  // accepted write
+  localparam logic [NumPct-1:0][QFracW-1:0] PctQReset = {24'hffbe77, 24'hfd70a4, 24'h800000};
+  localparam int ThreshRamLatency = (NumStreams * NumPct * 53 > 4096) ? 2 : 1;
+  localparam int CfgReadDelay = ThreshRamLatency + 1;
+  localparam int SnapCaptureDelay = 11;
+
+  typedef struct {
+    bit read;
+    klt_cfg_addr_t addr;
+    logic [31:0] data;
+    logic [3:0] strb;
+  } cfg_op_t;
+  cfg_op_t cfg_ops[$];
+  logic [31:0] read_expect[$];
+  longint unsigned read_taken_at[$];
+  logic [31:0] read_results[$];
+  longint unsigned last_cfg_accept = 0;
+  bit cfg_blocking = 1'b1;
+  int cfg_reads_checked = 0;
+
+  function automatic logic [31:0] merge_bytes(logic [31:0] old, logic [31:0] data,
+                                              logic [3:0] strb);
+    logic [31:0] merged;
+    for (int b = 0; b < 4; b++) merged[8*b+:8] = strb[b] ? data[8*b+:8] : old[8*b+:8];
+    return merged;
+  endfunction
+
+  function automatic logic [31:0] model_read(klt_cfg_addr_t addr);
+    if (addr.space) return (int'(addr.word) < NumPct) ? 32'(pct_cfg.q[addr.word]) : 32'd0;
+    if (int'(addr.entry) >= NumStreams || int'(addr.word) >= 2 * NumPct) return 32'd0;
+    begin
+      klt_thresh_t t = thresh[addr.entry][addr.word/2];
+      if (addr.word[0]) return t.min_count;
+      return {t.enable, 5'd0, t.hysteresis, 6'd0, t.threshold};
+    end
+  endfunction
+
+  function automatic void model_write(klt_cfg_addr_t addr, logic [31:0] data, logic [3:0] strb);
+    logic [31:0] word = merge_bytes(model_read(addr), data, strb);
+    if (addr.space) begin
+      if (int'(addr.word) < NumPct) pct_cfg.q[addr.word] = word[QFracW-1:0];
+    end else if (int'(addr.entry) < NumStreams && int'(addr.word) < 2 * NumPct) begin
+      if (addr.word[0]) begin
+        thresh[addr.entry][addr.word/2].min_count = word;
+      end else begin
+        thresh[addr.entry][addr.word/2].threshold = word[9:0];
+        thresh[addr.entry][addr.word/2].hysteresis = word[25:16];
+        thresh[addr.entry][addr.word/2].enable = word[31];
+      end
+    end
+  endfunction
+
+  function automatic klt_cfg_addr_t thresh_addr(int s, int word);
+    klt_cfg_addr_t a;
+    a.space = 1'b0;
+    a.entry = 6'(s);
+    a.word  = 5'(word);
+    return a;
+  endfunction
+
+  function automatic klt_cfg_addr_t q_addr(int p);
+    klt_cfg_addr_t a;
+    a.space = 1'b1;
+    a.entry = '0;
+    a.word  = 5'(p);
+    return a;
+  endfunction
+
+  function automatic void cfg_write(klt_cfg_addr_t addr, logic [31:0] data, logic [3:0] strb);
+    cfg_op_t op;
+    op.read = 1'b0;
+    op.addr = addr;
+    op.data = data;
+    op.strb = strb;
+    cfg_ops.push_back(op);
+  endfunction
+
+  function automatic void cfg_read(klt_cfg_addr_t addr);
+    cfg_op_t op;
+    op.read = 1'b1;
+    op.addr = addr;
+    op.data = '0;
+    op.strb = '0;
+    cfg_ops.push_back(op);
+  endfunction
+
+  // the requests a cycle carries, set at the falling edge
+  function automatic void drive_cfg();
+    cfg_wr_valid = 1'b0;
+    cfg_rd_valid = 1'b0;
+    cfg_wr = '0;
+    cfg_rd_addr = '0;
+    if (cfg_ops.size() == 0) return;
+    if (cfg_ops[0].read) begin
+      cfg_rd_valid = 1'b1;
+      cfg_rd_addr  = cfg_ops[0].addr;
+    end else begin
+      cfg_wr_valid = 1'b1;
+      cfg_wr.addr  = cfg_ops[0].addr;
+      cfg_wr.data  = cfg_ops[0].data;
+      cfg_wr.strb  = cfg_ops[0].strb;
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && cfg_wr_valid && cfg_wr_ready) begin
+      model_write(cfg_wr.addr, cfg_wr.data, cfg_wr.strb);
+      void'(cfg_ops.pop_front());
+      last_cfg_accept = cycle;
+    end
+    if (rst_n && cfg_rd_valid && cfg_rd_ready) begin
+      read_expect.push_back(model_read(cfg_rd_addr));
+      read_taken_at.push_back(cycle);
+      void'(cfg_ops.pop_front());
+      last_cfg_accept = cycle;
+    end
+  end
+
+  function automatic void check_cfg_answer();
+    if (!cfg_rd_rvalid) return;
+    check(read_expect.size() > 0, "read answer without a read");
+    if (read_expect.size() == 0) return;
+    check(cfg_rd_rdata == read_expect[0], $sformatf(
+          "config read 0x%08x, expected 0x%08x", cfg_rd_rdata, read_expect[0]));
+    check(cycle - read_taken_at[0] == CfgReadDelay, $sformatf(
+          "config read answered after %0d cycles", cycle - read_taken_at[0]));
+    read_results.push_back(cfg_rd_rdata);
+    void'(read_expect.pop_front());
+    void'(read_taken_at.pop_front());
+    cfg_reads_checked++;
+  endfunction
+
+  function automatic bit cfg_settled();
+    return cfg_ops.size() == 0 && read_expect.size() == 0 && cycle > last_cfg_accept + 4;
+  endfunction
+
+  // thresholds written as whole words, the model follows when each is taken
+  klt_thresh_t [MaxStreams-1:0][NumPctFmt-1:0] want_thresh;
+  logic [NumPct-1:0][QFracW-1:0] want_q;
+
+  function automatic void set_thresh(int s, int p, int threshold, int hysteresis, int min_count,
+                                     bit en);
+    want_thresh[s][p].threshold = BinW'(threshold);
+    want_thresh[s][p].hysteresis = BinW'(hysteresis);
+    want_thresh[s][p].min_count = CountW'(min_count);
+    want_thresh[s][p].enable = en;
+    cfg_write(thresh_addr(s, 2 * p), {en, 5'd0, 10'(hysteresis), 6'd0, 10'(threshold)}, 4'hf);
+    cfg_write(thresh_addr(s, 2 * p + 1), 32'(min_count), 4'hf);
+  endfunction
+
+  function automatic void set_q(int p, logic [QFracW-1:0] q);
+    want_q[p] = q;
+    cfg_write(q_addr(p), 32'(q), 4'hf);
+  endfunction
+
+  // every word of the intended configuration, after a reset
+  function automatic void write_all_config();
+    for (int s = 0; s < NumStreams; s++) begin
+      for (int p = 0; p < NumPct; p++) begin
+        klt_thresh_t t = want_thresh[s][p];
+        set_thresh(s, p, int'(t.threshold), int'(t.hysteresis), int'(t.min_count), t.enable);
+      end
+    end
+    for (int p = 0; p < NumPct; p++) set_q(p, want_q[p]);
+  endfunction
+
+  // the snapshot of every stream, read from the cycle of each swap on
+  bit snap_reading = 1'b0;
+  bit snap_outstanding = 1'b0;
+  int snap_list[$];
+  int snap_next = 0;
+  int snap_answers = 0;
+  int snap_read_stream = 0;
+  longint unsigned snap_swap_cycle = 0;
+  logic [NumPct-1:0][QFracW-1:0] snap_q_expect;
+  int snap_waits_checked = 0;
+
+  function automatic void start_snapshot_read();
+    check(!snap_reading, "swap while the last snapshot is still being read");
+    snap_reading = 1'b1;
+    snap_next = 0;
+    snap_answers = 0;
+    snap_list.delete();
+    for (int s = 0; s < NumStreams; s++) begin
+      bit live = (s == 0);
+      for (int p = 0; p < NumPct; p++)
+      if (mark_checks[mark_checks.size()-1].live[s][p]) live = 1'b1;
+      if (live) snap_list.push_back(s);
+    end
+    snap_swap_cycle = cycle;
+    snap_q_expect   = q_active;
+  endfunction
+
+  function automatic void drive_snapshot_read();
+    snap_rd_valid  = 1'b0;
+    snap_rd_stream = '0;
+    if (snap_rd_rvalid) begin
+      check(snap_outstanding, "snapshot answer without a read");
+      if (snap_answers == 0) begin
+        check(cycle - snap_swap_cycle == SnapCaptureDelay, $sformatf(
+              "first snapshot answer %0d cycles after the swap", cycle - snap_swap_cycle));
+        snap_waits_checked++;
+      end
+      check(snap_rd_data.q == snap_q_expect, "snapshot q is not the finished interval's");
+      markers[snap_read_stream] = snap_rd_data.marker;
+      snap_outstanding = 1'b0;
+      snap_answers++;
+      if (snap_answers == snap_list.size()) begin
+        snap_reading = 1'b0;
+        if (mark_checks.size() > 0) run_marker_check(mark_checks.pop_front());
+      end
+    end
+    if (snap_reading && !snap_outstanding && snap_next < snap_list.size()) begin
+      snap_rd_valid = 1'b1;
+      snap_rd_stream = StreamW'(snap_list[snap_next]);
+      snap_read_stream = snap_list[snap_next];
+      snap_outstanding = 1'b1;
+      snap_next++;
+    end
+  endfunction
+
   // per-cycle engine and monitors, all at the falling edge
   function automatic void engine_step();
     plan_t it;
@@ -256,7 +504,14 @@ module tb_klt_pct_tracker;
     hupd_valid = 1'b0;
     hupd = '0;
     probe_ready = 1'b0;
-    if (!rst_n) return;
+    if (!rst_n) begin
+      cfg_wr_valid  = 1'b0;
+      cfg_rd_valid  = 1'b0;
+      snap_rd_valid = 1'b0;
+      return;
+    end
+    check_cfg_answer();
+    drive_cfg();
 
     // alarm records and pulses
     begin
@@ -307,13 +562,10 @@ module tb_klt_pct_tracker;
           break;
         end
       end
-      while (mark_checks.size() > 0 && mark_checks[0].at <= cycle) begin
-        run_marker_check(mark_checks.pop_front());
-      end
     end
 
-    // the engine's next item, in order
-    if (plan.size() > 0 && plan[0].kind != 2) begin
+    // the engine's next item, in order, once the configuration written ahead of it has landed
+    if (plan.size() > 0 && plan[0].kind != 2 && (!cfg_blocking || cfg_settled())) begin
       it = plan.pop_front();
       if (it.kind == 0) begin
         hupd_valid = 1'b1;
@@ -333,13 +585,14 @@ module tb_klt_pct_tracker;
         hupd.kind  = HupdSwap;
         hupd.apply = it.apply;
         schedule_marker_check();
+        start_snapshot_read();
         clear_copy();
         interval_no++;
         hupd.interval = IntervalW'(interval_no);
         if (it.apply) load_active();
       end
     end else begin
-      if (plan.size() > 0) void'(plan.pop_front());
+      if (plan.size() > 0 && plan[0].kind == 2) void'(plan.pop_front());
       if (probes.size() > 0 && probes[0].due <= cycle) begin
         probe_t pr = probes.pop_front();
         hupd_valid = 1'b1;
@@ -353,6 +606,8 @@ module tb_klt_pct_tracker;
         hupd.interval = IntervalW'(interval_no);
       end
     end
+
+    drive_snapshot_read();
 
     // probes enter only in a slot that carries no update, or the other bank
     probe_ready = !updating || ($urandom % 2 == 0);
@@ -420,10 +675,36 @@ module tb_klt_pct_tracker;
     alarms_expected -= expected.size();
     expected.delete();
     mark_checks.delete();
+    cfg_ops.delete();
+    read_expect.delete();
+    read_taken_at.delete();
+    snap_reading = 1'b0;
+    snap_outstanding = 1'b0;
     clear_copy();
+    thresh = '0;
+    pct_cfg.q = PctQReset;
     load_active();
     repeat (3) tick();
     rst_n = 1'b1;
+  endtask
+
+  // the configuration is written again after a reset and applied at once
+  task automatic apply_now_pulse();
+    while (!cfg_settled()) tick();
+    apply_now = 1'b1;
+    load_active();
+    tick();
+    apply_now = 1'b0;
+  endtask
+
+  task automatic reset_and_configure();
+    do_reset();
+    write_all_config();
+    apply_now_pulse();
+  endtask
+
+  task automatic wait_snapshot();
+    while (snap_reading) tick();
   endtask
 
   // host marker request after the markers have settled
@@ -500,14 +781,6 @@ module tb_klt_pct_tracker;
     tick();
   endtask
 
-  function automatic void set_thresh(int s, int p, int threshold, int hysteresis, int min_count,
-                                     bit en);
-    thresh[s][p].threshold = BinW'(threshold);
-    thresh[s][p].hysteresis = BinW'(hysteresis);
-    thresh[s][p].min_count = CountW'(min_count);
-    thresh[s][p].enable = en;
-    pct_cfg.alarm_en[s][p] = en;
-  endfunction
 
   // random traffic with a centre bin per stream that moves at swaps
   int centre[NumStreams];
@@ -564,10 +837,7 @@ module tb_klt_pct_tracker;
     for (int s = 0; s < streams; s++) begin
       for (int p = 0; p < NumPct; p++) set_thresh(s, p, 100, 90, 1, 1'b1);
     end
-    load_active();
-    apply_now = 1'b1;
-    tick();
-    apply_now = 1'b0;
+    apply_now_pulse();
 
     alarm_loss_allowed = 1'b1;
     alarm_wait = NumPct * streams + 40;
@@ -618,9 +888,10 @@ module tb_klt_pct_tracker;
     host_conv_ready = 1'b1;
     pct_cfg = '0;
     thresh = '0;
-    pct_cfg.q[0] = 24'd8388608;
-    pct_cfg.q[1] = 24'd16609443;
-    pct_cfg.q[2] = 24'd16760438;
+    want_thresh = '0;
+    want_q[0] = 24'd8388608;
+    want_q[1] = 24'd16609443;
+    want_q[2] = 24'd16760438;
     case (test_name)
       "basic", "b2b", "reset": random_config();
       "host_load": begin
@@ -632,7 +903,7 @@ module tb_klt_pct_tracker;
       end
       default: count_markers = 1'b0;
     endcase
-    do_reset();
+    reset_and_configure();
 
     case (test_name)
       "basic": begin
@@ -668,7 +939,7 @@ module tb_klt_pct_tracker;
         random_intervals(2, 8000, 80, 1'b0);
         for (int k = 0; k < 3000; k++) add_random_update();
         for (int k = 0; k < 1500; k++) tick();
-        do_reset();
+        reset_and_configure();
         count_markers = 1'b1;
         random_intervals(5, 12000, 75, 1'b0);
         add_gap(400);
@@ -678,10 +949,7 @@ module tb_klt_pct_tracker;
       "dr3": begin
         // 10,000 samples at or below bin 400, p99 threshold at bin 405, then bin 500
         set_thresh(0, 1, 405, 400, 1, 1'b1);
-        load_active();
-        apply_now = 1'b1;
-        tick();
-        apply_now = 1'b0;
+        apply_now_pulse();
         for (int k = 0; k < 10000; k++) add_update(0, 300 + int'($urandom % 101));
         run_plan();
         check(alarms_expected == 0, "no alarm before the step");
@@ -701,10 +969,7 @@ module tb_klt_pct_tracker;
         // every sample slow from the first, so the alarm comes at exactly min_count
         set_thresh(3, 0, 200, 190, 50, 1'b1);
         set_thresh(3, 2, 200, 190, 50, 1'b1);
-        load_active();
-        apply_now = 1'b1;
-        tick();
-        apply_now = 1'b0;
+        apply_now_pulse();
         for (int k = 1; k <= 120; k++) add_update(3, 600);
         run_plan();
         idle(40);
@@ -714,10 +979,7 @@ module tb_klt_pct_tracker;
       end
       "rearm": begin
         set_thresh(7, 0, 300, 250, 10, 1'b1);
-        load_active();
-        apply_now = 1'b1;
-        tick();
-        apply_now = 1'b0;
+        apply_now_pulse();
         // fire, then fall back under the hysteresis bin and fire again
         repeat (30) add_update(7, 320);
         repeat (60) add_update(7, 100);
@@ -756,7 +1018,7 @@ module tb_klt_pct_tracker;
         for (int p = 0; p < NumPct; p++) host_check(2, p, -1);
 
         // a new fraction applied at a swap places that marker again, the others stay
-        pct_cfg.q[1] = 24'd4194304;
+        set_q(1, 24'd4194304);
         add_swap(1'b1);
         add_update(2, 300);
         add_gap(30);
@@ -770,11 +1032,8 @@ module tb_klt_pct_tracker;
         // and so does one applied at once, between intervals
         add_swap(1'b0);
         run_plan();
-        pct_cfg.q[2] = 24'd8388608;
-        load_active();
-        apply_now = 1'b1;
-        tick();
-        apply_now = 1'b0;
+        set_q(2, 24'd8388608);
+        apply_now_pulse();
         add_update(2, 100);
         add_update(2, 101);
         add_gap(30);
@@ -782,6 +1041,7 @@ module tb_klt_pct_tracker;
         host_check(2, 2, 100);
         add_swap(1'b0);
         run_plan();
+        wait_snapshot();
         check(int'(markers[2][2]) == 100, $sformatf("stored marker %0d", markers[2][2]));
       end
       "jump": begin
@@ -806,6 +1066,7 @@ module tb_klt_pct_tracker;
         host_check(9, 0, 300);
         add_swap(1'b0);
         run_plan();
+        wait_snapshot();
         check(int'(markers[9][0]) == 300, $sformatf("stored marker %0d", markers[9][0]));
       end
       "alarm_drop": begin
@@ -837,6 +1098,8 @@ module tb_klt_pct_tracker;
     endcase
 
     idle(AlarmDeadline + 20);
+    wait_snapshot();
+    check(mark_checks.size() == 0, "marker checks left unread");
     check(expected.size() == 0, "alarms still expected");
     check(alarms_seen == alarms_expected, $sformatf(
           "alarm records %0d expected %0d", alarms_seen, alarms_expected));

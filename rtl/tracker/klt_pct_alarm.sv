@@ -1,0 +1,241 @@
+module klt_pct_alarm
+  import klt_pkg::*;
+#(
+    parameter  int unsigned NumStreams = 64,
+    localparam int unsigned NumPct     = NumPctFmt,
+    localparam int unsigned IndexW     = (NumStreams > 1) ? $clog2(NumStreams) : 1
+) (
+    input  logic                                     clk_i,
+    input  logic                                     rst_ni,
+    input  logic                                     apply_now_i,
+    input  logic        [    IndexW-1:0]             in_stream_i,
+    input  logic                                     s1_update_i,
+    input  logic                                     s1_swap_i,
+    input  logic                                     s1_outside_i,
+    input  logic        [    IndexW-1:0]             s1_stream_i,
+    input  logic        [    CountW-1:0]             s1_count_i,
+    input  logic        [    NumPct-1:0][QFracW-1:0] step_i,
+    input  logic                                     s2_update_i,
+    input  logic                                     s2_swap_i,
+    input  logic        [    IndexW-1:0]             s2_stream_i,
+    input  klt_bin_t                                 s2_bin_i,
+    input  logic        [    CountW-1:0]             s2_count_i,
+    input  klt_thresh_t [    NumPct-1:0]             thresh_i,
+    output klt_rank_t   [    NumPct-1:0]             rank_o,
+    output logic        [    NumPct-1:0]             fire_o,
+    output logic        [MaxStreams-1:0][NumPct-1:0] alarm_set_o,
+    input  logic        [    IndexW-1:0]             host_stream_i,
+    input  logic        [   PctIdxW-1:0]             host_pct_i,
+    output logic                                     host_fresh_o,
+    output klt_rank_t                                host_rank_o,
+    output logic        [    CountW-1:0]             host_count_o
+);
+
+  localparam int unsigned RankIntW = RankW - QFracW;
+
+  typedef logic [CountW-1:0] count_t;
+
+  typedef struct packed {
+    logic [RankIntW-1:0] whole;
+    logic [QFracW-1:0]   frac;
+  } rank_t;
+
+  typedef struct packed {
+    count_t thr_below;
+    count_t hys_below;
+  } below_t;
+
+  // stage 1, the rank of every stream, read in stage 0 beside the write of the item ahead
+  rank_t [NumStreams-1:0][NumPct-1:0] rank_q;
+  logic [NumStreams-1:0] rank_fresh_q;
+  count_t [NumStreams-1:0] stream_count_q;
+  rank_t [NumPct-1:0] look_rank_q;
+  rank_t [NumPct-1:0] prev_rank_q;
+  logic rank_same_q;
+  logic rank_look_fresh_q;
+  rank_t [NumPct-1:0] s1_rank;
+  logic [NumPct-1:0][RankIntW-1:0] s1_whole_less;
+
+  always_ff @(posedge clk_i) begin
+    logic same;
+    same = s1_update_i && (s1_stream_i == in_stream_i);
+    look_rank_q <= rank_q[in_stream_i];
+    rank_same_q <= same;
+    rank_look_fresh_q <= apply_now_i || s1_swap_i || (rank_fresh_q[in_stream_i] && !same);
+    prev_rank_q <= s1_rank;
+  end
+
+  // the whole part less one goes with the rank, so that stage 2 compares without adding
+  always_comb begin
+    logic fresh;
+    fresh = rank_look_fresh_q || s1_outside_i;
+    for (int p = 0; p < NumPct; p++) begin
+      logic [QFracW:0] frac_sum;
+      rank_t base;
+      base = fresh ? '0 : (rank_same_q ? prev_rank_q[p] : look_rank_q[p]);
+      frac_sum = {1'b0, base.frac} + {1'b0, step_i[p]};
+      s1_rank[p] = base;
+      s1_whole_less[p] = base.whole - 1'b1;
+      if (s1_update_i) begin
+        s1_rank[p].frac  = frac_sum[QFracW-1:0];
+        s1_rank[p].whole = base.whole + RankIntW'(frac_sum[QFracW]);
+        if (frac_sum[QFracW]) s1_whole_less[p] = base.whole;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rank_fresh_q <= '1;
+    end else if (apply_now_i || s1_swap_i) begin
+      rank_fresh_q <= '1;
+    end else if (s1_update_i) begin
+      rank_fresh_q[s1_stream_i] <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s1_update_i) begin
+      rank_q[s1_stream_i] <= s1_rank;
+      stream_count_q[s1_stream_i] <= s1_count_i;
+    end
+  end
+
+  // stage 2, threshold counts with the configuration read for this update, and the decision
+  below_t [NumStreams-1:0][NumPct-1:0] below_q;
+  logic [NumStreams-1:0] below_fresh_q;
+  logic apply_now_q;
+  below_t [NumPct-1:0] look_below_q;
+  below_t [NumPct-1:0] prev_below_q;
+  logic below_same_q;
+  logic below_look_fresh_q;
+  rank_t [NumPct-1:0] s2_rank_q;
+  logic [NumPct-1:0][RankIntW-1:0] s2_whole_less_q;
+  below_t [NumPct-1:0] s2_below;
+  logic [NumStreams-1:0][NumPct-1:0] armed_q;
+  logic [NumPct-1:0] s2_rearm;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) apply_now_q <= 1'b0;
+    else apply_now_q <= apply_now_i;
+  end
+
+  // the same read one stage later, restarted one cycle later, so both halves of the state
+  // start the new regime with the same item
+  always_ff @(posedge clk_i) begin
+    logic same;
+    same = s2_update_i && (s2_stream_i == s1_stream_i);
+    look_below_q <= below_q[s1_stream_i];
+    below_same_q <= same;
+    below_look_fresh_q <= apply_now_q || s2_swap_i ||
+        (below_fresh_q[s1_stream_i] && !same) || s1_outside_i;
+    prev_below_q <= s2_below;
+    s2_rank_q <= s1_rank;
+    s2_whole_less_q <= s1_whole_less;
+  end
+
+  // reached and re-armed are decided against the whole part and the whole part less one,
+  // for a count that did or did not take this update
+  always_comb begin
+    for (int p = 0; p < NumPct; p++) begin
+      below_t base;
+      logic frac_nz;
+      logic whole_nz;
+      logic under_thr;
+      logic under_hys;
+      logic thr_lt;
+      logic thr_eq;
+      logic thr_lt_less;
+      logic thr_eq_less;
+      logic hys_lt;
+      logic hys_eq;
+      logic hys_eq_less;
+      logic reached;
+      rank_t rank;
+      logic [RankIntW-1:0] less;
+      rank = s2_rank_q[p];
+      less = s2_whole_less_q[p];
+      base = below_look_fresh_q ? '0 : (below_same_q ? prev_below_q[p] : look_below_q[p]);
+      frac_nz = (rank.frac != '0);
+      whole_nz = (rank.whole != '0);
+      under_thr = s2_update_i && (s2_bin_i < thresh_i[p].threshold);
+      under_hys = s2_update_i && (s2_bin_i < thresh_i[p].hysteresis);
+      thr_lt = base.thr_below < rank.whole;
+      thr_eq = base.thr_below == rank.whole;
+      thr_lt_less = base.thr_below < less;
+      thr_eq_less = base.thr_below == less;
+      hys_lt = base.hys_below < rank.whole;
+      hys_eq = base.hys_below == rank.whole;
+      hys_eq_less = base.hys_below == less;
+      if (under_thr) reached = whole_nz && (thr_lt_less || (thr_eq_less && frac_nz));
+      else reached = thr_lt || (thr_eq && frac_nz);
+      if (under_hys) s2_rearm[p] = !hys_lt || (whole_nz && hys_eq_less && !frac_nz);
+      else s2_rearm[p] = !hys_lt && !(hys_eq && frac_nz);
+      s2_below[p].thr_below = base.thr_below + CountW'(under_thr);
+      s2_below[p].hys_below = base.hys_below + CountW'(under_hys);
+      fire_o[p] = s2_update_i && armed_q[s2_stream_i][p] && thresh_i[p].enable &&
+          (s2_count_i >= thresh_i[p].min_count) && reached;
+      rank_o[p] = rank;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      below_fresh_q <= '1;
+    end else if (apply_now_q || s2_swap_i) begin
+      below_fresh_q <= '1;
+    end else if (s2_update_i) begin
+      below_fresh_q[s2_stream_i] <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s2_update_i) below_q[s2_stream_i] <= s2_below;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      armed_q <= '1;
+      alarm_set_o <= '0;
+    end else begin
+      alarm_set_o <= '0;
+      if (apply_now_i || s2_swap_i) begin
+        armed_q <= '1;
+      end else if (s2_update_i) begin
+        for (int p = 0; p < NumPct; p++) begin
+          if (fire_o[p]) armed_q[s2_stream_i][p] <= 1'b0;
+          else if (s2_rearm[p]) armed_q[s2_stream_i][p] <= 1'b1;
+        end
+      end
+      if (s2_update_i) alarm_set_o[s2_stream_i] <= fire_o;
+    end
+  end
+
+  // host lane, the rank and count of one stream and percentile
+  always_comb begin
+    host_fresh_o = rank_fresh_q[host_stream_i];
+    host_count_o = stream_count_q[host_stream_i];
+    host_rank_o  = '0;
+    for (int p = 0; p < NumPct; p++) begin
+      if (host_pct_i == PctIdxW'(p)) host_rank_o = rank_q[host_stream_i][p];
+    end
+  end
+
+`ifndef SYNTHESIS
+  // the early reads give what a direct read would
+  a_rank_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s1_update_i && !s1_outside_i |-> rank_look_fresh_q == rank_fresh_q[s1_stream_i] &&
+      (rank_look_fresh_q || (rank_same_q ? prev_rank_q : look_rank_q) == rank_q[s1_stream_i]));
+  a_below_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s2_update_i |-> below_look_fresh_q == below_fresh_q[s2_stream_i] &&
+      (below_look_fresh_q || (below_same_q ? prev_below_q : look_below_q) == below_q[s2_stream_i]));
+
+  // the count below the threshold never passes the stream's count
+  a_below_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s2_update_i |-> s2_below[0].thr_below <= s2_count_i);
+`endif
+
+endmodule
