@@ -38,8 +38,10 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/export/klt_export.sv" -match "*axi_rsp_i
 lint_off -rule SYNCASYNCNET -file "*rtl/tracker/klt_pct_tracker.sv"
 lint_off -rule SYNCASYNCNET -file "*rtl/tracker/klt_pct_probe.sv"
 lint_off -rule SYNCASYNCNET -file "*rtl/convert/klt_convert.sv"
-// tracker and conversion unit: fifo occupancy is not needed, since an alarm record queue drops when full and the probe output queue is read through its ready
+// tracker and conversion unit: fifo occupancy is not needed, since an alarm record queue drops when full and the probe output queue is read through its ready, and the host lane reads no window edge
 lint_off -rule PINCONNECTEMPTY -file "*rtl/tracker/klt_pct_tracker.sv"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/tracker/klt_pct_host.sv"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/tracker/klt_pct_records.sv"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/tracker/klt_pct_probe.sv"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/convert/klt_convert.sv"
 // conversion unit: a job takes only the fields its division needs, and the rotation result is truncated to 16 fraction bits
@@ -56,8 +58,8 @@ lint_off -rule SYNCASYNCNET -file "*rtl/hist/klt_hist_engine.sv"
 // binner: every size is fixed by the bin format, and the rounding add keeps only the 18 fraction bits
 lint_off -rule UNUSEDPARAM -file "*rtl/binner/klt_binner.sv" -match "*'Cfg'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/binner/klt_binner.sv" -match "*'angle_rounded'*"
-// histogram engine: only the percentiles of the applied configuration are used, and a slot carries fields for every stage
-lint_off -rule UNUSEDSIGNAL -file "*rtl/hist/klt_hist_engine.sv" -match "*'pct_cfg_i'*"
+// histogram engine: apply-now acts in the tracker, whose snapshot gives the scan its percentiles
+lint_off -rule UNUSEDSIGNAL -file "*rtl/hist/klt_hist_engine.sv" -match "*'apply_now_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/hist/klt_hist_engine.sv" -match "*'p2_q'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/hist/klt_hist_stats.sv" -match "*'op_i'*"
 // histogram engine: the sum of log2 wraps at 64 bits, and the count below a percentile is 32 bits
@@ -86,3 +88,5 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/parser/klt_parser_extract.sv" -match "*'
 lint_off -rule UNUSEDSIGNAL -file "*rtl/parser/klt_parser_extract.sv" -match "*'profile'*"
 // histogram engine: a reduced configuration reads only the stream bits it holds
 lint_off -rule UNUSEDSIGNAL -file "*rtl/hist/klt_hist_stats.sv" -match "*'scan_stream_i'*"
+// tracker: only the boundary pulse and the apply flag of its token are used from the time base
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tracker/klt_pct_cfg.sv" -match "*tb_i*"

@@ -4,33 +4,35 @@ module klt_hist_engine
 #(
     parameter klt_cfg_t Cfg = KltCfgFull
 ) (
-    input  logic                                                     clk_i,
-    input  logic                                                     rst_ni,
-    input  logic                                                     in_valid_i,
-    input  klt_binned_t                                              in_i,
-    input  klt_pct_cfg_t                                             pct_cfg_i,
-    input  logic                                                     apply_now_i,
-    input  logic           [          31:0]                          snap_timeout_i,
-    input  logic                                                     probe_valid_i,
-    output logic                                                     probe_ready_o,
-    input  klt_probe_t                                               probe_i,
-    output logic                                                     hupd_valid_o,
-    output klt_hupd_t                                                hupd_o,
-    input  logic           [MaxStreams-1:0][NumPctFmt-1:0][BinW-1:0] markers_i,
-    output logic                                                     scan_valid_o,
-    input  logic                                                     scan_ready_i,
-    output klt_scan_res_t                                            scan_o,
-    input  logic                                                     conv_valid_i,
-    input  klt_conv_res_t                                            conv_i,
-    output logic                                                     snap_valid_o,
-    input  logic                                                     snap_ready_i,
-    output klt_snap_beat_t                                           snap_o,
-    input  logic                                                     live_req_valid_i,
-    input  logic           [   StreamW-1:0]                          live_req_stream_i,
-    output logic                                                     live_rsp_valid_o,
-    output klt_stats_t                                               live_rsp_o,
-    output logic                                                     init_done_o,
-    output klt_hist_cnt_t                                            cnt_o
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  logic                         in_valid_i,
+    input  klt_binned_t                  in_i,
+    input  logic                         apply_now_i,
+    input  logic           [       31:0] snap_timeout_i,
+    input  logic                         probe_valid_i,
+    output logic                         probe_ready_o,
+    input  klt_probe_t                   probe_i,
+    output logic                         hupd_valid_o,
+    output klt_hupd_t                    hupd_o,
+    output logic                         snap_rd_valid_o,
+    output logic           [StreamW-1:0] snap_rd_stream_o,
+    input  logic                         snap_rd_rvalid_i,
+    input  klt_pct_snap_t                snap_rd_data_i,
+    output logic                         scan_valid_o,
+    input  logic                         scan_ready_i,
+    output klt_scan_res_t                scan_o,
+    input  logic                         conv_valid_i,
+    input  klt_conv_res_t                conv_i,
+    output logic                         snap_valid_o,
+    input  logic                         snap_ready_i,
+    output klt_snap_beat_t               snap_o,
+    input  logic                         live_req_valid_i,
+    input  logic           [StreamW-1:0] live_req_stream_i,
+    output logic                         live_rsp_valid_o,
+    output klt_stats_t                   live_rsp_o,
+    output logic                         init_done_o,
+    output klt_hist_cnt_t                cnt_o
 );
 
   localparam int unsigned NumStreams = Cfg.NumStreams;
@@ -200,29 +202,18 @@ module klt_hist_engine
     op.msg_idx = head.msg_idx;
   end
 
-  // copies: interval, times and percentiles of each
+  // copies: interval and times of each
   klt_hist_copy_t [1:0] copy_q;
-  logic [NumPctFmt-1:0][QFracW-1:0] active_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cur_copy_q <= 1'b0;
       copy_q <= '0;
-      active_q <= '0;
-    end else begin
-      if (issue_swap) begin
-        cur_copy_q <= !cur_copy_q;
-        copy_q[!cur_copy_q].interval <= head.interval;
-        copy_q[!cur_copy_q].start_time <= head.ts;
-        copy_q[cur_copy_q].end_time <= head.ts;
-        copy_q[!cur_copy_q].q <= (head.apply || apply_now_i) ? pct_cfg_i.q : active_q;
-      end
-      if (apply_now_i) begin
-        active_q <= pct_cfg_i.q;
-        copy_q[cur_copy_q].q <= pct_cfg_i.q;
-      end else if (issue_swap && head.apply) begin
-        active_q <= pct_cfg_i.q;
-      end
+    end else if (issue_swap) begin
+      cur_copy_q <= !cur_copy_q;
+      copy_q[!cur_copy_q].interval <= head.interval;
+      copy_q[!cur_copy_q].start_time <= head.ts;
+      copy_q[cur_copy_q].end_time <= head.ts;
     end
   end
 
@@ -490,39 +481,48 @@ module klt_hist_engine
 
   // exact scan and snapshot of the finished copy
   logic scan_truncated;
+  logic [31:0] snap_timeout_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) snap_timeout_q <= '0;
+    else snap_timeout_q <= snap_timeout_i;
+  end
 
   klt_hist_scan #(
       .Cfg       (Cfg),
       .RamLatency(RamLatency),
       .IndexW    (IndexW)
   ) u_scan (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .start_i       (swap_p5_q),
-      .copy_i        (copy_q[scan_copy]),
-      .busy_o        (scan_busy),
-      .rd_valid_o    (scan_rd_valid),
-      .rd_bank_o     (scan_rd_bank),
-      .rd_index_o    (scan_rd_index),
-      .rdata_i       (scan_rdata),
-      .wr_valid_o    (scan_wr_valid),
-      .wr_bank_o     (scan_wr_bank),
-      .wr_index_o    (scan_wr_index),
-      .stats_read_o  (stats_read),
-      .stats_stream_o(stats_stream),
-      .stats_i       (scan_stats),
-      .stats_clear_o (stats_clear),
-      .markers_i     (markers_i),
-      .scan_valid_o  (scan_valid_o),
-      .scan_ready_i  (scan_ready_i),
-      .scan_o        (scan_o),
-      .conv_valid_i  (conv_valid_i),
-      .conv_i        (conv_i),
-      .snap_valid_o  (snap_valid_o),
-      .snap_ready_i  (snap_ready_i),
-      .snap_o        (snap_o),
-      .snap_timeout_i(snap_timeout_i),
-      .truncated_o   (scan_truncated)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .start_i        (swap_p5_q),
+      .copy_i         (copy_q[scan_copy]),
+      .busy_o         (scan_busy),
+      .rd_valid_o     (scan_rd_valid),
+      .rd_bank_o      (scan_rd_bank),
+      .rd_index_o     (scan_rd_index),
+      .rdata_i        (scan_rdata),
+      .wr_valid_o     (scan_wr_valid),
+      .wr_bank_o      (scan_wr_bank),
+      .wr_index_o     (scan_wr_index),
+      .stats_read_o   (stats_read),
+      .stats_stream_o (stats_stream),
+      .stats_i        (scan_stats),
+      .stats_clear_o  (stats_clear),
+      .pct_rd_valid_o (snap_rd_valid_o),
+      .pct_rd_stream_o(snap_rd_stream_o),
+      .pct_rd_rvalid_i(snap_rd_rvalid_i),
+      .pct_rd_data_i  (snap_rd_data_i),
+      .scan_valid_o   (scan_valid_o),
+      .scan_ready_i   (scan_ready_i),
+      .scan_o         (scan_o),
+      .conv_valid_i   (conv_valid_i),
+      .conv_i         (conv_i),
+      .snap_valid_o   (snap_valid_o),
+      .snap_ready_i   (snap_ready_i),
+      .snap_o         (snap_o),
+      .snap_timeout_i (snap_timeout_q),
+      .truncated_o    (scan_truncated)
   );
 
   // counter increments
@@ -561,6 +561,10 @@ module klt_hist_engine
   assert property (@(posedge clk_i) disable iff (!rst_ni) !init_done_q |-> !pop && !probe_take);
   a_swap_scan_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue_swap |-> !scan_busy);
+  // a scan reads the tracker's snapshot only after its swap record has been sent
+  a_snap_read_after_swap :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      snap_rd_valid_o |-> !(p1_q.swap || p2_q.swap || swap_p3_q));
   a_update_current_copy :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       p2_q.upd && scan_busy |-> p2_q.copy == cur_copy_q);

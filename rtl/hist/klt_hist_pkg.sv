@@ -62,7 +62,6 @@ package klt_hist_pkg;
 
   // what the scan needs to know about the finished copy
   typedef struct packed {
-    logic [NumPctFmt-1:0][QFracW-1:0] q;
     logic [IntervalW-1:0] interval;
     klt_time_t start_time;
     klt_time_t end_time;

@@ -6,33 +6,36 @@ module klt_hist_scan
     parameter int unsigned RamLatency = 2,
     parameter int unsigned IndexW = 12
 ) (
-    input  logic                                                     clk_i,
-    input  logic                                                     rst_ni,
-    input  logic                                                     start_i,
-    input  klt_hist_copy_t                                           copy_i,
-    output logic                                                     busy_o,
-    output logic                                                     rd_valid_o,
-    output logic                                                     rd_bank_o,
-    output logic           [    IndexW-1:0]                          rd_index_o,
-    input  klt_hist_word_t [           1:0]                          rdata_i,
-    output logic                                                     wr_valid_o,
-    output logic                                                     wr_bank_o,
-    output logic           [    IndexW-1:0]                          wr_index_o,
-    output logic                                                     stats_read_o,
-    output logic           [   StreamW-1:0]                          stats_stream_o,
-    input  klt_stats_t                                               stats_i,
-    output logic                                                     stats_clear_o,
-    input  logic           [MaxStreams-1:0][NumPctFmt-1:0][BinW-1:0] markers_i,
-    output logic                                                     scan_valid_o,
-    input  logic                                                     scan_ready_i,
-    output klt_scan_res_t                                            scan_o,
-    input  logic                                                     conv_valid_i,
-    input  klt_conv_res_t                                            conv_i,
-    output logic                                                     snap_valid_o,
-    input  logic                                                     snap_ready_i,
-    output klt_snap_beat_t                                           snap_o,
-    input  logic           [          31:0]                          snap_timeout_i,
-    output logic                                                     truncated_o
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  logic                         start_i,
+    input  klt_hist_copy_t               copy_i,
+    output logic                         busy_o,
+    output logic                         rd_valid_o,
+    output logic                         rd_bank_o,
+    output logic           [ IndexW-1:0] rd_index_o,
+    input  klt_hist_word_t [        1:0] rdata_i,
+    output logic                         wr_valid_o,
+    output logic                         wr_bank_o,
+    output logic           [ IndexW-1:0] wr_index_o,
+    output logic                         stats_read_o,
+    output logic           [StreamW-1:0] stats_stream_o,
+    input  klt_stats_t                   stats_i,
+    output logic                         stats_clear_o,
+    output logic                         pct_rd_valid_o,
+    output logic           [StreamW-1:0] pct_rd_stream_o,
+    input  logic                         pct_rd_rvalid_i,
+    input  klt_pct_snap_t                pct_rd_data_i,
+    output logic                         scan_valid_o,
+    input  logic                         scan_ready_i,
+    output klt_scan_res_t                scan_o,
+    input  logic                         conv_valid_i,
+    input  klt_conv_res_t                conv_i,
+    output logic                         snap_valid_o,
+    input  logic                         snap_ready_i,
+    output klt_snap_beat_t               snap_o,
+    input  logic           [       31:0] snap_timeout_i,
+    output logic                         truncated_o
 );
 
   localparam int unsigned NumStreams = Cfg.NumStreams;
@@ -57,6 +60,7 @@ module klt_hist_scan
   typedef enum logic [2:0] {
     ScanIdle,
     ScanHeader,
+    ScanPct,
     ScanStats,
     ScanRead,
     ScanWait,
@@ -75,6 +79,8 @@ module klt_hist_scan
   logic truncated_q;
   logic [31:0] stall_q;
   klt_conv_res_t conv_q;
+  klt_pct_snap_t pct_q;
+  logic pct_asked_q;
   logic conv_have_q;
   logic scan_valid_q;
   klt_scan_res_t scan_q;
@@ -168,7 +174,7 @@ module klt_hist_scan
     // register whose fanout slows every multiplier.
     for (int p = 0; p < NumPctFmt; p++) begin
       for (int part = 0; part < 2; part++) begin
-        rank_count_q[p][part] <= (copy_q.q[p][part*HalfQW+:HalfQW] != '0) ? stats_i.count : '0;
+        rank_count_q[p][part] <= (pct_q.q[p][part*HalfQW+:HalfQW] != '0) ? stats_i.count : '0;
       end
     end
     for (int p = 0; p < NumPctFmt; p++) begin
@@ -176,7 +182,7 @@ module klt_hist_scan
         for (int part = 0; part < 2; part++) begin
           for (int b = 0; b < BytesPerHalf; b++) begin
             byte_partial_q[p][half][part][b] <= rank_count_q[p][part][half*HalfCountW+b*ByteW+:ByteW]
-                * copy_q.q[p][part*HalfQW+:HalfQW];
+                * pct_q.q[p][part*HalfQW+:HalfQW];
           end
           partial_q[p][half][part] <= PartialW'(byte_partial_q[p][half][part][0])
               + (PartialW'(byte_partial_q[p][half][part][1]) << ByteW);
@@ -343,7 +349,7 @@ module klt_hist_scan
     end
   end
 
-  // stream result with the moving markers stored at the swap
+  // stream result with the moving markers of the tracker's snapshot
   klt_scan_res_t result;
 
   always_comb begin
@@ -356,10 +362,10 @@ module klt_hist_scan
       result.pct[p].rank = rank_q[p];
       result.pct[p].below = pct_below_q[p];
       result.pct[p].bin_count = pct_count_q[p];
-      result.pct[p].marker = markers_i[stream_q][p];
-      distance = (markers_i[stream_q][p] >= pct_bin_q[p]) ?
-          (BinW + 1)'(markers_i[stream_q][p] - pct_bin_q[p]) :
-          (BinW + 1)'(pct_bin_q[p] - markers_i[stream_q][p]);
+      result.pct[p].marker = pct_q.marker[p];
+      distance = (pct_q.marker[p] >= pct_bin_q[p]) ?
+          (BinW + 1)'(pct_q.marker[p] - pct_bin_q[p]) :
+          (BinW + 1)'(pct_bin_q[p] - pct_q.marker[p]);
       result.pct[p].miss = distance > 1;
     end
   end
@@ -503,7 +509,10 @@ module klt_hist_scan
           end
         end
         ScanHeader: begin
-          if (header_push) begin
+          if (header_push) state_q <= ScanPct;
+        end
+        ScanPct: begin
+          if (pct_rd_rvalid_i) begin
             state_q <= ScanStats;
             stats_wait_q <= StatsWaitW'(StatsWait);
           end
@@ -532,9 +541,8 @@ module klt_hist_scan
               if (stream_q == StreamW'(NumStreams - 1)) begin
                 state_q <= ScanEnd;
               end else begin
-                state_q <= ScanStats;
+                state_q  <= ScanPct;
                 stream_q <= stream_q + 1'b1;
-                stats_wait_q <= StatsWaitW'(StatsWait);
               end
             end
           end
@@ -550,7 +558,17 @@ module klt_hist_scan
   always_ff @(posedge clk_i) begin
     if (start_i && state_q == ScanIdle) copy_q <= copy_i;
     if (conv_valid_i) conv_q <= conv_i;
+    if (pct_rd_rvalid_i) pct_q <= pct_rd_data_i;
   end
+
+  // one snapshot read per stream, issued on entering its first state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) pct_asked_q <= 1'b0;
+    else pct_asked_q <= (state_q == ScanPct) && !pct_rd_rvalid_i;
+  end
+
+  assign pct_rd_valid_o  = (state_q == ScanPct) && !pct_asked_q;
+  assign pct_rd_stream_o = stream_q;
 
   // export timeout: stall cycles are summed over one snapshot
   logic stalled;
@@ -619,6 +637,9 @@ module klt_hist_scan
   assert property (@(posedge clk_i) disable iff (!rst_ni) fifo_push |-> fifo_push_ready || truncate);
   a_start_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> state_q == ScanIdle);
+  a_pct_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pct_rd_rvalid_i |-> state_q == ScanPct && pct_asked_q);
   a_return_in_stream :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ret_valid |-> state_q == ScanRead || state_q == ScanWait);

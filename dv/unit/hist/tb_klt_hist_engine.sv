@@ -65,6 +65,10 @@ module tb_klt_hist_engine #(
   logic hupd_valid;
   klt_hupd_t hupd;
   logic [MaxStreams-1:0][NumPctFmt-1:0][BinW-1:0] markers;
+  logic snap_rd_valid;
+  logic [StreamW-1:0] snap_rd_stream;
+  logic snap_rd_rvalid;
+  klt_pct_snap_t snap_rd_data;
   logic scan_valid;
   logic scan_ready;
   klt_scan_res_t scan;
@@ -87,7 +91,6 @@ module tb_klt_hist_engine #(
       .rst_ni           (rst_n),
       .in_valid_i       (in_valid),
       .in_i             (in_entry),
-      .pct_cfg_i        (pct_cfg),
       .apply_now_i      (apply_now),
       .snap_timeout_i   (snap_timeout),
       .probe_valid_i    (probe_valid),
@@ -95,7 +98,10 @@ module tb_klt_hist_engine #(
       .probe_i          (probe),
       .hupd_valid_o     (hupd_valid),
       .hupd_o           (hupd),
-      .markers_i        (markers),
+      .snap_rd_valid_o  (snap_rd_valid),
+      .snap_rd_stream_o (snap_rd_stream),
+      .snap_rd_rvalid_i (snap_rd_rvalid),
+      .snap_rd_data_i   (snap_rd_data),
       .scan_valid_o     (scan_valid),
       .scan_ready_i     (scan_ready),
       .scan_o           (scan),
@@ -186,13 +192,13 @@ module tb_klt_hist_engine #(
         model_stats[c][s] = cleared_stats();
         for (int b = 0; b < Bins; b++) model_bins[c][s][b] = 0;
       end
-      model_q[c] = '0;
+      model_q[c] = PctQReset;
       model_interval[c] = '0;
       model_start[c] = '0;
       model_end[c] = '0;
     end
     model_copy   = 1'b0;
-    model_active = '0;
+    model_active = PctQReset;
     accepted.delete();
     probes_pending.delete();
     probe_times.delete();
@@ -348,6 +354,63 @@ module tb_klt_hist_engine #(
     end
   end
 
+  // tracker snapshot stand-in: at every swap record it takes the finished copy's q from the
+  // model and draws new markers, so an answer from before the swap would be caught
+  localparam logic [NumPctFmt-1:0][QFracW-1:0] PctQReset = {24'hffbe77, 24'hfd70a4, 24'h800000};
+  localparam int unsigned SnapCaptureDelay = 10;
+
+  logic [NumPctFmt-1:0][QFracW-1:0] snap_q;
+  int unsigned snap_swaps;
+  int unsigned snap_scans;
+  int unsigned snap_reads;
+  int unsigned snap_waits;
+  longint unsigned snap_swap_at;
+  logic snap_pending;
+  logic [StreamW-1:0] pct_stream;
+  longint unsigned snap_due;
+
+  function automatic void snapshot_capture();
+    snap_swaps++;
+    snap_swap_at = now;
+    snap_q = scan_expect[scan_expect.size()-1].q;
+    for (int s = 0; s < MaxStreams; s++)
+    for (int p = 0; p < NumPctFmt; p++) markers[s][p] = BinW'(295 + $urandom_range(0, 50));
+  endfunction
+
+  always @(posedge clk) begin
+    snap_rd_rvalid <= 1'b0;
+    if (!rst_n) begin
+      snap_pending = 1'b0;
+      snap_swaps = 0;
+      snap_scans = 0;
+      snap_reads = 0;
+      snap_q = PctQReset;
+    end else begin
+      if (snap_pending && now >= snap_due) begin
+        snap_rd_rvalid <= 1'b1;
+        snap_rd_data.q <= snap_q;
+        snap_rd_data.marker <= markers[pct_stream];
+        snap_pending = 1'b0;
+      end
+      if (snap_rd_valid) begin
+        longint unsigned ready_at;
+        snap_reads++;
+        check(!snap_pending, "snapshot read while one is unanswered");
+        check(32'(snap_rd_stream) < Streams, "snapshot read of an unconfigured stream");
+        if (snap_rd_stream == '0) begin
+          snap_scans++;
+          check(snap_scans == snap_swaps, $sformatf(
+                "snapshot read of scan %0d after %0d swap records", snap_scans, snap_swaps));
+        end
+        ready_at = snap_swap_at + SnapCaptureDelay;
+        if (now + 1 < ready_at) snap_waits++;
+        snap_pending = 1'b1;
+        pct_stream = snap_rd_stream;
+        snap_due = ((now + 1 > ready_at) ? now + 1 : ready_at) + $urandom_range(0, 2);
+      end
+    end
+  end
+
   // tracker stand-in: every record checked against the model in order
   always @(posedge clk) begin
     if (rst_n && hupd_valid) begin
@@ -390,6 +453,7 @@ module tb_klt_hist_engine #(
             check(hupd.interval == head.entry.interval && hupd.apply == head.entry.apply,
                   "swap record fields");
             model_swap(head.entry);
+            snapshot_capture();
           end
         end
         HupdProbe: begin
@@ -1295,6 +1359,10 @@ module tb_klt_hist_engine #(
     idle(20);
     check(accepted.size() == 0, "entries never counted");
     check(probes_pending.size() == 0, "probes never answered");
+    check(snap_reads == snap_scans * Streams, $sformatf(
+          "snapshot reads %0d for %0d scans", snap_reads, snap_scans));
+    check(snap_scans == 0 || snap_waits > 0, "no snapshot read waited for its capture");
+    $display("snapshot reads %0d, %0d of them waiting for the capture", snap_reads, snap_waits);
 
     $display(
         "updates %0d, swaps %0d, scan results %0d, snapshots %0d (%0d truncated), probes %0d (%0d beside a bin update)",
