@@ -27,6 +27,14 @@ stimulus from the same seed, two tests fail:
        passes under Verilator, and seeds 3 and 5 under Verilator also show one
        miss in 60. A p99.9 jump in the last updates before a swap cannot be
        followed by any probe.
+   * - ``klt_pct_tracker_apply_edges``, ``klt_pct_tracker_reduced_apply_edges``
+     - Under Verilator, with one update each of streams 0 to 5 just ahead of
+       an applying swap and again just behind it, the assertion
+       ``a_cum_monotonic`` of the p99.9 window fires about 140 cycles after the
+       swap, while probe answers arrive. The threshold and alarm checks of the
+       same run pass up to that point. The cause has not been found, and the
+       test was added with the tracker's configuration ports, so no earlier
+       revision ran it.
    * - ``timebase_random``
      - The random draw puts the time within about 300,000 ns of the 2^64 ns
        wrap, where the next multiple of the interval length wraps too, and the

@@ -281,7 +281,9 @@ input queue (at most 63 entries). On an idle block S is about P + 110.
 
 ``apply_now_i`` in cycle A makes the active q take the shadow q at the end of A
 and starts the same copy from A + 1. A copy already running is left to finish,
-because the shadow copy has not changed since it started. ``apply_now_i`` also
+because the shadow copy has not changed since it started. This also holds for an
+applying swap that arrives during a copy started by apply-now, so the ready
+outputs then return when that copy ends, before S + ``Cfg.NumStreams`` + 1. ``apply_now_i`` also
 restarts every count and rank at zero and re-arms every flag, as a swap does,
 without changing the snapshot. It is meant for a time without traffic. The
 ranks and counts of an interval use the q that was active at its start, or

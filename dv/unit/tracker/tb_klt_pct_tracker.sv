@@ -293,6 +293,10 @@ module tb_klt_pct_tracker;
   logic [31:0] read_results[$];
   longint unsigned last_cfg_accept = 0;
   bit cfg_blocking = 1'b1;
+  bit cfg_tie = 1'b0;
+  int tie_cycles = 0;
+  bit pulse_at_next = 1'b0;
+  longint unsigned pulse_cycle = 0;
   int cfg_reads_checked = 0;
 
   function automatic logic [31:0] merge_bytes(logic [31:0] old, logic [31:0] data,
@@ -367,7 +371,24 @@ module tb_klt_pct_tracker;
     cfg_rd_valid = 1'b0;
     cfg_wr = '0;
     cfg_rd_addr = '0;
+    tb = '0;
+    if (pulse_at_next) begin
+      tb.boundary = 1'b1;
+      tb.token.apply = 1'b1;
+      pulse_at_next = 1'b0;
+      pulse_cycle = cycle;
+    end
     if (cfg_ops.size() == 0) return;
+    if (cfg_tie && cfg_ops.size() > 1 && cfg_ops[0].read && !cfg_ops[1].read) begin
+      cfg_rd_valid = 1'b1;
+      cfg_rd_addr  = cfg_ops[0].addr;
+      cfg_wr_valid = 1'b1;
+      cfg_wr.addr  = cfg_ops[1].addr;
+      cfg_wr.data  = cfg_ops[1].data;
+      cfg_wr.strb  = cfg_ops[1].strb;
+      tie_cycles++;
+      return;
+    end
     if (cfg_ops[0].read) begin
       cfg_rd_valid = 1'b1;
       cfg_rd_addr  = cfg_ops[0].addr;
@@ -380,15 +401,17 @@ module tb_klt_pct_tracker;
   endfunction
 
   always @(posedge clk) begin
-    if (rst_n && cfg_wr_valid && cfg_wr_ready) begin
-      model_write(cfg_wr.addr, cfg_wr.data, cfg_wr.strb);
-      void'(cfg_ops.pop_front());
-      last_cfg_accept = cycle;
-    end
     if (rst_n && cfg_rd_valid && cfg_rd_ready) begin
       read_expect.push_back(model_read(cfg_rd_addr));
       read_taken_at.push_back(cycle);
       void'(cfg_ops.pop_front());
+      last_cfg_accept = cycle;
+    end
+    if (rst_n && cfg_wr_valid && cfg_wr_ready) begin
+      check(!(cfg_rd_valid && cfg_rd_ready), "read and write taken in one cycle");
+      model_write(cfg_wr.addr, cfg_wr.data, cfg_wr.strb);
+      if (cfg_ops.size() > 0 && !cfg_ops[0].read) void'(cfg_ops.pop_front());
+      else if (cfg_ops.size() > 1) cfg_ops.delete(1);
       last_cfg_accept = cycle;
     end
   end
@@ -586,6 +609,7 @@ module tb_klt_pct_tracker;
         hupd.apply = it.apply;
         schedule_marker_check();
         start_snapshot_read();
+        last_swap_cycle = cycle;
         clear_copy();
         interval_no++;
         hupd.interval = IntervalW'(interval_no);
@@ -665,6 +689,37 @@ module tb_klt_pct_tracker;
     it.apply = apply;
     plan.push_back(it);
     add_gap(MarkerCheckDelay + 2);
+  endfunction
+
+
+  // a swap without the gap that add_swap leaves behind it
+  function automatic void add_swap_now(bit apply);
+    plan_t it;
+    it.kind = 1;
+    it.stream = 0;
+    it.bin = 0;
+    it.apply = apply;
+    plan.push_back(it);
+  endfunction
+
+  longint unsigned swap_cycle = 0;
+  longint unsigned last_swap_cycle = 0;
+
+  task automatic run_plan_until_swap();
+    longint unsigned seen = last_swap_cycle;
+    while (last_swap_cycle == seen) tick();
+  endtask
+
+  // apply-now restarts the ranks, counts and flags but not the histogram
+  function automatic void restart_reference();
+    for (int s = 0; s < NumStreams; s++) begin
+      for (int p = 0; p < NumPct; p++) begin
+        ref_rank[s][p] = 0;
+        thr_below[s][p] = 0;
+        hys_below[s][p] = 0;
+        armed[s][p] = 1'b1;
+      end
+    end
   endfunction
 
   task automatic do_reset();
@@ -882,6 +937,7 @@ module tb_klt_pct_tracker;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     void'($value$plusargs("test=%s", test_name));
     apply_now = 1'b0;
+    tb = '0;
     host_marker_valid = 1'b0;
     host_marker_stream = '0;
     host_marker_pct = '0;
@@ -1085,6 +1141,125 @@ module tb_klt_pct_tracker;
           host_under_load(int'($urandom % NumStreams), int'($urandom % NumPct));
         end
         check(host_answers > 100, $sformatf("host answers %0d", host_answers));
+        run_plan();
+      end
+      "cfg_ports": begin
+        // a partial write in the first cycle after a reset merges onto zero, whatever the
+        // threshold ram held before it
+        set_thresh(3, 0, 400, 390, 0, 1'b1);
+        apply_now_pulse();
+        for (int k = 0; k < 200; k++) add_update(3, 100 + int'($urandom % 600));
+        run_plan();
+        check(thr_active[3][0].enable, "threshold applied before the reset");
+        do_reset();
+        cfg_write(thresh_addr(3, 0), 32'h0000_00c8, 4'h1);
+        cfg_read(thresh_addr(3, 0));
+        cfg_read(thresh_addr(3, 1));
+        tick();
+        tick();
+        check(last_cfg_accept == cycle - 1, "write refused in the first cycle after reset");
+        while (!cfg_settled()) tick();
+        check(
+            read_results.size() == 2 && read_results[0] == 32'h0000_00c8 &&
+              read_results[1] == 32'h0,
+            "reads after the partial write");
+        apply_now_pulse();
+        for (int k = 0; k < 200; k++) add_update(3, 900);
+        run_plan();
+
+        // back-to-back writes and reads with random strobes, each read against the model
+        for (int k = 0; k < 400; k++) begin
+          klt_cfg_addr_t a;
+          int pick = int'($urandom % 10);
+          a = (pick == 0) ? q_addr(int'($urandom % 4)) :
+              thresh_addr(int'($urandom % 3), int'($urandom % 8));
+          if ($urandom % 2 == 0) cfg_write(a, $urandom, 4'($urandom));
+          else cfg_read(a);
+          // a read right behind a write of the same word takes the write
+          if (k % 7 == 0) cfg_read(a);
+        end
+        while (!cfg_settled()) tick();
+        check(cfg_reads_checked > 200, $sformatf("reads checked %0d", cfg_reads_checked));
+
+        // a read and a write offered together: the read is served first
+        cfg_tie = 1'b1;
+        for (int k = 0; k < 20; k++) begin
+          cfg_read(thresh_addr(1, 1));
+          cfg_write(thresh_addr(1, 1), 32'(k + 1000), 4'hf);
+        end
+        while (!cfg_settled()) tick();
+        cfg_tie = 1'b0;
+        check(tie_cycles == 20, $sformatf("read and write offered together %0d times", tie_cycles));
+      end
+      "apply_edges": begin
+        // same-stream updates just ahead of and behind the applying swap, with the enables
+        // flipped by the apply, and a write beside an update of its stream
+        for (int s = 0; s < NumStreams; s++) set_thresh(s, 0, 200, 190, 1, s % 2 == 0);
+        apply_now_pulse();
+        for (int s = 0; s < NumStreams; s++) set_thresh(s, 0, 200, 190, 1, s % 2 == 1);
+        while (!cfg_settled()) tick();
+        for (int k = 0; k < 4; k++) begin
+          for (int s = 0; s < 6 && s < NumStreams; s++) add_update(s, 500);
+          add_swap_now(1'b1);
+          for (int s = 0; s < 6 && s < NumStreams; s++) add_update(s, 500);
+          add_update(0, 500);
+          add_gap(200);
+          run_plan();
+          for (int s = 0; s < NumStreams; s++) begin
+            set_thresh(s, 0, 200, 190, 1, (s + k) % 2 == 0);
+          end
+          while (!cfg_settled()) tick();
+        end
+
+        // a write offered in the cycle of an update of the same stream touches the shadow only
+        cfg_blocking = 1'b0;
+        for (int k = 0; k < 30; k++) add_update(2, 600);
+        set_thresh(2, 0, 1000, 990, 1, 1'b0);
+        run_plan();
+        cfg_blocking = 1'b1;
+        while (!cfg_settled()) tick();
+
+        // apply-now during the copy of an applying swap does not restart it
+        add_swap_now(1'b1);
+        run_plan_until_swap();
+        swap_cycle = cycle;
+        idle(10);
+        apply_now = 1'b1;
+        tick();
+        apply_now = 1'b0;
+        restart_reference();
+        while (!cfg_wr_ready) tick();
+        check(cycle - swap_cycle == NumStreams + 1, $sformatf(
+              "ready again %0d cycles after the swap", cycle - swap_cycle));
+        for (int k = 0; k < 60; k++) add_update(int'($urandom % NumStreams), 500);
+        run_plan();
+      end
+      "apply_hold": begin
+        // a write offered in the cycle of the applying pulse waits for the copy and misses the
+        // apply, and updates keep their old thresholds until the swap
+        set_thresh(4 % NumStreams, 1, 300, 290, 1, 1'b0);
+        apply_now_pulse();
+        idle(NumStreams + 4);
+        cfg_blocking = 1'b0;
+        set_thresh(4 % NumStreams, 1, 300, 290, 1, 1'b1);
+        pulse_at_next = 1'b1;
+        tick();
+        check(cfg_ops.size() == 2 && pulse_cycle == cycle, "write taken in the pulse cycle");
+        for (int k = 0; k < 50; k++) add_update(4 % NumStreams, 500);
+        add_swap_now(1'b1);
+        for (int k = 0; k < 150; k++) add_update(4 % NumStreams, 500);
+        run_plan_until_swap();
+        swap_cycle = cycle;
+        check(cfg_ops.size() == 2, "write taken during the hold");
+        while (cfg_ops.size() == 2) tick();
+        check(last_cfg_accept == swap_cycle + NumStreams + 1, $sformatf(
+              "held write taken %0d cycles after the swap", last_cfg_accept - swap_cycle));
+        run_plan();
+        cfg_blocking = 1'b1;
+        while (!cfg_settled()) tick();
+        check(!thr_active[4%NumStreams][1].enable, "held write joined the apply");
+        add_swap_now(1'b1);
+        for (int k = 0; k < 50; k++) add_update(4 % NumStreams, 500);
         run_plan();
       end
       "alarm_flood": begin
