@@ -10,9 +10,9 @@ reported by ``make mutants`` without failing it.
 Failing tests
 -------------
 
-No test of ``make test`` fails under Verilator. Under the team's simulator
-(``make test SIM=poppy``), which draws other random initial states and
-stimulus from the same seed, two tests fail:
+Under Verilator the two apply-edge tests of the tracker fail. Under the team's
+simulator (``make test SIM=poppy``), which draws other random initial states
+and stimulus from the same seed, the tests below fail:
 
 .. list-table::
    :header-rows: 1
@@ -30,8 +30,8 @@ stimulus from the same seed, two tests fail:
    * - ``klt_pct_tracker_apply_edges``, ``klt_pct_tracker_reduced_apply_edges``
      - Under Verilator, with one update each of streams 0 to 5 just ahead of
        an applying swap and again just behind it, the assertion
-       ``a_cum_monotonic`` of the p99.9 window fires about 140 cycles after the
-       swap, while probe answers arrive. The threshold and alarm checks of the
+       ``a_cum_monotonic`` of the p99.9 window fires in the first interval after
+       the swap. The threshold and alarm checks of the
        same run pass up to that point. The cause has not been found, and the
        test was added with the tracker's configuration ports, so no earlier
        revision ran it.
