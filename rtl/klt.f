@@ -18,6 +18,7 @@ rtl/parser/klt_parser_fwd.sv
 rtl/parser/klt_parser.sv
 rtl/flow/klt_flow_pkg.sv
 rtl/flow/klt_flow_arbiter.sv
+rtl/flow/klt_flow_banks.sv
 rtl/flow/klt_flow_table.sv
 rtl/merger/klt_merger.sv
 rtl/tables/klt_feed_store.sv

@@ -7,9 +7,15 @@ module klt_flow_table
     input  logic                               clk_i,
     input  logic                               rst_ni,
     input  klt_tb_out_t                        tb_i,
-    input  klt_rule_t       [    MaxRules-1:0] rules_i,
-    input  klt_profile_t    [             7:0] profiles_i,
     input  logic                               apply_now_i,
+    input  logic                               cfg_wr_valid_i,
+    output logic                               cfg_wr_ready_o,
+    input  klt_cfg_wr_t                        cfg_wr_i,
+    input  logic                               cfg_rd_valid_i,
+    output logic                               cfg_rd_ready_o,
+    input  klt_cfg_addr_t                      cfg_rd_addr_i,
+    output logic                               cfg_rd_rvalid_o,
+    output logic            [            31:0] cfg_rd_rdata_o,
     input  klt_key_t        [Cfg.NumPorts-1:0] watermark_i,
     input  logic            [Cfg.NumPorts-1:0] req_valid_i,
     output logic            [Cfg.NumPorts-1:0] req_ready_o,
@@ -37,10 +43,21 @@ module klt_flow_table
 
   typedef logic [TcpDataW-1:0] tcp_data_t;
 
-  // rule sets: the applied set comes straight from the inputs, the outgoing one is held here
-  klt_rule_t [NumRules-1:0] held_rules_q;
-  klt_profile_t [NumProfiles-1:0] held_profiles_q;
-  logic holding_q;
+  typedef enum logic [1:0] {
+    HoldNone,
+    HoldOutgoing,
+    HoldLoad
+  } hold_e;
+
+  // rule banks: bank sel is active, the other one pending or, while holding, outgoing
+  klt_rule_t [1:0][NumRules-1:0] bank_rules;
+  klt_profile_t [1:0][NumProfiles-1:0] bank_profiles;
+  logic sel;
+  hold_e hold_q;
+  logic holding;
+  logic host_open;
+  logic flip;
+  logic boundary_flip;
   klt_key_t hold_key_q;
   logic [1:0] hold_settle_q;
   logic bump_pending_q;
@@ -52,6 +69,7 @@ module klt_flow_table
 
   logic boundary_apply;
   logic [NumRules-1:0] rule_diff;
+  logic [NumRules-1:0] rule_ne;
   logic [NumProfiles-1:0] profile_diff;
   logic hold_drop;
   logic held_in_flight;
@@ -134,6 +152,34 @@ module klt_flow_table
 
   assign boundary_apply = tb_i.boundary && tb_i.token.apply;
 
+  // An applying boundary or apply-now flips the banks only when no outgoing period or load is
+  // owed. Host writes are held from the pulse cycle on, so a later pulse has nothing new to apply.
+  assign holding = (hold_q == HoldOutgoing);
+  assign flip = (hold_q == HoldNone) && (boundary_apply || apply_now_i);
+  assign boundary_flip = (hold_q == HoldNone) && boundary_apply && !apply_now_i;
+  assign host_open = rst_ni && (hold_q == HoldNone) && !boundary_apply && !apply_now_i;
+
+  klt_flow_banks #(
+      .Cfg(Cfg)
+  ) u_banks (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .host_open_i    (host_open),
+      .cfg_wr_valid_i (cfg_wr_valid_i),
+      .cfg_wr_ready_o (cfg_wr_ready_o),
+      .cfg_wr_i       (cfg_wr_i),
+      .cfg_rd_valid_i (cfg_rd_valid_i),
+      .cfg_rd_ready_o (cfg_rd_ready_o),
+      .cfg_rd_addr_i  (cfg_rd_addr_i),
+      .cfg_rd_rvalid_o(cfg_rd_rvalid_o),
+      .cfg_rd_rdata_o (cfg_rd_rdata_o),
+      .flip_i         (flip),
+      .load_i         (hold_q == HoldLoad),
+      .sel_o          (sel),
+      .rules_o        (bank_rules),
+      .profiles_o     (bank_profiles)
+  );
+
   // arbitration
   klt_flow_arbiter #(
       .NumReq(NumPorts)
@@ -175,7 +221,7 @@ module klt_flow_table
   end
 
   // stage 2: rule set by key, then parallel match
-  assign s1_before = holding_q && key_before(s1_req_q.key, hold_key_q);
+  assign s1_before = holding && key_before(s1_req_q.key, hold_key_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -186,13 +232,13 @@ module klt_flow_table
     end else begin
       s2_valid_q <= s1_valid_q;
       s2_kill_q  <= s1_kill_q || apply_now_i;
-      s2_held_q  <= s1_before || boundary_apply;
+      s2_held_q  <= s1_before || boundary_flip;
       s2_req_q   <= s1_req_q;
     end
   end
 
   for (genvar rule = 0; rule < NumRules; rule++) begin : g_match
-    assign s2_match[rule] = rule_match(s2_held_q ? held_rules_q[rule] : rules_i[rule], s2_req_q);
+    assign s2_match[rule] = rule_match(bank_rules[sel^s2_held_q][rule], s2_req_q);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -206,7 +252,7 @@ module klt_flow_table
     end else begin
       s3_valid_q <= s2_valid_q;
       s3_kill_q  <= s2_kill_q || apply_now_i;
-      s3_held_q  <= s2_held_q || boundary_apply;
+      s3_held_q  <= s2_held_q || boundary_flip;
       s3_tcp_q   <= (s2_req_q.proto == ProtoTcp);
       s3_port_q  <= s2_req_q.port;
       s3_match_q <= s2_match;
@@ -255,7 +301,7 @@ module klt_flow_table
     end else begin
       s4_valid_q <= s3_valid_q;
       s4_kill_q  <= s3_kill_q || apply_now_i;
-      s4_held_q  <= s3_held_q || boundary_apply;
+      s4_held_q  <= s3_held_q || boundary_flip;
       s4_tcp_q   <= s3_tcp_q;
       s4_port_q  <= s3_port_q;
       s4_first_q <= s3_first;
@@ -272,7 +318,7 @@ module klt_flow_table
     s4_tcp_valid = '0;
     for (int unsigned rule = 0; rule < NumRules; rule++) begin
       if (s4_first_q[rule]) begin
-        s4_action = s4_held_q ? held_rules_q[rule].action : rules_i[rule].action;
+        s4_action = bank_rules[sel^s4_held_q][rule].action;
         s4_gen = gen_q[rule];
         s4_changed = changed_q[rule];
         s4_tcp_valid = {tcp_valid_q[1][rule], tcp_valid_q[0][rule]};
@@ -303,7 +349,7 @@ module klt_flow_table
     end else begin
       s5_valid_q <= s4_valid_q;
       s5_kill_q <= s4_kill_q || apply_now_i;
-      s5_held_q <= s4_held_q || boundary_apply;
+      s5_held_q <= s4_held_q || boundary_flip;
       s5_port_q <= s4_port_q;
       s5_hit_q <= s4_hit_q;
       s5_rule_q <= s4_rule_q;
@@ -321,7 +367,7 @@ module klt_flow_table
     s5_profile = '0;
     for (int unsigned profile = 0; profile < NumProfiles; profile++) begin
       if (s5_action_q.profile == ProfileW'(profile)) begin
-        s5_profile = s5_held_q ? held_profiles_q[profile] : profiles_i[profile];
+        s5_profile = bank_profiles[sel^s5_held_q][profile];
       end
     end
   end
@@ -423,25 +469,27 @@ module klt_flow_table
   assign wb_apply = wb_q[WbDelay-1];
   assign wb_index = wb_apply.rule[RuleIdxW-1:0];
   assign wb_current = wb_apply.gen == gen_q[wb_index];
-  assign wb_outgoing = holding_q && changed_q[wb_index] && (wb_apply.gen == gen_q[wb_index] - 1'b1);
+  assign wb_outgoing = holding && changed_q[wb_index] && (wb_apply.gen == gen_q[wb_index] - 1'b1);
   assign wb_write = wb_valid_q[WbDelay-1] && (32'(wb_apply.rule) < NumRules) &&
       (wb_current || wb_outgoing);
 
-  // change detection against the outgoing set
+  // change detection between the active and the outgoing bank, for the profile of the new action
   for (genvar profile = 0; profile < NumProfiles; profile++) begin : g_profile_diff
-    assign profile_diff[profile] = (profiles_i[profile] != held_profiles_q[profile]);
+    assign profile_diff[profile] = (bank_profiles[0][profile] != bank_profiles[1][profile]);
   end
 
   for (genvar rule = 0; rule < NumRules; rule++) begin : g_rule_diff
-    assign rule_diff[rule] = (rules_i[rule] != held_rules_q[rule]) ||
-        ((32'(rules_i[rule].action.profile) < NumProfiles) &&
-         profile_diff[rules_i[rule].action.profile[ProfileIdxW-1:0]]);
+    logic [ProfileW-1:0] new_profile;
+    assign new_profile = bank_rules[sel][rule].action.profile;
+    assign rule_ne[rule] = (bank_rules[0][rule] != bank_rules[1][rule]);
+    assign rule_diff[rule] = rule_ne[rule] ||
+        ((32'(new_profile) < NumProfiles) && profile_diff[new_profile[ProfileIdxW-1:0]]);
   end
 
   // outgoing set and its release
   assign held_in_flight = (s1_valid_q && s1_before) || (s2_valid_q && s2_held_q) ||
       (s3_valid_q && s3_held_q) || (s4_valid_q && s4_held_q) || (s5_valid_q && s5_held_q);
-  assign hold_drop = holding_q && (hold_settle_q == '0) && (&passed_q) && !held_in_flight;
+  assign hold_drop = holding && (hold_settle_q == '0) && (&passed_q) && !held_in_flight;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -455,32 +503,31 @@ module klt_flow_table
     end
   end
 
+  // hold: outgoing period, then the load of the pending bank
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      holding_q <= 1'b0;
+      hold_q <= HoldNone;
       hold_key_q <= '0;
       hold_settle_q <= '0;
       bump_pending_q <= 1'b0;
     end else begin
-      bump_pending_q <= boundary_apply && !apply_now_i;
+      bump_pending_q <= boundary_flip;
       if (hold_settle_q != '0) hold_settle_q <= hold_settle_q - 1'b1;
-      if (apply_now_i) begin
-        holding_q <= 1'b0;
-      end else if (boundary_apply) begin
-        holding_q <= 1'b1;
-        hold_key_q <= tb_i.token.key;
-        hold_settle_q <= 2'(HoldSettle);
-      end else if (hold_drop) begin
-        holding_q <= 1'b0;
-      end
-    end
-  end
-
-  // the outgoing set follows the applied one until a boundary freezes it
-  always_ff @(posedge clk_i) begin
-    if (!holding_q || boundary_apply) begin
-      held_rules_q <= rules_i[NumRules-1:0];
-      held_profiles_q <= profiles_i[NumProfiles-1:0];
+      unique case (hold_q)
+        HoldNone: begin
+          if (apply_now_i) begin
+            hold_q <= HoldLoad;
+          end else if (boundary_apply) begin
+            hold_q <= HoldOutgoing;
+            hold_key_q <= tb_i.token.key;
+            hold_settle_q <= 2'(HoldSettle);
+          end
+        end
+        HoldOutgoing: begin
+          if (apply_now_i || hold_drop) hold_q <= HoldLoad;
+        end
+        default: hold_q <= HoldNone;
+      endcase
     end
   end
 
@@ -495,7 +542,10 @@ module klt_flow_table
         tcp_valid_q[wb_apply.gen[0]][wb_index] <= wb_apply.state.valid;
       end
       if (apply_now_i) begin
-        for (int rule = 0; rule < int'(NumRules); rule++) gen_q[rule] <= gen_q[rule] + 1'b1;
+        // an apply-now right after an applying boundary also takes that boundary's bump
+        for (int rule = 0; rule < int'(NumRules); rule++) begin
+          gen_q[rule] <= gen_q[rule] + 1'b1 + GenW'(bump_pending_q && rule_diff[rule]);
+        end
         changed_q   <= '0;
         tcp_valid_q <= '0;
       end else if (bump_pending_q) begin
@@ -506,14 +556,14 @@ module klt_flow_table
           end
         end
         changed_q <= rule_diff;
-      end else if (boundary_apply || hold_drop) begin
+      end else if (boundary_flip || hold_drop) begin
         changed_q <= '0;
       end
     end
   end
 
   logic unused_inputs;
-  assign unused_inputs = ^{rules_i, profiles_i, tb_i, req_i, wb_i};
+  assign unused_inputs = ^{tb_i, req_i, wb_i};
 
 `ifndef SYNTHESIS
   a_one_lookup :
@@ -530,6 +580,18 @@ module klt_flow_table
   assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_o.hit |-> 32'(rsp_o.rule) < NumRules);
   a_hold_settled :
   assert property (@(posedge clk_i) disable iff (!rst_ni) hold_drop |-> !boundary_apply);
+  a_host_closed_in_pulse :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      boundary_apply || apply_now_i |-> !cfg_wr_ready_o && !cfg_rd_ready_o);
+  a_host_closed_in_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      hold_q != HoldNone |-> !cfg_wr_ready_o && !cfg_rd_ready_o);
+  a_read_answered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cfg_rd_valid_i && cfg_rd_ready_o |=> cfg_rd_rvalid_o);
+  a_outgoing_ends_in_load :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      hold_q == HoldOutgoing && hold_drop |=> hold_q == HoldLoad);
 `endif
 
 endmodule
