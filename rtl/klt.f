@@ -37,6 +37,8 @@ rtl/export/klt_export_queue.sv
 rtl/export/klt_export.sv
 rtl/regs/klt_regs_pkg.sv
 rtl/regs/klt_regs_counters.sv
-rtl/regs/klt_regs_shadow.sv
+rtl/regs/klt_regs_owner.sv
+rtl/regs/klt_regs_table.sv
+rtl/regs/klt_regs_ctrl.sv
 rtl/regs/klt_regs.sv
 rtl/top/klt_top.sv

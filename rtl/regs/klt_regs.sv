@@ -16,12 +16,24 @@ module klt_regs
     output logic                                               apply_pending_o,
     output logic                                               apply_now_o,
     output klt_port_cfg_t    [Cfg.NumPorts-1:0]                port_cfg_o,
-    output klt_rule_t        [    MaxRules-1:0]                rules_o,
-    output klt_profile_t     [             7:0]                profiles_o,
     output klt_table_cfg_t                                     table_cfg_o,
-    output klt_pct_cfg_t                                       pct_cfg_o,
-    output klt_thresh_t      [  MaxStreams-1:0][NumPctFmt-1:0] thresh_o,
     output klt_export_cfg_t                                    export_cfg_o,
+    output logic                                               flow_cfg_wr_valid_o,
+    input  logic                                               flow_cfg_wr_ready_i,
+    output klt_cfg_wr_t                                        flow_cfg_wr_o,
+    output logic                                               flow_cfg_rd_valid_o,
+    input  logic                                               flow_cfg_rd_ready_i,
+    output klt_cfg_addr_t                                      flow_cfg_rd_addr_o,
+    input  logic                                               flow_cfg_rd_rvalid_i,
+    input  logic             [            31:0]                flow_cfg_rd_rdata_i,
+    output logic                                               trk_cfg_wr_valid_o,
+    input  logic                                               trk_cfg_wr_ready_i,
+    output klt_cfg_wr_t                                        trk_cfg_wr_o,
+    output logic                                               trk_cfg_rd_valid_o,
+    input  logic                                               trk_cfg_rd_ready_i,
+    output klt_cfg_addr_t                                      trk_cfg_rd_addr_o,
+    input  logic                                               trk_cfg_rd_rvalid_i,
+    input  logic             [            31:0]                trk_cfg_rd_rdata_i,
     input  logic                                               init_done_i,
     input  klt_fe_cnt_t      [Cfg.NumPorts-1:0]                fe_cnt_i,
     input  klt_parser_cnt_t  [Cfg.NumPorts-1:0]                parser_cnt_i,
@@ -53,9 +65,9 @@ module klt_regs
     output logic                                               irq_o
 );
 
-  localparam int unsigned NumPorts = Cfg.NumPorts;
+  localparam int unsigned NumRules = Cfg.NumRules;
+  localparam int unsigned NumProfiles = Cfg.NumProfiles;
   localparam int unsigned NumStreams = Cfg.NumStreams;
-  localparam int unsigned NumRings = 3;
   localparam int unsigned ResTimeout = 64;
   localparam logic [1:0] RespOkay = 2'b00;
   localparam logic [1:0] RespSlvErr = 2'b10;
@@ -65,8 +77,41 @@ module klt_regs
     RdSample,
     RdMux,
     RdResWait,
-    RdResp
+    RdResp,
+    RdOwnerSend,
+    RdOwnerWait
   } rd_state_e;
+
+  // configuration held by the flow table and the tracker
+  typedef struct packed {
+    logic flow;
+    logic trk;
+    klt_cfg_addr_t addr;
+  } owner_dec_t;
+
+  function automatic owner_dec_t owner_decode(logic [WordAddrW-1:0] addr);
+    owner_dec_t dec;
+    dec = '0;
+    if (addr[13:9] == RuleBase[13:9]) begin
+      dec.addr.entry = addr[8:3];
+      dec.addr.word = {2'b00, addr[2:0]};
+      dec.flow = 32'(addr[8:3]) < NumRules && 32'(addr[2:0]) < RuleWords;
+    end else if (addr[13:8] == ProfileBase[13:8]) begin
+      dec.addr.space = 1'b1;
+      dec.addr.entry = {3'b000, addr[7:5]};
+      dec.addr.word = addr[4:0];
+      dec.flow = 32'(addr[7:5]) < NumProfiles && profile_word_mapped(addr[4:0]);
+    end else if (addr[13:9] == ThreshBase[13:9]) begin
+      dec.addr.entry = addr[8:3];
+      dec.addr.word = {2'b00, addr[2:0]};
+      dec.trk = 32'(addr[8:3]) < NumStreams && addr[2:1] != 2'd3;
+    end else if (addr >= AddrPctQ && addr < AddrPctQ + WordAddrW'(NumPctFmt)) begin
+      dec.addr.space = 1'b1;
+      dec.addr.word = {3'b000, addr[1:0]};
+      dec.trk = 1'b1;
+    end
+    return dec;
+  endfunction
 
   // bus state
   logic aw_held_q;
@@ -82,106 +127,94 @@ module klt_regs
   logic [31:0] r_data_q;
   logic [1:0] r_resp_q;
   logic [6:0] res_wait_q;
-
-  // registers held here
-  logic [IrqW-1:0] irq_status_q;
-  logic [IrqW-1:0] irq_enable_q;
-  logic [31:0] scratch_q;
-  logic apply_pending_q;
-  logic apply_now_q;
-  klt_tb_cfg_t tb_cfg_q;
-  logic [47:0] time_high_q;
-  klt_key_t tap_q;
-  logic [47:0] pps_high_q;
-  logic [31:0] pps_count_q;
-  logic pps_primed_q;
-  klt_port_cfg_t [NumPorts-1:0] port_cfg_q;
-  klt_ring_cfg_t [NumRings-1:0] ring_cfg_q;
-  logic [7:0] kind_en_q;
-  logic [15:0] outcome_en_q;
-  logic [31:0] snap_timeout_q;
-  logic [StreamW-1:0] live_stream_q;
-  logic live_busy_q;
-  logic live_done_q;
-  logic live_req_q;
-  logic live_refused_q;
-  klt_stats_t live_stats_q;
-  logic [StreamW-1:0] conv_stream_q;
-  logic [PctIdxW-1:0] conv_pct_q;
-  logic conv_busy_q;
-  logic conv_done_q;
-  logic conv_req_q;
-  klt_conv_val_t conv_value_q;
-  logic conv_refused_q;
-  logic [11:0] res_addr_q;
   logic res_issue_q;
   logic [ResTagW-1:0] res_tag_q;
   logic res_match;
-  logic [NumPctFmt-1:0][MaxStreams-1:0] alarm_q;
-  logic irq_q;
+  logic rd_owner_trk_q;
+  logic wr_older_q;
 
   // write decode
   logic wr_valid;
+  logic wr_fire;
+  logic wr_stall;
   logic [WordAddrW-1:0] wr_addr;
   logic wr_in_range;
   logic [31:0] wr_mask;
-  logic [31:0] wr_bits;
   logic local_wr_hit;
-  logic shadow_wr_hit;
+  logic table_wr_hit;
   logic cnt_wr_region;
   logic cnt_wr_hit;
   logic wr_hit;
-  logic [2:0] wr_port;
-  logic [1:0] wr_ring;
-  logic [3:0] wr_ring_item;
-  logic [1:0] wr_alarm_pct;
-  logic wr_alarm_half;
+  owner_dec_t wr_dec;
+  logic wr_flow;
+  logic wr_trk;
+  klt_cfg_wr_t wr_owner;
   logic aw_take;
   logic w_take;
   logic wr_next;
   logic [31:0] wr_next_addr;
   logic [3:0] wr_next_strb;
+  logic [31:0] wr_next_data;
   logic [CntRows-1:0] cnt_wr_row;
   logic [CntCols-1:0] cnt_wr_col;
 
   // read decode
   logic [WordAddrW-1:0] rd_addr;
+  logic rd_addr_in_range;
   logic rd_sample;
   logic rd_in_range_q;
   logic local_rd_hit;
   logic [31:0] local_rd_data;
-  logic local_rd_hit_q;
-  logic [31:0] local_rd_data_q;
-  logic shadow_rd_hit;
-  logic [31:0] shadow_rd_data;
+  logic table_rd_hit;
+  logic [31:0] table_rd_data;
   logic cnt_rd_region_q;
   logic cnt_rd_hit;
   logic [31:0] cnt_rd_data;
   logic rd_hit;
   logic [31:0] rd_data;
+  owner_dec_t rd_dec;
+  logic rd_waits;
+  logic flow_rd_waits;
+  logic trk_rd_waits;
+  logic flow_rd_go;
+  logic trk_rd_go;
+  logic flow_rd_sent;
+  logic trk_rd_sent;
+  logic rd_sent;
+  logic flow_rvalid;
+  logic trk_rvalid;
+  logic [31:0] flow_rdata;
+  logic [31:0] trk_rdata;
 
-  // events
-  logic apply_boundary;
-  logic apply_now_accept;
-  logic apply_request;
-  logic ports_disabled;
-  logic [IrqW-1:0] irq_set;
-  logic [9:0] conv_word;
-  logic [NumPctFmt-1:0][MaxStreams-1:0] alarm_set;
+  // owner buffers
+  logic flow_full;
+  logic trk_full;
+  logic flow_younger;
+  logic trk_younger;
+  logic apply;
 
   // write channel
   assign wr_valid = aw_held_q && w_held_q;
   assign wr_addr = aw_addr_q[WordAddrW+1:2];
   assign wr_in_range = (aw_addr_q[31:WordAddrW+2] == '0);
   assign wr_mask = strobe_mask(w_strb_q);
-  assign wr_bits = w_data_q & wr_mask;
-  assign wr_port = wr_addr[4:2];
-  assign wr_ring = wr_addr[5:4];
-  assign wr_ring_item = wr_addr[3:0];
-  assign wr_alarm_pct = wr_addr[2:1];
-  assign wr_alarm_half = wr_addr[0];
   assign cnt_wr_region = (wr_addr[13:9] == CounterBase[13:9]);
-  assign wr_hit = wr_in_range && (local_wr_hit || shadow_wr_hit || (cnt_wr_region && cnt_wr_hit));
+  assign wr_dec = owner_decode(wr_addr);
+  assign wr_flow = wr_in_range && wr_dec.flow;
+  assign wr_trk = wr_in_range && wr_dec.trk;
+  assign wr_hit = wr_in_range && (local_wr_hit || table_wr_hit || (cnt_wr_region && cnt_wr_hit) ||
+                                  wr_dec.flow || wr_dec.trk);
+
+  // a write to an owner whose buffer is full waits here, and holds back every later write
+  assign wr_stall = (wr_flow && flow_full) || (wr_trk && trk_full);
+  assign wr_fire = wr_valid && !wr_stall;
+
+  always_comb begin
+    wr_owner = '0;
+    wr_owner.addr = wr_dec.addr;
+    wr_owner.data = w_data_q;
+    wr_owner.strb = w_strb_q;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -202,7 +235,7 @@ module klt_regs
         w_data_q <= axil_req_i.w.data;
         w_strb_q <= axil_req_i.w.strb;
       end
-      if (wr_valid) begin
+      if (wr_fire) begin
         aw_held_q <= 1'b0;
         w_held_q  <= 1'b0;
         b_valid_q <= 1'b1;
@@ -219,6 +252,7 @@ module klt_regs
   assign wr_next = (aw_held_q || aw_take) && (w_held_q || w_take) && !wr_valid;
   assign wr_next_addr = aw_take ? axil_req_i.aw.addr : aw_addr_q;
   assign wr_next_strb = w_take ? axil_req_i.w.strb : w_strb_q;
+  assign wr_next_data = w_take ? axil_req_i.w.data : w_data_q;
 
   always_comb begin
     cnt_wr_row = '0;
@@ -229,13 +263,36 @@ module klt_regs
     cnt_wr_col = CntCols'(1) << wr_next_addr[CntColW+1:2];
   end
 
+  // A read of an owner waits for the writes to it that came first, and keeps back the writes
+  // that came after it. A write whose handshake ties with the read's comes after it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_older_q <= 1'b0;
+    end else if (axil_rsp_o.ar_ready && axil_req_i.ar_valid) begin
+      wr_older_q <= wr_valid && !wr_fire;
+    end else if (wr_fire) begin
+      wr_older_q <= 1'b0;
+    end
+  end
+
   // read channel
   assign rd_addr = rd_addr_q[WordAddrW+1:2];
+  assign rd_addr_in_range = (rd_addr_q[31:WordAddrW+2] == '0);
   assign rd_sample = (rd_state_q == RdSample);
   assign res_match = res_rd_rvalid_i && (res_rd_rtag_i == res_tag_q);
-  assign rd_hit    = rd_in_range_q && (local_rd_hit_q || shadow_rd_hit || (cnt_rd_region_q && cnt_rd_hit));
-  assign rd_data   = (local_rd_hit_q ? local_rd_data_q : '0) | (shadow_rd_hit ? shadow_rd_data : '0) |
+  assign rd_hit = rd_in_range_q && (local_rd_hit || table_rd_hit || (cnt_rd_region_q && cnt_rd_hit));
+  assign rd_data = (local_rd_hit ? local_rd_data : '0) | (table_rd_hit ? table_rd_data : '0) |
       ((cnt_rd_region_q && cnt_rd_hit) ? cnt_rd_data : '0);
+
+  assign rd_dec = owner_decode(rd_addr);
+  assign rd_waits = (rd_state_q == RdSample || rd_state_q == RdOwnerSend) && rd_addr_in_range;
+  assign flow_rd_waits = rd_waits && rd_dec.flow;
+  assign trk_rd_waits = rd_waits && rd_dec.trk;
+  assign flow_rd_go = flow_rd_waits && (!flow_full || flow_younger) &&
+      !(wr_valid && wr_flow && wr_older_q);
+  assign trk_rd_go = trk_rd_waits && (!trk_full || trk_younger) &&
+      !(wr_valid && wr_trk && wr_older_q);
+  assign rd_sent = flow_rd_sent || trk_rd_sent;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -249,6 +306,7 @@ module klt_regs
       res_wait_q <= '0;
       res_issue_q <= 1'b0;
       res_tag_q <= '0;
+      rd_owner_trk_q <= 1'b0;
     end else begin
       res_issue_q <= 1'b0;
       unique case (rd_state_q)
@@ -259,13 +317,16 @@ module klt_regs
           end
         end
         RdSample: begin
-          rd_in_range_q   <= (rd_addr_q[31:WordAddrW+2] == '0);
+          rd_in_range_q   <= rd_addr_in_range;
           cnt_rd_region_q <= (rd_addr[13:9] == CounterBase[13:9]);
-          if (rd_addr_q[31:WordAddrW+2] == '0 && rd_addr == AddrResData) begin
+          rd_owner_trk_q  <= rd_dec.trk;
+          if (rd_addr_in_range && rd_addr == AddrResData) begin
             res_issue_q <= 1'b1;
             res_tag_q   <= res_tag_q + 1'b1;
             res_wait_q  <= '0;
             rd_state_q  <= RdResWait;
+          end else if (rd_addr_in_range && (rd_dec.flow || rd_dec.trk)) begin
+            rd_state_q <= rd_sent ? RdOwnerWait : RdOwnerSend;
           end else begin
             rd_state_q <= RdMux;
           end
@@ -287,6 +348,17 @@ module klt_regs
             r_valid_q  <= 1'b1;
             r_data_q   <= '0;
             r_resp_q   <= RespSlvErr;
+            rd_state_q <= RdResp;
+          end
+        end
+        RdOwnerSend: begin
+          if (rd_sent) rd_state_q <= RdOwnerWait;
+        end
+        RdOwnerWait: begin
+          if (rd_owner_trk_q ? trk_rvalid : flow_rvalid) begin
+            r_valid_q  <= 1'b1;
+            r_data_q   <= rd_owner_trk_q ? trk_rdata : flow_rdata;
+            r_resp_q   <= RespOkay;
             rd_state_q <= RdResp;
           end
         end
@@ -314,483 +386,111 @@ module klt_regs
     axil_rsp_o.r_resp = r_resp_q;
   end
 
-  // local register decode
-  function automatic logic local_mapped(logic [WordAddrW-1:0] addr);
-    logic hit;
-    hit = 1'b0;
-    unique case (addr)
-      AddrId, AddrVersion, AddrCaps, AddrCtrl, AddrStatus, AddrIrqStatus, AddrIrqEnable,
-      AddrScratch, AddrTbIncrLo, AddrTbIncrHi, AddrTbIntervalLo, AddrTbIntervalHi,
-      AddrTbSlewOffset, AddrTbSlewCycles, AddrTbArm, AddrTbStatus, AddrTbTap, AddrTbPpsCount,
-      AddrTbStepCount, AddrTbIntervalNum, AddrTbSkipped, AddrTbIncrClamped, AddrExportKindEn, AddrExportOutcomeEn,
-      AddrExportSnapTimeout, AddrLiveReq, AddrLiveStatus, AddrLiveCount, AddrLiveNegCount,
-      AddrConvReq, AddrConvStatus, AddrConvValueLo, AddrConvValueHi, AddrConvFlags, AddrResAddr,
-      AddrResData:
-      hit = 1'b1;
-      default: hit = 1'b0;
-    endcase
-    if (addr >= AddrTbStepOffset && addr < AddrTbStepOffset + 3) hit = 1'b1;
-    if (addr >= AddrTbStepAt && addr < AddrTbStepAt + 3) hit = 1'b1;
-    if (addr >= AddrTbSlewAt && addr < AddrTbSlewAt + 3) hit = 1'b1;
-    if (addr >= AddrTbTime && addr < AddrTbTime + 3) hit = 1'b1;
-    if (addr >= AddrTbPpsTime && addr < AddrTbPpsTime + 3) hit = 1'b1;
-    if (addr >= AddrLiveMin && addr < AddrLiveSumLog2 + 2) hit = 1'b1;
-    if (addr[13:5] == PortBase[13:5] && 32'(addr[4:2]) < NumPorts && addr[1:0] != 2'd3) hit = 1'b1;
-    if (addr[13:6] == RingBase[13:6] && addr[5:4] != 2'd3 && addr[3:0] < 4'd7) hit = 1'b1;
-    if (addr[13:3] == AlarmBase[13:3] && addr[2:1] != 2'd3 && 32'(addr[0]) * 32 < NumStreams) begin
-      hit = 1'b1;
-    end
-    return hit;
-  endfunction
-
-  assign local_wr_hit = local_mapped(wr_addr);
-  assign local_rd_hit = local_mapped(rd_addr);
-
-  // time words: word 2 carries bits 79..64
-  function automatic logic [31:0] time_word(logic [TimeW-1:0] value, logic [1:0] word,
-                                            logic sign_extend);
-    unique case (word)
-      2'd0: return value[31:0];
-      2'd1: return value[63:32];
-      default: return {{16{sign_extend & value[TimeW-1]}}, value[79:64]};
-    endcase
-  endfunction
-
-  function automatic logic [TimeW-1:0] time_write(logic [TimeW-1:0] value, logic [1:0] word,
-                                                  logic [31:0] data, logic [31:0] mask);
-    logic [TimeW-1:0] next;
-    next = value;
-    unique case (word)
-      2'd0: next[31:0] = merge_word(value[31:0], data, mask);
-      2'd1: next[63:32] = merge_word(value[63:32], data, mask);
-      default: next[79:64] = 16'(merge_word({16'h0000, value[79:64]}, data, mask));
-    endcase
-    return next;
-  endfunction
-
   logic unused_inputs;
-  assign unused_inputs = ^{tb_i.token, tb_i.half_incr, aw_addr_q[1:0], rd_addr_q[1:0], conv_word[7:6],
-      wr_next_addr[1:0]};
+  assign unused_inputs = ^{aw_addr_q[1:0], rd_addr_q[1:0], wr_next_addr[1:0]};
 
-  assign conv_word = 10'(merge_word({22'd0, conv_pct_q, 2'd0, conv_stream_q}, w_data_q, wr_mask));
+  klt_regs_owner u_flow_owner (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .wr_valid_i     (wr_fire && wr_flow),
+      .wr_i           (wr_owner),
+      .wr_younger_i   (!wr_older_q),
+      .read_waits_i   (flow_rd_waits),
+      .buf_full_o     (flow_full),
+      .buf_younger_o  (flow_younger),
+      .rd_valid_i     (flow_rd_go),
+      .rd_addr_i      (rd_dec.addr),
+      .rd_sent_o      (flow_rd_sent),
+      .rd_rvalid_o    (flow_rvalid),
+      .rd_rdata_o     (flow_rdata),
+      .cfg_wr_valid_o (flow_cfg_wr_valid_o),
+      .cfg_wr_ready_i (flow_cfg_wr_ready_i),
+      .cfg_wr_o       (flow_cfg_wr_o),
+      .cfg_rd_valid_o (flow_cfg_rd_valid_o),
+      .cfg_rd_ready_i (flow_cfg_rd_ready_i),
+      .cfg_rd_addr_o  (flow_cfg_rd_addr_o),
+      .cfg_rd_rvalid_i(flow_cfg_rd_rvalid_i),
+      .cfg_rd_rdata_i (flow_cfg_rd_rdata_i)
+  );
 
-  // commands and events
-  always_comb begin
-    ports_disabled = 1'b1;
-    for (int port = 0; port < int'(NumPorts); port++) begin
-      if (port_cfg_q[port].enable) ports_disabled = 1'b0;
-    end
-  end
+  klt_regs_owner u_trk_owner (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .wr_valid_i     (wr_fire && wr_trk),
+      .wr_i           (wr_owner),
+      .wr_younger_i   (!wr_older_q),
+      .read_waits_i   (trk_rd_waits),
+      .buf_full_o     (trk_full),
+      .buf_younger_o  (trk_younger),
+      .rd_valid_i     (trk_rd_go),
+      .rd_addr_i      (rd_dec.addr),
+      .rd_sent_o      (trk_rd_sent),
+      .rd_rvalid_o    (trk_rvalid),
+      .rd_rdata_o     (trk_rdata),
+      .cfg_wr_valid_o (trk_cfg_wr_valid_o),
+      .cfg_wr_ready_i (trk_cfg_wr_ready_i),
+      .cfg_wr_o       (trk_cfg_wr_o),
+      .cfg_rd_valid_o (trk_cfg_rd_valid_o),
+      .cfg_rd_ready_i (trk_cfg_rd_ready_i),
+      .cfg_rd_addr_o  (trk_cfg_rd_addr_o),
+      .cfg_rd_rvalid_i(trk_cfg_rd_rvalid_i),
+      .cfg_rd_rdata_i (trk_cfg_rd_rdata_i)
+  );
 
-  assign apply_boundary = tb_i.boundary && tb_i.token.apply;
-  assign apply_now_accept = wr_valid && wr_in_range && wr_addr == AddrCtrl && wr_bits[1] &&
-      ports_disabled;
-  assign apply_request = wr_valid && wr_in_range && wr_addr == AddrCtrl && wr_bits[0] &&
-      !apply_now_accept;
-
-  always_comb begin
-    for (int pct = 0; pct < int'(NumPctFmt); pct++) begin
-      for (int stream = 0; stream < int'(MaxStreams); stream++) begin
-        alarm_set[pct][stream] = alarm_set_i[stream][pct] && (stream < int'(NumStreams));
-      end
-    end
-  end
-
-  always_comb begin
-    irq_set = '0;
-    irq_set[IrqAlarm] = |alarm_set;
-    irq_set[IrqRingError+:NumRings] = ring_error_i;
-    irq_set[IrqApplyDone] = apply_boundary || apply_now_accept;
-    irq_set[IrqPps] = pps_primed_q && (tb_status_i.pps_count != pps_count_q);
-    irq_set[IrqLiveDone] = live_rsp_valid_i;
-    irq_set[IrqConvDone] = host_conv_valid_i;
-  end
-
-  // register writes and status
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      irq_status_q <= '0;
-      irq_enable_q <= '0;
-      scratch_q <= '0;
-      apply_pending_q <= 1'b0;
-      apply_now_q <= 1'b0;
-      tb_cfg_q <= '0;
-      tb_cfg_q.incr <= IncrReset;
-      tb_cfg_q.interval_len <= IntervalReset;
-      time_high_q <= '0;
-      tap_q <= '0;
-      pps_high_q <= '0;
-      pps_count_q <= '0;
-      pps_primed_q <= 1'b0;
-      for (int port = 0; port < int'(NumPorts); port++) begin
-        port_cfg_q[port].enable  <= 1'b0;
-        port_cfg_q[port].max_len <= MaxLenReset;
-        port_cfg_q[port].corr_ps <= '0;
-      end
-      ring_cfg_q <= '0;
-      kind_en_q <= '1;
-      outcome_en_q <= '1;
-      snap_timeout_q <= SnapTimeoutReset;
-      live_stream_q <= '0;
-      live_busy_q <= 1'b0;
-      live_done_q <= 1'b0;
-      live_req_q <= 1'b0;
-      live_refused_q <= 1'b0;
-      live_stats_q <= '0;
-      conv_stream_q <= '0;
-      conv_pct_q <= '0;
-      conv_busy_q <= 1'b0;
-      conv_done_q <= 1'b0;
-      conv_refused_q <= 1'b0;
-      conv_req_q <= 1'b0;
-      conv_value_q <= '0;
-      res_addr_q <= '0;
-      alarm_q <= '0;
-      irq_q <= 1'b0;
-    end else begin
-      apply_now_q <= apply_now_accept;
-      tb_cfg_q.step_arm <= 1'b0;
-      tb_cfg_q.slew_arm <= 1'b0;
-      live_req_q <= 1'b0;
-      conv_req_q <= 1'b0;
-      // the first count after reset is a reference, not an edge
-      pps_count_q <= tb_status_i.pps_count;
-      pps_primed_q <= 1'b1;
-      irq_q <= |(irq_status_q & irq_enable_q);
-
-      if (apply_boundary || apply_now_accept) apply_pending_q <= 1'b0;
-      if (apply_request) apply_pending_q <= 1'b1;
-
-      // read side effects
-      if (rd_sample && rd_addr_q[31:WordAddrW+2] == '0) begin
-        if (rd_addr == AddrTbTime) begin
-          time_high_q <= tb_i.now[79:32];
-          tap_q <= tb_i.tap;
-        end
-        if (rd_addr == AddrTbPpsTime) pps_high_q <= tb_status_i.pps_time[79:32];
-      end
-      if (rd_state_q == RdResWait && res_match) res_addr_q <= res_addr_q + 1'b1;
-
-      // unit responses
-      if (live_rsp_valid_i) begin
-        live_stats_q <= live_rsp_i;
-        live_busy_q  <= 1'b0;
-        live_done_q  <= 1'b1;
-      end
-      if (host_conv_valid_i) begin
-        conv_value_q <= host_conv_i;
-        conv_busy_q  <= 1'b0;
-        conv_done_q  <= 1'b1;
-      end
-
-      // sticky status, set wins over clear
-      if (wr_valid && wr_in_range && wr_addr == AddrIrqStatus) begin
-        irq_status_q <= (irq_status_q & ~wr_bits[IrqW-1:0]) | irq_set;
-      end else begin
-        irq_status_q <= irq_status_q | irq_set;
-      end
-      for (int pct = 0; pct < int'(NumPctFmt); pct++) begin
-        for (int half = 0; half < 2; half++) begin
-          if (wr_valid && wr_in_range && wr_addr[13:3] == AlarmBase[13:3] &&
-              wr_alarm_pct == 2'(pct) && wr_alarm_half == 1'(half)) begin
-            alarm_q[pct][32*half+:32] <= (alarm_q[pct][32*half+:32] & ~wr_bits) |
-                alarm_set[pct][32*half+:32];
-          end else begin
-            alarm_q[pct][32*half+:32] <= alarm_q[pct][32*half+:32] | alarm_set[pct][32*half+:32];
-          end
-        end
-      end
-
-      // host writes
-      if (wr_valid && wr_in_range) begin
-        unique case (wr_addr)
-          AddrIrqEnable: irq_enable_q <= IrqW'(merge_word(32'(irq_enable_q), w_data_q, wr_mask));
-          AddrScratch: scratch_q <= merge_word(scratch_q, w_data_q, wr_mask);
-          AddrTbIncrLo: tb_cfg_q.incr[31:0] <= merge_word(tb_cfg_q.incr[31:0], w_data_q, wr_mask);
-          AddrTbIncrHi: begin
-            tb_cfg_q.incr[IncrW-1:32] <=
-                8'(merge_word(32'(tb_cfg_q.incr[IncrW-1:32]), w_data_q, wr_mask));
-          end
-          AddrTbIntervalLo: begin
-            tb_cfg_q.interval_len[31:0] <=
-                merge_word(tb_cfg_q.interval_len[31:0], w_data_q, wr_mask);
-          end
-          AddrTbIntervalHi: begin
-            tb_cfg_q.interval_len[33:32] <=
-                2'(merge_word(32'(tb_cfg_q.interval_len[33:32]), w_data_q, wr_mask));
-          end
-          AddrTbSlewOffset: begin
-            tb_cfg_q.slew_offset <= merge_word(tb_cfg_q.slew_offset, w_data_q, wr_mask);
-          end
-          AddrTbSlewCycles: begin
-            tb_cfg_q.slew_cycles <= merge_word(tb_cfg_q.slew_cycles, w_data_q, wr_mask);
-          end
-          AddrTbArm: begin
-            tb_cfg_q.step_arm <= wr_bits[0];
-            tb_cfg_q.slew_arm <= wr_bits[1];
-          end
-          AddrExportKindEn: begin
-            if (!ring_cfg_q[0].enable)
-              kind_en_q <= 8'(merge_word(32'(kind_en_q), w_data_q, wr_mask));
-          end
-          AddrExportOutcomeEn: begin
-            if (!ring_cfg_q[0].enable) begin
-              outcome_en_q <= 16'(merge_word(32'(outcome_en_q), w_data_q, wr_mask));
-            end
-          end
-          AddrExportSnapTimeout: begin
-            if (!ring_cfg_q[1].enable)
-              snap_timeout_q <= merge_word(snap_timeout_q, w_data_q, wr_mask);
-          end
-          AddrLiveReq: begin
-            if (!live_busy_q) begin
-              live_stream_q <= StreamW'(merge_word(32'(live_stream_q), w_data_q, wr_mask));
-              live_busy_q <= 1'b1;
-              live_done_q <= 1'b0;
-              live_refused_q <= 1'b0;
-              live_req_q <= 1'b1;
-            end else begin
-              live_refused_q <= 1'b1;
-            end
-          end
-          AddrConvReq: begin
-            if (!conv_busy_q && conv_word[9:8] != 2'd3) begin
-              conv_stream_q <= conv_word[StreamW-1:0];
-              conv_pct_q <= conv_word[9:8];
-              conv_busy_q <= 1'b1;
-              conv_done_q <= 1'b0;
-              conv_refused_q <= 1'b0;
-              conv_req_q <= 1'b1;
-            end else begin
-              conv_refused_q <= 1'b1;
-            end
-          end
-          AddrResAddr: res_addr_q <= 12'(merge_word(32'(res_addr_q), w_data_q, wr_mask));
-          default: ;
-        endcase
-
-        if (wr_addr >= AddrTbStepOffset && wr_addr < AddrTbStepOffset + 3) begin
-          tb_cfg_q.step_offset <= time_write(tb_cfg_q.step_offset, wr_addr[1:0], w_data_q, wr_mask);
-        end
-        if (wr_addr >= AddrTbStepAt && wr_addr < AddrTbStepAt + 3) begin
-          tb_cfg_q.step_at <= time_write(tb_cfg_q.step_at, wr_addr[1:0], w_data_q, wr_mask);
-        end
-        if (wr_addr >= AddrTbSlewAt && wr_addr < AddrTbSlewAt + 3) begin
-          tb_cfg_q.slew_at <=
-              time_write(tb_cfg_q.slew_at, 2'(wr_addr - AddrTbSlewAt), w_data_q, wr_mask);
-        end
-
-        // ports
-        if (wr_addr[13:5] == PortBase[13:5] && 32'(wr_port) < NumPorts) begin
-          unique case (wr_addr[1:0])
-            2'd0: begin
-              port_cfg_q[wr_port].enable <=
-                  merge_word({31'd0, port_cfg_q[wr_port].enable}, w_data_q, wr_mask) [0];
-            end
-            2'd1: begin
-              port_cfg_q[wr_port].max_len <=
-                  14'(merge_word(32'(port_cfg_q[wr_port].max_len), w_data_q, wr_mask));
-            end
-            2'd2: begin
-              if (!port_cfg_q[wr_port].enable) begin
-                port_cfg_q[wr_port].corr_ps <=
-                    merge_word(port_cfg_q[wr_port].corr_ps, w_data_q, wr_mask);
-              end
-            end
-            default: ;
-          endcase
-        end
-
-        // rings
-        for (int ring = 0; ring < int'(NumRings); ring++) begin
-          if (wr_addr[13:6] == RingBase[13:6] && wr_ring == 2'(ring)) begin
-            unique case (wr_ring_item)
-              4'd0: begin
-                if (!ring_cfg_q[ring].enable) begin
-                  ring_cfg_q[ring].base[31:0] <=
-                      merge_word(ring_cfg_q[ring].base[31:0], w_data_q, wr_mask);
-                end
-              end
-              4'd1: begin
-                if (!ring_cfg_q[ring].enable) begin
-                  ring_cfg_q[ring].base[63:32] <=
-                      merge_word(ring_cfg_q[ring].base[63:32], w_data_q, wr_mask);
-                end
-              end
-              4'd2: begin
-                if (!ring_cfg_q[ring].enable) begin
-                  ring_cfg_q[ring].size_log2 <=
-                      5'(merge_word(32'(ring_cfg_q[ring].size_log2), w_data_q, wr_mask));
-                end
-              end
-              4'd3: begin
-                ring_cfg_q[ring].enable <=
-                    merge_word({31'd0, ring_cfg_q[ring].enable}, w_data_q, wr_mask) [0];
-              end
-              4'd4: begin
-                ring_cfg_q[ring].consumer <=
-                    merge_word(ring_cfg_q[ring].consumer, w_data_q, wr_mask);
-              end
-              default: ;
-            endcase
-          end
-        end
-      end
-    end
-  end
-
-  // read views padded to four entries, so a two-bit index stays in range
-  klt_ring_cfg_t [3:0] ring_cfg_view;
-  klt_ring_status_t [3:0] ring_status_view;
-  logic [3:0][MaxStreams-1:0] alarm_view;
-
-  assign ring_cfg_view = {klt_ring_cfg_t'('0), ring_cfg_q};
-  assign ring_status_view = {klt_ring_status_t'('0), ring_status_i};
-  assign alarm_view = {MaxStreams'(0), alarm_q};
-
-  // local read mux
-  always_comb begin
-    local_rd_data = '0;
-    unique case (rd_addr)
-      AddrId: local_rd_data = IdValue;
-      AddrVersion: local_rd_data = VersionValue;
-      AddrCaps: begin
-        local_rd_data = {
-          4'd0, 4'(Cfg.NumProfiles), 8'(Cfg.NumStreams), 8'(Cfg.NumRules), 8'(Cfg.NumPorts)
-        };
-      end
-      AddrStatus: begin
-        local_rd_data = {28'd0, ports_disabled, dma_idle_i, apply_pending_q, init_done_i};
-      end
-      AddrIrqStatus: local_rd_data = 32'(irq_status_q);
-      AddrIrqEnable: local_rd_data = 32'(irq_enable_q);
-      AddrScratch: local_rd_data = scratch_q;
-      AddrTbIncrLo: local_rd_data = tb_cfg_q.incr[31:0];
-      AddrTbIncrHi: local_rd_data = 32'(tb_cfg_q.incr[IncrW-1:32]);
-      AddrTbIntervalLo: local_rd_data = tb_cfg_q.interval_len[31:0];
-      AddrTbIntervalHi: local_rd_data = 32'(tb_cfg_q.interval_len[33:32]);
-      AddrTbSlewOffset: local_rd_data = tb_cfg_q.slew_offset;
-      AddrTbSlewCycles: local_rd_data = tb_cfg_q.slew_cycles;
-      AddrTbStatus: begin
-        local_rd_data = {
-          29'd0, tb_status_i.slew_active, tb_status_i.slew_pending, tb_status_i.step_pending
-        };
-      end
-      AddrTbTap: local_rd_data = tap_q;
-      AddrTbPpsCount: local_rd_data = tb_status_i.pps_count;
-      AddrTbStepCount: local_rd_data = 32'(tb_i.step_cnt);
-      AddrTbIntervalNum: local_rd_data = tb_status_i.interval;
-      AddrTbSkipped: local_rd_data = tb_status_i.boundaries_skipped;
-      AddrTbIncrClamped: local_rd_data = tb_status_i.incr_clamped;
-      AddrExportKindEn: local_rd_data = 32'(kind_en_q);
-      AddrExportOutcomeEn: local_rd_data = 32'(outcome_en_q);
-      AddrExportSnapTimeout: local_rd_data = snap_timeout_q;
-      AddrLiveReq: local_rd_data = 32'(live_stream_q);
-      AddrLiveStatus: local_rd_data = {29'd0, live_refused_q, live_busy_q, live_done_q};
-      AddrLiveCount: local_rd_data = live_stats_q.count;
-      AddrLiveNegCount: local_rd_data = live_stats_q.neg_count;
-      AddrConvReq: local_rd_data = {22'd0, conv_pct_q, 2'd0, conv_stream_q};
-      AddrConvStatus: local_rd_data = {29'd0, conv_refused_q, conv_busy_q, conv_done_q};
-      AddrConvValueLo: local_rd_data = conv_value_q.value[31:0];
-      AddrConvValueHi: local_rd_data = 32'(conv_value_q.value[ValueW-1:32]);
-      AddrConvFlags: begin
-        local_rd_data = {29'd0, conv_value_q.empty, conv_value_q.overflow, conv_value_q.underflow};
-      end
-      AddrResAddr: local_rd_data = 32'(res_addr_q);
-      default: local_rd_data = '0;
-    endcase
-
-    if (rd_addr >= AddrTbStepOffset && rd_addr < AddrTbStepOffset + 3) begin
-      local_rd_data = time_word(tb_cfg_q.step_offset, rd_addr[1:0], 1'b1);
-    end
-    if (rd_addr >= AddrTbStepAt && rd_addr < AddrTbStepAt + 3) begin
-      local_rd_data = time_word(tb_cfg_q.step_at, rd_addr[1:0], 1'b0);
-    end
-    if (rd_addr >= AddrTbSlewAt && rd_addr < AddrTbSlewAt + 3) begin
-      local_rd_data = time_word(tb_cfg_q.slew_at, 2'(rd_addr - AddrTbSlewAt), 1'b0);
-    end
-    if (rd_addr == AddrTbTime) local_rd_data = tb_i.now[31:0];
-    if (rd_addr == AddrTbTime + 1) local_rd_data = time_high_q[31:0];
-    if (rd_addr == AddrTbTime + 2) local_rd_data = 32'(time_high_q[47:32]);
-    if (rd_addr == AddrTbPpsTime) local_rd_data = tb_status_i.pps_time[31:0];
-    if (rd_addr == AddrTbPpsTime + 1) local_rd_data = pps_high_q[31:0];
-    if (rd_addr == AddrTbPpsTime + 2) local_rd_data = 32'(pps_high_q[47:32]);
-    if (rd_addr >= AddrLiveMin && rd_addr < AddrLiveSumLog2 + 2) begin
-      unique case (rd_addr - AddrLiveMin)
-        14'd0:   local_rd_data = live_stats_q.min_lat[31:0];
-        14'd1:   local_rd_data = 32'(live_stats_q.min_lat[StoredTimeW-1:32]);
-        14'd2:   local_rd_data = live_stats_q.max_lat[31:0];
-        14'd3:   local_rd_data = 32'(live_stats_q.max_lat[StoredTimeW-1:32]);
-        14'd4:   local_rd_data = live_stats_q.sum_lat[31:0];
-        14'd5:   local_rd_data = live_stats_q.sum_lat[63:32];
-        14'd6:   local_rd_data = live_stats_q.sum_lat[95:64];
-        14'd7:   local_rd_data = live_stats_q.sum_log2[31:0];
-        default: local_rd_data = live_stats_q.sum_log2[63:32];
-      endcase
-    end
-
-    // ports, rings and alarms
-    if (rd_addr[13:5] == PortBase[13:5] && 32'(rd_addr[4:2]) < NumPorts) begin
-      unique case (rd_addr[1:0])
-        2'd0: local_rd_data = 32'(port_cfg_q[rd_addr[4:2]].enable);
-        2'd1: local_rd_data = 32'(port_cfg_q[rd_addr[4:2]].max_len);
-        2'd2: local_rd_data = port_cfg_q[rd_addr[4:2]].corr_ps;
-        default: local_rd_data = '0;
-      endcase
-    end
-    if (rd_addr[13:6] == RingBase[13:6] && rd_addr[5:4] != 2'd3) begin
-      unique case (rd_addr[3:0])
-        4'd0: local_rd_data = ring_cfg_view[rd_addr[5:4]].base[31:0];
-        4'd1: local_rd_data = ring_cfg_view[rd_addr[5:4]].base[63:32];
-        4'd2: local_rd_data = 32'(ring_cfg_view[rd_addr[5:4]].size_log2);
-        4'd3: local_rd_data = 32'(ring_cfg_view[rd_addr[5:4]].enable);
-        4'd4: local_rd_data = ring_cfg_view[rd_addr[5:4]].consumer;
-        4'd5: local_rd_data = ring_status_view[rd_addr[5:4]].producer;
-        4'd6: begin
-          local_rd_data = {
-            26'd0,
-            ring_status_view[rd_addr[5:4]].error_resp,
-            3'd0,
-            ring_status_view[rd_addr[5:4]].stopped
-          };
-        end
-        default: local_rd_data = '0;
-      endcase
-    end
-    if (rd_addr[13:3] == AlarmBase[13:3] && rd_addr[2:1] != 2'd3) begin
-      local_rd_data = alarm_view[rd_addr[2:1]][32*rd_addr[0]+:32];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      local_rd_hit_q  <= 1'b0;
-      local_rd_data_q <= '0;
-    end else begin
-      local_rd_hit_q  <= local_rd_hit;
-      local_rd_data_q <= local_rd_data;
-    end
-  end
-
-  klt_regs_shadow #(
+  klt_regs_ctrl #(
       .Cfg(Cfg)
-  ) u_shadow (
+  ) u_ctrl (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .wr_valid_i          (wr_fire && wr_in_range),
+      .wr_addr_i           (wr_addr),
+      .wr_data_i           (w_data_q),
+      .wr_mask_i           (wr_mask),
+      .wr_hit_o            (local_wr_hit),
+      .rd_addr_i           (rd_addr),
+      .rd_sample_i         (rd_sample && rd_addr_in_range),
+      .rd_hit_o            (local_rd_hit),
+      .rd_data_o           (local_rd_data),
+      .res_advance_i       (rd_state_q == RdResWait && res_match),
+      .res_addr_o          (res_rd_addr_o),
+      .apply_o             (apply),
+      .tb_i                (tb_i),
+      .tb_status_i         (tb_status_i),
+      .tb_cfg_o            (tb_cfg_o),
+      .apply_pending_o     (apply_pending_o),
+      .apply_now_o         (apply_now_o),
+      .port_cfg_o          (port_cfg_o),
+      .export_cfg_o        (export_cfg_o),
+      .init_done_i         (init_done_i),
+      .ring_status_i       (ring_status_i),
+      .ring_error_i        (ring_error_i),
+      .dma_idle_i          (dma_idle_i),
+      .alarm_set_i         (alarm_set_i),
+      .live_req_valid_o    (live_req_valid_o),
+      .live_req_stream_o   (live_req_stream_o),
+      .live_rsp_valid_i    (live_rsp_valid_i),
+      .live_rsp_i          (live_rsp_i),
+      .host_marker_valid_o (host_marker_valid_o),
+      .host_marker_stream_o(host_marker_stream_o),
+      .host_marker_pct_o   (host_marker_pct_o),
+      .host_conv_valid_i   (host_conv_valid_i),
+      .host_conv_i         (host_conv_i),
+      .irq_o               (irq_o)
+  );
+
+  klt_regs_table u_table (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .wr_valid_i (wr_valid && wr_in_range),
+      .wr_valid_i (wr_fire && wr_in_range),
       .wr_addr_i  (wr_addr),
       .wr_data_i  (w_data_q),
       .wr_mask_i  (wr_mask),
-      .wr_hit_o   (shadow_wr_hit),
+      .wr_hit_o   (table_wr_hit),
       .rd_addr_i  (rd_addr),
-      .rd_hit_o   (shadow_rd_hit),
-      .rd_data_o  (shadow_rd_data),
-      .apply_i    (apply_boundary || apply_now_accept),
-      .rules_o    (rules_o),
-      .profiles_o (profiles_o),
-      .table_cfg_o(table_cfg_o),
-      .pct_cfg_o  (pct_cfg_o),
-      .thresh_o   (thresh_o)
+      .rd_hit_o   (table_rd_hit),
+      .rd_data_o  (table_rd_data),
+      .apply_i    (apply),
+      .table_cfg_o(table_cfg_o)
   );
 
   klt_regs_counters #(
@@ -809,7 +509,7 @@ module klt_regs
       .wr_row_i     (cnt_wr_row),
       .wr_col_i     (cnt_wr_col),
       .wr_strb_i    (wr_next_strb),
-      .wr_value_i   (w_data_q),
+      .wr_value_i   (wr_next_data),
       .wr_index_i   (wr_addr[CntIdxW-1:0]),
       .wr_hit_o     (cnt_wr_hit),
       .rd_index_i   (rd_addr[CntIdxW-1:0]),
@@ -817,28 +517,8 @@ module klt_regs
       .rd_data_o    (cnt_rd_data)
   );
 
-  // outputs
-  assign tb_cfg_o = tb_cfg_q;
-  assign apply_pending_o = apply_pending_q;
-  assign apply_now_o = apply_now_q;
-  assign port_cfg_o = port_cfg_q;
-  assign live_req_valid_o = live_req_q;
-  assign live_req_stream_o = live_stream_q;
-  assign host_marker_valid_o = conv_req_q;
-  assign host_marker_stream_o = conv_stream_q;
-  assign host_marker_pct_o = conv_pct_q;
   assign res_rd_valid_o = res_issue_q;
-  assign res_rd_addr_o = res_addr_q;
-  assign res_rd_tag_o = res_tag_q;
-  assign irq_o = irq_q;
-
-  always_comb begin
-    export_cfg_o = '0;
-    export_cfg_o.ring = ring_cfg_q;
-    export_cfg_o.kind_en = kind_en_q;
-    export_cfg_o.outcome_en = outcome_en_q;
-    export_cfg_o.snap_timeout = snap_timeout_q;
-  end
+  assign res_rd_tag_o   = res_tag_q;
 
 `ifndef SYNTHESIS
   // bus handshakes
@@ -861,7 +541,7 @@ module klt_regs
   assert property (@(posedge clk_i) disable iff (!rst_ni) axil_rsp_o.r_valid |-> !axil_rsp_o.ar_ready);
   a_cnt_write_ahead :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (cnt_wr_row != '0) |=> wr_valid && wr_in_range && cnt_wr_region &&
+      (cnt_wr_row != '0) |=> wr_fire && wr_in_range && cnt_wr_region &&
       w_strb_q == $past(
       wr_next_strb
   ) && wr_addr[CntIdxW-1:0] == $past(
@@ -869,21 +549,23 @@ module klt_regs
   ));
   a_cnt_write_seen :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      wr_valid && wr_in_range && cnt_wr_region |-> $past(
+      wr_fire && wr_in_range && cnt_wr_region |-> $past(
       cnt_wr_row != '0
   ));
   a_res_wait_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rd_state_q == RdResWait |-> res_wait_q < 7'(ResTimeout));
 
-  // single-cycle pulses
-  a_live_pulse :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) live_req_valid_o |=> !live_req_valid_o);
-  a_conv_pulse :
+  // owner accesses
+  a_owner_one_place :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(wr_dec.flow && wr_dec.trk));
+  a_stall_owner_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_stall |-> wr_flow || wr_trk);
+  a_one_read_sent :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(flow_rd_sent && trk_rd_sent));
+  a_owner_answers_sent :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      host_marker_valid_o |=> !host_marker_valid_o);
-  a_apply_now_ports :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) apply_now_o |-> $past(ports_disabled));
+      (flow_rvalid || trk_rvalid) |-> rd_state_q == RdOwnerWait);
 `endif
 
 endmodule

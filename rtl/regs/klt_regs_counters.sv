@@ -73,6 +73,7 @@ module klt_regs_counters
   klt_export_cnt_t export_q;
   logic [NumCounters-1:0][IncW-1:0] inc;
   logic [NumCounters-1:0][31:0] count;
+  logic [CntRows-1:0][31:0] sub_value_q;
 
   // increments are registered once to keep the unit outputs off the adders
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -178,6 +179,15 @@ module klt_regs_counters
   logic unused_inc;
   assign unused_inc = ^inc;
 
+  // The written value is copied into the row of the counter at the handshake. A single copy fed
+  // every counter, and its fanout set the worst path of the block.
+  for (genvar row = 0; row < CntRows; row++) begin : g_sub_value
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) sub_value_q[row] <= '0;
+      else if (wr_row_i[row]) sub_value_q[row] <= wr_value_i;
+    end
+  end
+
   // counter bank, each with its own byte enables for a host write in the next cycle
   for (genvar index = 0; index < NumCounters; index++) begin : g_counter
     if (Present[index]) begin : g_present
@@ -196,7 +206,7 @@ module klt_regs_counters
           .rst_ni     (rst_ni),
           .inc_i      (inc[index]),
           .sub_i      (sub_q),
-          .sub_value_i(wr_value_i),
+          .sub_value_i(sub_value_q[index/CntCols]),
           .count_o    (count[index])
       );
     end else begin : g_absent

@@ -1,5 +1,6 @@
 module tb_regs;
   import klt_pkg::*;
+  import tb_regs_owner_pkg::*;
 
   import "DPI-C" function int hdr_value(
     input string name,
@@ -7,7 +8,11 @@ module tb_regs;
     input int b
   );
 
+`ifdef TB_REDUCED
+  localparam klt_cfg_t Cfg = KltCfgReduced;
+`else
   localparam klt_cfg_t Cfg = KltCfgFull;
+`endif
   localparam int unsigned NumPorts = Cfg.NumPorts;
   localparam int unsigned NumRules = Cfg.NumRules;
   localparam int unsigned NumProfiles = Cfg.NumProfiles;
@@ -25,11 +30,25 @@ module tb_regs;
   logic apply_pending;
   logic apply_now;
   klt_port_cfg_t [NumPorts-1:0] port_cfg;
-  klt_rule_t [MaxRules-1:0] rules;
-  klt_profile_t [7:0] profiles;
   klt_table_cfg_t table_cfg;
-  klt_pct_cfg_t pct_cfg;
-  klt_thresh_t [MaxStreams-1:0][NumPctFmt-1:0] thresh;
+  logic flow_wr_valid;
+  logic flow_wr_ready;
+  klt_cfg_wr_t flow_wr;
+  logic flow_rd_valid;
+  logic flow_rd_ready;
+  klt_cfg_addr_t flow_rd_addr;
+  logic flow_rvalid;
+  logic [31:0] flow_rdata;
+  logic flow_hold = 1'b0;
+  logic trk_wr_valid;
+  logic trk_wr_ready;
+  klt_cfg_wr_t trk_wr;
+  logic trk_rd_valid;
+  logic trk_rd_ready;
+  klt_cfg_addr_t trk_rd_addr;
+  logic trk_rvalid;
+  logic [31:0] trk_rdata;
+  logic trk_hold = 1'b0;
   klt_export_cfg_t export_cfg;
   logic init_done;
   klt_fe_cnt_t [NumPorts-1:0] fe_cnt;
@@ -76,12 +95,24 @@ module tb_regs;
       .apply_pending_o     (apply_pending),
       .apply_now_o         (apply_now),
       .port_cfg_o          (port_cfg),
-      .rules_o             (rules),
-      .profiles_o          (profiles),
       .table_cfg_o         (table_cfg),
-      .pct_cfg_o           (pct_cfg),
-      .thresh_o            (thresh),
       .export_cfg_o        (export_cfg),
+      .flow_cfg_wr_valid_o (flow_wr_valid),
+      .flow_cfg_wr_ready_i (flow_wr_ready),
+      .flow_cfg_wr_o       (flow_wr),
+      .flow_cfg_rd_valid_o (flow_rd_valid),
+      .flow_cfg_rd_ready_i (flow_rd_ready),
+      .flow_cfg_rd_addr_o  (flow_rd_addr),
+      .flow_cfg_rd_rvalid_i(flow_rvalid),
+      .flow_cfg_rd_rdata_i (flow_rdata),
+      .trk_cfg_wr_valid_o  (trk_wr_valid),
+      .trk_cfg_wr_ready_i  (trk_wr_ready),
+      .trk_cfg_wr_o        (trk_wr),
+      .trk_cfg_rd_valid_o  (trk_rd_valid),
+      .trk_cfg_rd_ready_i  (trk_rd_ready),
+      .trk_cfg_rd_addr_o   (trk_rd_addr),
+      .trk_cfg_rd_rvalid_i (trk_rvalid),
+      .trk_cfg_rd_rdata_i  (trk_rdata),
       .init_done_i         (init_done),
       .fe_cnt_i            (fe_cnt),
       .parser_cnt_i        (parser_cnt),
@@ -111,6 +142,39 @@ module tb_regs;
       .res_rd_rtag_i       (res_rd_rtag),
       .res_rd_data_i       (res_rd_data),
       .irq_o               (irq)
+  );
+
+  // stand-ins for the flow table and the tracker
+  tb_regs_owner #(
+      .Tracker(1'b0)
+  ) flow_owner (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .hold_i         (flow_hold),
+      .cfg_wr_valid_i (flow_wr_valid),
+      .cfg_wr_ready_o (flow_wr_ready),
+      .cfg_wr_i       (flow_wr),
+      .cfg_rd_valid_i (flow_rd_valid),
+      .cfg_rd_ready_o (flow_rd_ready),
+      .cfg_rd_addr_i  (flow_rd_addr),
+      .cfg_rd_rvalid_o(flow_rvalid),
+      .cfg_rd_rdata_o (flow_rdata)
+  );
+
+  tb_regs_owner #(
+      .Tracker(1'b1)
+  ) trk_owner (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .hold_i         (trk_hold),
+      .cfg_wr_valid_i (trk_wr_valid),
+      .cfg_wr_ready_o (trk_wr_ready),
+      .cfg_wr_i       (trk_wr),
+      .cfg_rd_valid_i (trk_rd_valid),
+      .cfg_rd_ready_o (trk_rd_ready),
+      .cfg_rd_addr_i  (trk_rd_addr),
+      .cfg_rd_rvalid_o(trk_rvalid),
+      .cfg_rd_rdata_o (trk_rdata)
   );
 
   // check bookkeeping
@@ -153,7 +217,7 @@ module tb_regs;
   typedef struct {
     logic [31:0] addr;
     logic [31:0] data;
-    logic [3:0] strb;
+    logic [3:0]  strb;
   } bus_op_t;
 
   bus_op_t wr_queue[$];
@@ -182,8 +246,8 @@ module tb_regs;
       fork
         begin
           repeat (aw_delay) @(negedge clk);
-          axil_req.aw.addr = op.addr;
-          axil_req.aw.prot = 3'($urandom);
+          axil_req.aw.addr  = op.addr;
+          axil_req.aw.prot  = 3'($urandom);
           axil_req.aw_valid = 1'b1;
           while (!axil_rsp.aw_ready) @(negedge clk);
           @(negedge clk);
@@ -191,8 +255,8 @@ module tb_regs;
         end
         begin
           repeat (w_delay) @(negedge clk);
-          axil_req.w.data = op.data;
-          axil_req.w.strb = op.strb;
+          axil_req.w.data  = op.data;
+          axil_req.w.strb  = op.strb;
           axil_req.w_valid = 1'b1;
           while (!axil_rsp.w_ready) @(negedge clk);
           @(negedge clk);
@@ -219,8 +283,8 @@ module tb_regs;
       ar_delay = $urandom_range(0, max_delay);
       r_delay = $urandom_range(0, max_delay);
       repeat (ar_delay) @(negedge clk);
-      axil_req.ar.addr = op.addr;
-      axil_req.ar.prot = 3'($urandom);
+      axil_req.ar.addr  = op.addr;
+      axil_req.ar.prot  = 3'($urandom);
       axil_req.ar_valid = 1'b1;
       while (!axil_rsp.ar_ready) @(negedge clk);
       @(negedge clk);
@@ -266,7 +330,7 @@ module tb_regs;
   task automatic read_expect(input logic [31:0] addr, input logic [31:0] expected,
                              input string what);
     logic [31:0] data;
-    logic [1:0] resp;
+    logic [ 1:0] resp;
     axil_read(addr, data, resp);
     check(resp == Okay && data == expected, $sformatf(
           "%s at 0x%04x: read 0x%08x resp %0d, expected 0x%08x", what, addr, data, resp, expected));
@@ -300,11 +364,11 @@ module tb_regs;
   function automatic void add(int unsigned addr, logic [31:0] reset, logic [31:0] wmask,
                               kind_e kind, int gate = -1, bit sign16 = 1'b0);
     reg_t entry;
-    entry.addr = addr;
-    entry.reset = reset;
-    entry.wmask = wmask;
-    entry.kind = kind;
-    entry.gate = gate;
+    entry.addr   = addr;
+    entry.reset  = reset;
+    entry.wmask  = wmask;
+    entry.kind   = kind;
+    entry.gate   = gate;
     entry.sign16 = sign16;
     if (reg_index.exists(addr)) $fatal(1, "address 0x%04x listed twice", addr);
     reg_index[addr] = regs.size();
@@ -360,8 +424,8 @@ module tb_regs;
     add(hdr("TB_SLEW_OFFSET"), 0, '1, KindRw);
     add(hdr("TB_SLEW_CYCLES"), 0, '1, KindRw);
     add(hdr("TB_ARM"), 0, 0, KindCmd);
-    add(hdr("TB_STATUS"), {29'd0, tb_status.slew_active, tb_status.slew_pending,
-                           tb_status.step_pending}, 0, KindRo);
+    add(hdr("TB_STATUS"), {
+        29'd0, tb_status.slew_active, tb_status.slew_pending, tb_status.step_pending}, 0, KindRo);
     add(hdr("TB_TAP"), 0, 0, KindSpecial);
     add(hdr("TB_PPS_COUNT"), tb_status.pps_count, 0, KindRo);
     add(hdr("TB_STEP_COUNT"), 32'(tb_out.step_cnt), 0, KindRo);
@@ -403,8 +467,8 @@ module tb_regs;
       add(hdr("RING_CTRL", ring), 0, hdr("RING_CTRL_ENABLE"), KindRw);
       add(hdr("RING_CONSUMER", ring), 0, '1, KindRw);
       add(hdr("RING_PRODUCER", ring), ring_status[ring].producer, 0, KindRo);
-      add(hdr("RING_STATUS", ring), {26'd0, ring_status[ring].error_resp, 3'd0,
-                                     ring_status[ring].stopped}, 0, KindRo);
+      add(hdr("RING_STATUS", ring), {
+          26'd0, ring_status[ring].error_resp, 3'd0, ring_status[ring].stopped}, 0, KindRo);
     end
     add(hdr("EXPORT_KIND_EN"), hdr("EXPORT_KIND_EN_RESET"), 32'hff, KindRw, 100);
     add(hdr("EXPORT_OUTCOME_EN"), hdr("EXPORT_OUTCOME_EN_RESET"), 32'hffff, KindRw, 100);
@@ -427,10 +491,13 @@ module tb_regs;
     add(hdr("RES_ADDR"), 0, 0, KindSpecial);
     add(hdr("RES_DATA"), 0, 0, KindSpecial);
     for (int pct = 0; pct < 3; pct++) begin
-      for (int half = 0; half < 2; half++) add(hdr("ALARM_STATUS", pct, half), 0, 0, KindW1c);
+      for (int half = 0; 32 * half < int'(NumStreams); half++) begin
+        add(hdr("ALARM_STATUS", pct, half), 0, 0, KindW1c);
+      end
     end
     for (int port = 0; port < int'(NumPorts); port++) begin
-      for (int item = 0; item < 9; item++) add(hdr("CNT", hdr("CNT_FE", port, item)), 0, 0, KindCnt);
+      for (int item = 0; item < 9; item++)
+      add(hdr("CNT", hdr("CNT_FE", port, item)), 0, 0, KindCnt);
       for (int item = 0; item < 15; item++) begin
         add(hdr("CNT", hdr("CNT_PARSER", port, item)), 0, 0, KindCnt);
       end
@@ -467,7 +534,7 @@ module tb_regs;
   endfunction
 
   function automatic bit write_blocked(reg_t entry);
-    if (entry.gate >= 100) return model[hdr("RING_CTRL", entry.gate - 100)][0];
+    if (entry.gate >= 100) return model[hdr("RING_CTRL", entry.gate-100)][0];
     if (entry.gate >= 0) return model[hdr("PORT_CTRL", entry.gate)][0];
     return 1'b0;
   endfunction
@@ -501,7 +568,9 @@ module tb_regs;
   function automatic int unsigned unmapped_addr();
     int unsigned addr;
     do begin
-      unique case ($urandom_range(0, 9))
+      unique case ($urandom_range(
+          0, 9
+      ))
         0: addr = $urandom;
         1: addr = $urandom_range(0, 16'hffff) & ~32'h3;
         2: addr = hdr("RULE", $urandom_range(0, NumRules - 1), 7);
@@ -513,7 +582,9 @@ module tb_regs;
         8: addr = 32'h0001_0000 + 4 * $urandom_range(0, 16'h3fff);
         default: addr = hdr("ALARM_STATUS", 3, $urandom_range(0, 1));
       endcase
-    end while (reg_index.exists(addr));
+    end while (reg_index.exists(
+        addr
+    ));
     return addr;
   endfunction
 
@@ -559,8 +630,10 @@ module tb_regs;
     @(negedge clk);
     rst_n = 1'b0;
     repeat (4) @(negedge clk);
-    check(!axil_rsp.aw_ready && !axil_rsp.w_ready && !axil_rsp.ar_ready &&
-              !axil_rsp.b_valid && !axil_rsp.r_valid, "bus outputs low in reset");
+    check(
+        !axil_rsp.aw_ready && !axil_rsp.w_ready && !axil_rsp.ar_ready &&
+              !axil_rsp.b_valid && !axil_rsp.r_valid,
+        "bus outputs low in reset");
     rst_n = 1'b1;
   endtask
 
@@ -589,7 +662,8 @@ module tb_regs;
                 "unmapped read 0x%08x gave 0x%08x resp %0d", addr, data, resp));
         end
       end else begin
-        do entry = regs[$urandom_range(0, regs.size() - 1)];
+        do
+        entry = regs[$urandom_range(0, regs.size()-1)];
         while (entry.kind != KindRw && entry.kind != KindRo);
         if ($urandom_range(0, 1) == 0) begin
           data = $urandom;
@@ -776,7 +850,8 @@ module tb_regs;
     end
     for (int item = 0; item < 11; item++) fields.push_back('{"order", 0, item});
     for (int item = 0; item < 2; item++) fields.push_back('{"hist", 0, item});
-    for (int stream = 0; stream < int'(NumStreams); stream++) fields.push_back('{"drop", stream, 0});
+    for (int stream = 0; stream < int'(NumStreams); stream++)
+      fields.push_back('{"drop", stream, 0});
     for (int item = 0; item < 3; item++) fields.push_back('{"tracker", 0, item});
     for (int ring = 0; ring < 3; ring++) begin
       fields.push_back('{"export_drop", ring, 0});
@@ -875,44 +950,6 @@ module tb_regs;
   logic [NumRules-1:0][6:0][31:0] rule_words;
   logic [NumProfiles-1:0][15:0][31:0] profile_words;
 
-  function automatic bit rule_equal(klt_rule_t rule, logic [6:0][31:0] words);
-    return rule.valid == words[0][0] && rule.vlan_en == words[0][1] &&
-        rule.sport_en == words[0][2] && rule.dport_en == words[0][3] &&
-        rule.port_mask == words[0][15:8] && rule.proto == words[0][23:16] &&
-        rule.vlan_id == words[1][11:0] && rule.src_plen == words[1][21:16] &&
-        rule.dst_plen == words[1][29:24] && rule.src_ip == words[2] && rule.dst_ip == words[3] &&
-        rule.sport == words[4][15:0] && rule.dport == words[4][31:16] &&
-        rule.action.role == klt_role_e'(words[5][1:0]) && rule.action.profile == words[5][6:4] &&
-        rule.action.channel == words[5][9:8] && rule.action.channel_from_field == words[5][12] &&
-        rule.action.line_b == words[5][13] && rule.action.inbound == words[5][14] &&
-        rule.action.session == words[5][21:16] && rule.action.stream_a == words[6][5:0] &&
-        rule.action.stream_a_en == words[6][7] && rule.action.stream_b == words[6][13:8] &&
-        rule.action.stream_b_en == words[6][15] && rule.action.stream_c == words[6][21:16] &&
-        rule.action.stream_c_en == words[6][23];
-  endfunction
-
-  function automatic bit field_equal(klt_field_t field, logic [15:0] bits);
-    return field.offset == bits[4:0] && field.width == bits[11:8] && field.big_endian == bits[12];
-  endfunction
-
-  function automatic bit profile_equal(klt_profile_t profile, logic [15:0][31:0] words);
-    bit equal;
-    equal = profile.first_offset == words[0][10:0] && profile.seq_per_packet == words[0][16] &&
-        profile.pkt_seq_big_endian == words[0][17] && profile.pkt_seq_width == words[0][23:20] &&
-        profile.pkt_seq_offset == words[1][10:0] && profile.len_adjust == words[1][23:16] &&
-        profile.min_len == words[1][31:24] && field_equal(profile.len_field, words[2][15:0]) &&
-        field_equal(profile.type_field, words[2][31:16]) &&
-        field_equal(profile.chan_field, words[3][15:0]) &&
-        field_equal(profile.seq_field, words[3][31:16]) &&
-        field_equal(profile.oid_field, words[4][15:0]);
-    for (int entry = 0; entry < 8; entry++) begin
-      equal &= profile.type_map[entry].value == words[8+entry][15:0] &&
-          profile.type_map[entry].kind == klt_kind_e'(words[8+entry][18:16]) &&
-          profile.type_map[entry].valid == words[8+entry][31];
-    end
-    return equal;
-  endfunction
-
   task automatic write_shadow_set(input int touched);
     for (int step = 0; step < touched; step++) begin
       int rule = $urandom_range(0, NumRules - 1);
@@ -921,11 +958,13 @@ module tb_regs;
       int pct = $urandom_range(0, 2);
       for (int word = 0; word < 7; word++) begin
         rule_words[rule][word] = $urandom & rule_mask(word);
+        model[hdr("RULE", rule, word)] = rule_words[rule][word];
         write_ok(hdr("RULE", rule, word), rule_words[rule][word]);
       end
       for (int word = 0; word < 16; word++) begin
         if (word < 5 || word >= 8) begin
           profile_words[profile][word] = $urandom & profile_mask(word);
+          model[hdr("PROFILE", profile, word)] = profile_words[profile][word];
           write_ok(hdr("PROFILE", profile, word), profile_words[profile][word]);
         end
       end
@@ -950,49 +989,27 @@ module tb_regs;
     return (limit > hdr("AGE_LIMIT_MAX")) ? 22'(hdr("AGE_LIMIT_MAX")) : limit[21:0];
   endfunction
 
+  // the table settings are the only applied copy left here
   function automatic bit applied_match();
     bit equal = 1'b1;
-    for (int rule = 0; rule < int'(NumRules); rule++) equal &= rule_equal(rules[rule], rule_words[rule]);
-    for (int profile = 0; profile < int'(NumProfiles); profile++) begin
-      equal &= profile_equal(profiles[profile], profile_words[profile]);
-    end
-    for (int stream = 0; stream < int'(NumStreams); stream++) begin
-      for (int pct = 0; pct < 3; pct++) begin
-        logic [31:0] ctrl = model[hdr("THRESH_CTRL", stream, pct)];
-        equal &= thresh[stream][pct].threshold == ctrl[9:0] &&
-            thresh[stream][pct].hysteresis == ctrl[25:16] && thresh[stream][pct].enable == ctrl[31] &&
-            pct_cfg.alarm_en[stream][pct] == ctrl[31] &&
-            thresh[stream][pct].min_count == model[hdr("THRESH_MIN_COUNT", stream, pct)];
-      end
-    end
-    for (int pct = 0; pct < 3; pct++) equal &= pct_cfg.q[pct] == model[hdr("PCT_Q", pct)][23:0];
     equal &= table_cfg.feed_age_limit == age_limit_applied(model[hdr("FEED_AGE_LIMIT")]);
     equal &= table_cfg.order_age_limit == age_limit_applied(model[hdr("ORDER_AGE_LIMIT")]);
     equal &= table_cfg.order_salt == model[hdr("ORDER_SALT")];
     return equal;
   endfunction
 
-  logic [NumRules-1:0][6:0][31:0] applied_rule_words;
-  logic [NumProfiles-1:0][15:0][31:0] applied_profile_words;
   logic [31:0] applied_model[int unsigned];
 
   task automatic snapshot_applied();
-    applied_rule_words = rule_words;
-    applied_profile_words = profile_words;
     applied_model = model;
   endtask
 
   function automatic bit outputs_are_applied();
-    logic [NumRules-1:0][6:0][31:0] shadow_rules = rule_words;
-    logic [NumProfiles-1:0][15:0][31:0] shadow_profiles = profile_words;
-    logic [31:0] shadow_model[int unsigned] = model;
+    logic [31:0] shadow_model[int unsigned];
     bit equal;
-    rule_words = applied_rule_words;
-    profile_words = applied_profile_words;
+    shadow_model = model;
     model = applied_model;
     equal = applied_match();
-    rule_words = shadow_rules;
-    profile_words = shadow_profiles;
     model = shadow_model;
     return equal;
   endfunction
@@ -1027,8 +1044,8 @@ module tb_regs;
     // request, then a boundary whose token carries apply
     write_ok(hdr("CTRL"), hdr("CTRL_APPLY"));
     check(apply_pending, "apply pending output");
-    read_expect(hdr("STATUS"), hdr("STATUS_DMA_IDLE") | hdr("STATUS_PORTS_DISABLED") |
-                hdr("STATUS_APPLY_PENDING"), "status with apply pending");
+    read_expect(hdr("STATUS"), hdr("STATUS_DMA_IDLE") | hdr("STATUS_PORTS_DISABLED") | hdr(
+                "STATUS_APPLY_PENDING"), "status with apply pending");
     pulse_boundary(1'b0);
     check(outputs_are_applied() && apply_pending, "boundary without token apply");
     @(negedge clk);
@@ -1112,6 +1129,11 @@ module tb_regs;
     repeat (2) @(negedge clk);
     check(table_cfg.order_age_limit == 22'h10_0000, "largest age limit field applied as 2^20");
     check(table_cfg.feed_age_limit == 22'h0f_ffff, "age limit below 2^20 applied as written");
+    model[hdr("ORDER_AGE_LIMIT")] = 32'h003f_ffff;
+    model[hdr("FEED_AGE_LIMIT")]  = 32'h000f_ffff;
+
+    // the rule, profile, percentile and threshold words reached their owners
+    check_all(1'b0);
   endtask
 
   task automatic test_corr();
@@ -1133,10 +1155,13 @@ module tb_regs;
     write_ok(hdr("RING_CTRL", 1), 1);
     write_ok(hdr("RING_BASE_LO", 1), 32'h1000);
     write_ok(hdr("RING_CONSUMER", 1), 32'd7);
-    check(export_cfg.ring[1].base == 0 && export_cfg.ring[1].consumer == 7 &&
-              export_cfg.ring[1].enable, "ring base held while enabled");
+    check(
+        export_cfg.ring[1].base == 0 && export_cfg.ring[1].consumer == 7 &&
+              export_cfg.ring[1].enable,
+        "ring base held while enabled");
     write_ok(hdr("EXPORT_SNAP_TIMEOUT"), 32'd10);
-    check(export_cfg.snap_timeout == hdr("EXPORT_SNAP_TIMEOUT_RESET"), "timeout held while enabled");
+    check(export_cfg.snap_timeout == hdr("EXPORT_SNAP_TIMEOUT_RESET"),
+          "timeout held while enabled");
     write_ok(hdr("RING_CTRL", 1), 0);
     write_ok(hdr("RING_BASE_LO", 1), 32'h1000);
     write_ok(hdr("EXPORT_SNAP_TIMEOUT"), 32'd10);
@@ -1288,7 +1313,8 @@ module tb_regs;
       end
     join
     check(requests == 2, "live request taken after the answer");
-    read_expect(hdr("LIVE_STATUS"), hdr("LIVE_STATUS_BUSY"), "accepted live request clears the refusal");
+    read_expect(hdr("LIVE_STATUS"), hdr("LIVE_STATUS_BUSY"),
+                "accepted live request clears the refusal");
     @(negedge clk);
     live_rsp_valid = 1'b1;
     @(negedge clk);
@@ -1378,8 +1404,8 @@ module tb_regs;
           repeat ($urandom_range(0, 6)) @(negedge clk);
           @(negedge clk);
           res_rd_rvalid = 1'b1;
-          res_rd_rtag = res_rd_tag;
-          res_rd_data = value[word];
+          res_rd_rtag   = res_rd_tag;
+          res_rd_data   = value[word];
           @(negedge clk);
           res_rd_rvalid = 1'b0;
         end
@@ -1462,14 +1488,14 @@ module tb_regs;
           // the late word of the first read, then the answer of the second
           repeat (late_delay) @(negedge clk);
           res_rd_rvalid = 1'b1;
-          res_rd_rtag = late_tag;
-          res_rd_data = late_word;
+          res_rd_rtag   = late_tag;
+          res_rd_data   = late_word;
           @(negedge clk);
           res_rd_rvalid = 1'b0;
           repeat ($urandom_range(0, 3)) @(negedge clk);
           res_rd_rvalid = 1'b1;
-          res_rd_rtag = second_tag;
-          res_rd_data = word;
+          res_rd_rtag   = second_tag;
+          res_rd_data   = word;
           @(negedge clk);
           res_rd_rvalid = 1'b0;
         end
@@ -1478,25 +1504,316 @@ module tb_regs;
     end
   endtask
 
-  task automatic test_reset();
+  // bus handshake cycles: the later of AW and W, AR, and the rise of R and of apply-now
+  bit aw_seen = 1'b0;
+  bit w_seen = 1'b0;
+  longint unsigned wr_hs_cycle = 0;
+  longint unsigned ar_hs_cycle = 0;
+  longint unsigned r_rise_cycle = 0;
+  longint unsigned now_pulse_cycle = 0;
+  logic r_valid_was = 1'b0;
+
+  always @(posedge clk) begin
+    bit aw_now;
+    bit w_now;
+    aw_now = axil_req.aw_valid && axil_rsp.aw_ready;
+    w_now  = axil_req.w_valid && axil_rsp.w_ready;
+    if ((aw_seen || aw_now) && (w_seen || w_now) && (aw_now || w_now)) begin
+      wr_hs_cycle = cycle;
+      aw_seen = 1'b0;
+      w_seen = 1'b0;
+    end else begin
+      if (aw_now) aw_seen = 1'b1;
+      if (w_now) w_seen = 1'b1;
+    end
+    if (axil_req.ar_valid && axil_rsp.ar_ready) ar_hs_cycle = cycle;
+    r_valid_was <= axil_rsp.r_valid;
+    if (axil_rsp.r_valid && !r_valid_was) r_rise_cycle = cycle;
+    if (apply_now) now_pulse_cycle = cycle;
+  end
+
+  typedef struct {
+    int unsigned addr;
+    bit tracker;
+    klt_cfg_addr_t cfg;
+  } owner_reg_t;
+
+  // a random owner register and the owner address the interface gives it
+  function automatic owner_reg_t random_owner_reg();
+    owner_reg_t  reg_entry;
+    int unsigned index;
+    int unsigned word;
+    int unsigned pct;
+    reg_entry.cfg = '0;
+    unique case ($urandom_range(
+        0, 4
+    ))
+      0: begin
+        index = $urandom_range(0, NumRules - 1);
+        word = $urandom_range(0, 6);
+        reg_entry.addr = hdr("RULE", index, word);
+        reg_entry.tracker = 1'b0;
+        reg_entry.cfg.entry = 6'(index);
+        reg_entry.cfg.word = 5'(word);
+      end
+      1: begin
+        index = $urandom_range(0, NumProfiles - 1);
+        do word = $urandom_range(0, 15); while (word >= 5 && word < 8);
+        reg_entry.addr = hdr("PROFILE", index, word);
+        reg_entry.tracker = 1'b0;
+        reg_entry.cfg.space = 1'b1;
+        reg_entry.cfg.entry = 6'(index);
+        reg_entry.cfg.word = 5'(word);
+      end
+      2: begin
+        index = $urandom_range(0, NumStreams - 1);
+        pct = $urandom_range(0, 2);
+        reg_entry.addr = hdr("THRESH_CTRL", index, pct);
+        reg_entry.tracker = 1'b1;
+        reg_entry.cfg.entry = 6'(index);
+        reg_entry.cfg.word = 5'(2 * pct);
+      end
+      3: begin
+        index = $urandom_range(0, NumStreams - 1);
+        pct = $urandom_range(0, 2);
+        reg_entry.addr = hdr("THRESH_MIN_COUNT", index, pct);
+        reg_entry.tracker = 1'b1;
+        reg_entry.cfg.entry = 6'(index);
+        reg_entry.cfg.word = 5'(2 * pct + 1);
+      end
+      default: begin
+        pct = $urandom_range(0, 2);
+        reg_entry.addr = hdr("PCT_Q", pct);
+        reg_entry.tracker = 1'b1;
+        reg_entry.cfg.space = 1'b1;
+        reg_entry.cfg.word = 5'(pct);
+      end
+    endcase
+    return reg_entry;
+  endfunction
+
+  function automatic int unsigned owner_log_size(bit tracker);
+    return tracker ? trk_owner.log_q.size() : flow_owner.log_q.size();
+  endfunction
+
+  task automatic owner_write_checked(owner_reg_t reg_entry, logic [31:0] data, logic [3:0] strb);
+    int unsigned log_before;
+    logic [1:0] resp;
+    log_before = owner_log_size(reg_entry.tracker);
+    axil_write(reg_entry.addr, data, strb, resp);
+    check(resp == Okay, $sformatf("owner write 0x%04x answered %0d", reg_entry.addr, resp));
+    check(b_rise_cycle == wr_hs_cycle + 2, $sformatf(
+          "owner write 0x%04x: B %0d cycles after the handshake",
+          reg_entry.addr,
+          b_rise_cycle - wr_hs_cycle
+          ));
+    check(owner_log_size(reg_entry.tracker) == log_before + 1, "one owner access per write");
+    if (owner_log_size(reg_entry.tracker) == log_before + 1) begin
+      tb_regs_owner_access_t entry;
+      entry = reg_entry.tracker ? trk_owner.log_q[log_before] : flow_owner.log_q[log_before];
+      check(entry.write && entry.addr == reg_entry.cfg && entry.data == data && entry.strb == strb,
+            $sformatf(
+            "owner write 0x%04x forwarded as %0d %03x %08x %x",
+            reg_entry.addr,
+            entry.write,
+            entry.addr,
+            entry.data,
+            entry.strb
+            ));
+      check(entry.cycle == wr_hs_cycle + 1, "owner write takes effect in the usual cycle");
+    end
+    model_write(reg_entry.addr, data, strb);
+  endtask
+
+  task automatic test_owner();
+    owner_reg_t reg_entry;
     logic [31:0] data;
     logic [1:0] resp;
+    int unsigned flow_before;
+    int unsigned trk_before;
+    int unsigned done_before;
+    longint unsigned local_r_delay;
+    logic [31:0] value_x;
+    logic [31:0] value_y;
+    int unsigned addr;
+
+    model = model_reset;
+    read_expect(hdr("SCRATCH"), 0, "local read");
+    local_r_delay = r_rise_cycle - ar_hs_cycle;
+
+    // forwarding with byte strobes, every owner register kind
+    for (int step = 0; step < 400; step++) begin
+      trk_owner.latency = $urandom_range(1, 3);
+      reg_entry = random_owner_reg();
+      owner_write_checked(reg_entry, $urandom, 4'($urandom));
+      if ($urandom_range(0, 3) == 0) begin
+        read_expect(reg_entry.addr, expected_read(reg_entry.addr), "owner read-back");
+        if (!reg_entry.tracker) begin
+          check(r_rise_cycle - ar_hs_cycle == local_r_delay,
+                "flow table read as fast as a local one");
+        end
+      end
+    end
+    trk_owner.latency = 1;
+
+    // the flow table holds: one write waits in the buffer, the next one holds the bus
+    flow_hold = 1'b1;
+    reg_entry = random_owner_reg();
+    while (reg_entry.tracker) reg_entry = random_owner_reg();
+    flow_before = flow_owner.log_q.size();
+    axil_write(hdr("RULE", 1, 0), 32'h0000_1501, 4'hf, resp);
+    check(resp == Okay && b_rise_cycle == wr_hs_cycle + 2, "buffered write answered at once");
+    model_write(hdr("RULE", 1, 0), 32'h0000_1501, 4'hf);
+    done_before = wr_done;
+    fork
+      axil_write(hdr("RULE", 1, 4), 32'h1234_5678, 4'b1100, resp);
+      axil_write(hdr("SCRATCH"), 32'h0000_5a5a, 4'hf, resp);
+      begin
+        repeat (40) @(negedge clk);
+        check(wr_done == done_before, "second write held while the buffer is full");
+        check(flow_owner.log_q.size() == flow_before, "nothing reaches a holding owner");
+        read_expect(hdr("IRQ_ENABLE"), 0, "local read beside a held write");
+        flow_hold = 1'b0;
+      end
+    join
+    model_write(hdr("RULE", 1, 4), 32'h1234_5678, 4'b1100);
+    model_write(hdr("SCRATCH"), 32'h0000_5a5a, 4'hf);
+    check(
+        flow_owner.log_q.size() == flow_before + 2 &&
+          flow_owner.log_q[flow_before].addr.word == 5'd0 &&
+          flow_owner.log_q[flow_before+1].addr.word == 5'd4,
+        "held writes reach the owner in order");
+    read_expect(hdr("RULE", 1, 0), expected_read(hdr("RULE", 1, 0)), "first held write");
+    read_expect(hdr("RULE", 1, 4), expected_read(hdr("RULE", 1, 4)), "second held write");
+
+    // a read behind a held write waits for it and returns the written value
+    value_x = $urandom & 32'h00ff_ff0f;
+    addr = hdr("RULE", 2, 0);
+    flow_hold = 1'b1;
+    flow_before = flow_owner.log_q.size();
+    write_ok(addr, value_x);
+    model_write(addr, value_x, 4'hf);
+    fork
+      read_expect(addr, value_x, "read behind a held write");
+      begin
+        repeat (30) @(negedge clk);
+        check(rd_done == rd_issued - 1, "read waits for the held write");
+        flow_hold = 1'b0;
+      end
+    join
+    check(flow_owner.log_q[flow_before].write && !flow_owner.log_q[flow_before+1].write,
+          "write before the read at the owner");
+
+    // a write after a waiting read is answered at once but reaches the owner after it
+    value_y = $urandom & 32'h00ff_ff0f;
+    flow_hold = 1'b1;
+    flow_before = flow_owner.log_q.size();
+    fork
+      read_expect(addr, value_x, "read ahead of a later write");
+      begin
+        wait (rd_issued > rd_done && ar_hs_cycle != 0);
+        repeat (3) @(negedge clk);
+        write_ok(addr, value_y);
+        check(b_rise_cycle == wr_hs_cycle + 2, "write behind a waiting read answered at once");
+        repeat (10) @(negedge clk);
+        flow_hold = 1'b0;
+      end
+    join
+    model_write(addr, value_y, 4'hf);
+    check(!flow_owner.log_q[flow_before].write && flow_owner.log_q[flow_before+1].write,
+          "read before the later write at the owner");
+    read_expect(addr, value_y, "later write");
+
+    // a read and a write whose handshakes tie: the read goes first
+    max_delay = 0;
+    flow_hold = 1'b1;
+    flow_before = flow_owner.log_q.size();
+    value_x = $urandom & 32'h00ff_ff0f;
+    fork
+      write_ok(addr, value_x);
+      read_expect(addr, value_y, "read tied with a write");
+      begin
+        repeat (20) @(negedge clk);
+        flow_hold = 1'b0;
+      end
+    join
+    check(ar_hs_cycle == wr_hs_cycle, "read and write handshakes tie");
+    check(!flow_owner.log_q[flow_before].write && flow_owner.log_q[flow_before+1].write,
+          "tied read before the write at the owner");
+    model_write(addr, value_x, 4'hf);
+    max_delay   = 2;
+
+    // unused words: SLVERR and no owner access
+    flow_before = flow_owner.log_q.size();
+    trk_before  = trk_owner.log_q.size();
+    for (int step = 0; step < 40; step++) begin
+      unique case ($urandom_range(
+          0, 2
+      ))
+        0: addr = hdr("RULE", $urandom_range(0, NumRules - 1), 7);
+        1: addr = hdr("PROFILE", $urandom_range(0, NumProfiles - 1), $urandom_range(5, 7));
+        default:
+        addr = hdr("THRESH_CTRL", $urandom_range(0, NumStreams - 1), 3) + 4 * $urandom_range(0, 1);
+      endcase
+      axil_write(addr, $urandom, 4'hf, resp);
+      check(resp == SlvErr, $sformatf("unused word 0x%04x written with %0d", addr, resp));
+      axil_read(addr, data, resp);
+      check(resp == SlvErr && data == 0, $sformatf("unused word 0x%04x read with %0d", addr, resp));
+    end
+
+    // entries beyond the configuration's counts
+    for (int index = NumRules; index < 64; index++) begin
+      axil_write(hdr("RULE", index, 0), $urandom, 4'hf, resp);
+      check(resp == SlvErr, "rule beyond the count written");
+      axil_read(hdr("RULE", index, 6), data, resp);
+      check(resp == SlvErr && data == 0, "rule beyond the count read");
+    end
+    for (int index = NumProfiles; index < 8; index++) begin
+      axil_write(hdr("PROFILE", index, 1), $urandom, 4'hf, resp);
+      check(resp == SlvErr, "profile beyond the count written");
+      axil_read(hdr("PROFILE", index, 9), data, resp);
+      check(resp == SlvErr && data == 0, "profile beyond the count read");
+    end
+    for (int index = NumStreams; index < 64; index++) begin
+      axil_write(hdr("THRESH_CTRL", index, 1), $urandom, 4'hf, resp);
+      check(resp == SlvErr, "threshold beyond the count written");
+      axil_read(hdr("THRESH_MIN_COUNT", index, 2), data, resp);
+      check(resp == SlvErr && data == 0, "threshold beyond the count read");
+    end
+    check(flow_owner.log_q.size() == flow_before && trk_owner.log_q.size() == trk_before,
+          "no owner access for an unmapped word");
+
+    // apply and apply-now pulses around owner writes
+    write_ok(hdr("CTRL"), hdr("CTRL_APPLY_NOW"));
+    repeat (2) @(negedge clk);
+    check(now_pulse_cycle == wr_hs_cycle + 2, "apply-now pulse in the cycle after the write");
+    write_ok(hdr("CTRL"), hdr("CTRL_APPLY"));
+    check(apply_pending, "apply pending");
+    pulse_boundary(1'b1);
+    check(!apply_pending, "pending cleared by the boundary");
+    check_all(1'b0);
+  endtask
+
+  task automatic test_reset();
+    logic [31:0] data;
+    logic [ 1:0] resp;
 
     model = model_reset;
     write_ok(hdr("SCRATCH"), 32'h5a5a_0001);
 
     // write interrupted after its address was taken
     @(negedge clk);
-    axil_req.aw.addr = hdr("SCRATCH");
+    axil_req.aw.addr  = hdr("SCRATCH");
     axil_req.aw_valid = 1'b1;
     @(negedge clk);
     axil_req.aw_valid = 1'b0;
     @(negedge clk);
     rst_n = 1'b0;
     @(negedge clk);
-    check(!axil_rsp.aw_ready && !axil_rsp.w_ready && !axil_rsp.b_valid, "write side quiet in reset");
-    axil_req.w.data = 32'hdead_beef;
-    axil_req.w.strb = 4'hf;
+    check(!axil_rsp.aw_ready && !axil_rsp.w_ready && !axil_rsp.b_valid,
+          "write side quiet in reset");
+    axil_req.w.data  = 32'hdead_beef;
+    axil_req.w.strb  = 4'hf;
     axil_req.w_valid = 1'b1;
     repeat (2) @(negedge clk);
     check(!axil_rsp.w_ready, "w not taken in reset");
@@ -1514,10 +1831,10 @@ module tb_regs;
     check(dut.aw_held_q && dut.w_held_q && dut.rd_state_q != 0,
           "write and read accepted in the first cycle after reset");
     axil_req.aw_valid = 1'b0;
-    axil_req.w_valid = 1'b0;
+    axil_req.w_valid  = 1'b0;
     axil_req.ar_valid = 1'b0;
-    axil_req.b_ready = 1'b1;
-    axil_req.r_ready = 1'b1;
+    axil_req.b_ready  = 1'b1;
+    axil_req.r_ready  = 1'b1;
     while (!axil_rsp.r_valid) @(negedge clk);
     check(axil_rsp.r_data == 0 && axil_rsp.r_resp == Okay, "scratch back at reset value");
     @(negedge clk);
@@ -1529,7 +1846,7 @@ module tb_regs;
     // read interrupted while its response waits
     write_ok(hdr("SCRATCH"), 32'h1);
     @(negedge clk);
-    axil_req.ar.addr = hdr("SCRATCH");
+    axil_req.ar.addr  = hdr("SCRATCH");
     axil_req.ar_valid = 1'b1;
     @(negedge clk);
     axil_req.ar_valid = 1'b0;
@@ -1562,6 +1879,7 @@ module tb_regs;
       "host": test_host();
       "window": test_window();
       "reset": test_reset();
+      "owner": test_owner();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     repeat (4) @(negedge clk);
