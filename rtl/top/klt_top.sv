@@ -53,9 +53,25 @@ module klt_top
   klt_event_t [NumPorts-1:0] ev;
   klt_key_t [NumPorts-1:0] watermark;
   klt_parser_cnt_t [NumPorts-1:0] parser_cnt;
-  klt_rule_t [MaxRules-1:0] rules;
-  klt_profile_t [7:0] profiles;
   logic apply_now;
+
+  // host access to configuration held by the flow table and the tracker
+  logic flow_cfg_wr_valid;
+  logic flow_cfg_wr_ready;
+  klt_cfg_wr_t flow_cfg_wr;
+  logic flow_cfg_rd_valid;
+  logic flow_cfg_rd_ready;
+  klt_cfg_addr_t flow_cfg_rd_addr;
+  logic flow_cfg_rd_rvalid;
+  logic [31:0] flow_cfg_rd_rdata;
+  logic trk_cfg_wr_valid;
+  logic trk_cfg_wr_ready;
+  klt_cfg_wr_t trk_cfg_wr;
+  logic trk_cfg_rd_valid;
+  logic trk_cfg_rd_ready;
+  klt_cfg_addr_t trk_cfg_rd_addr;
+  logic trk_cfg_rd_rvalid;
+  logic [31:0] trk_cfg_rd_rdata;
 
   // merger and tables
   logic merged_valid;
@@ -78,14 +94,15 @@ module klt_top
   // binner, histogram engine, tracker, conversion
   logic binned_valid;
   klt_binned_t binned;
-  klt_pct_cfg_t pct_cfg;
-  klt_thresh_t [MaxStreams-1:0][NumPctFmt-1:0] thresh;
   logic probe_valid;
   logic probe_ready;
   klt_probe_t probe;
   logic hupd_valid;
   klt_hupd_t hupd;
-  logic [MaxStreams-1:0][NumPctFmt-1:0][BinW-1:0] snap_markers;
+  logic snap_rd_valid;
+  logic [StreamW-1:0] snap_rd_stream;
+  logic snap_rd_rvalid;
+  klt_pct_snap_t snap_rd_data;
   logic scan_valid;
   logic scan_ready;
   klt_scan_res_t scan;
@@ -197,21 +214,27 @@ module klt_top
   klt_flow_table #(
       .Cfg(Cfg)
   ) u_flow_table (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_n),
-      .tb_i       (tb),
-      .rules_i    (rules),
-      .profiles_i (profiles),
-      .apply_now_i(apply_now),
-      .watermark_i(watermark),
-      .req_valid_i(lk_req_valid),
-      .req_ready_o(lk_req_ready),
-      .req_i      (lk_req),
-      .rsp_valid_o(lk_rsp_valid),
-      .rsp_o      (lk_rsp),
-      .wb_valid_i (wb_valid),
-      .wb_ready_o (wb_ready),
-      .wb_i       (wb)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .tb_i           (tb),
+      .apply_now_i    (apply_now),
+      .cfg_wr_valid_i (flow_cfg_wr_valid),
+      .cfg_wr_ready_o (flow_cfg_wr_ready),
+      .cfg_wr_i       (flow_cfg_wr),
+      .cfg_rd_valid_i (flow_cfg_rd_valid),
+      .cfg_rd_ready_o (flow_cfg_rd_ready),
+      .cfg_rd_addr_i  (flow_cfg_rd_addr),
+      .cfg_rd_rvalid_o(flow_cfg_rd_rvalid),
+      .cfg_rd_rdata_o (flow_cfg_rd_rdata),
+      .watermark_i    (watermark),
+      .req_valid_i    (lk_req_valid),
+      .req_ready_o    (lk_req_ready),
+      .req_i          (lk_req),
+      .rsp_valid_o    (lk_rsp_valid),
+      .rsp_o          (lk_rsp),
+      .wb_valid_i     (wb_valid),
+      .wb_ready_o     (wb_ready),
+      .wb_i           (wb)
   );
 
   klt_merger #(
@@ -283,7 +306,6 @@ module klt_top
       .rst_ni           (rst_n),
       .in_valid_i       (binned_valid),
       .in_i             (binned),
-      .pct_cfg_i        (pct_cfg),
       .apply_now_i      (apply_now),
       .snap_timeout_i   (export_cfg.snap_timeout),
       .probe_valid_i    (probe_valid),
@@ -291,7 +313,10 @@ module klt_top
       .probe_i          (probe),
       .hupd_valid_o     (hupd_valid),
       .hupd_o           (hupd),
-      .markers_i        (snap_markers),
+      .snap_rd_valid_o  (snap_rd_valid),
+      .snap_rd_stream_o (snap_rd_stream),
+      .snap_rd_rvalid_i (snap_rd_rvalid),
+      .snap_rd_data_i   (snap_rd_data),
       .scan_valid_o     (scan_valid),
       .scan_ready_i     (scan_ready),
       .scan_o           (scan),
@@ -318,10 +343,20 @@ module klt_top
       .probe_valid_o       (probe_valid),
       .probe_ready_i       (probe_ready),
       .probe_o             (probe),
-      .pct_cfg_i           (pct_cfg),
-      .thresh_i            (thresh),
+      .tb_i                (tb),
       .apply_now_i         (apply_now),
-      .markers_o           (snap_markers),
+      .cfg_wr_valid_i      (trk_cfg_wr_valid),
+      .cfg_wr_ready_o      (trk_cfg_wr_ready),
+      .cfg_wr_i            (trk_cfg_wr),
+      .cfg_rd_valid_i      (trk_cfg_rd_valid),
+      .cfg_rd_ready_o      (trk_cfg_rd_ready),
+      .cfg_rd_addr_i       (trk_cfg_rd_addr),
+      .cfg_rd_rvalid_o     (trk_cfg_rd_rvalid),
+      .cfg_rd_rdata_o      (trk_cfg_rd_rdata),
+      .snap_rd_valid_i     (snap_rd_valid),
+      .snap_rd_stream_i    (snap_rd_stream),
+      .snap_rd_rvalid_o    (snap_rd_rvalid),
+      .snap_rd_data_o      (snap_rd_data),
       .alarm_valid_o       (alarm_valid),
       .alarm_o             (alarm),
       .alarm_set_o         (alarm_set),
@@ -395,12 +430,24 @@ module klt_top
       .apply_pending_o     (apply_pending),
       .apply_now_o         (apply_now),
       .port_cfg_o          (port_cfg),
-      .rules_o             (rules),
-      .profiles_o          (profiles),
       .table_cfg_o         (table_cfg),
-      .pct_cfg_o           (pct_cfg),
-      .thresh_o            (thresh),
       .export_cfg_o        (export_cfg),
+      .flow_cfg_wr_valid_o (flow_cfg_wr_valid),
+      .flow_cfg_wr_ready_i (flow_cfg_wr_ready),
+      .flow_cfg_wr_o       (flow_cfg_wr),
+      .flow_cfg_rd_valid_o (flow_cfg_rd_valid),
+      .flow_cfg_rd_ready_i (flow_cfg_rd_ready),
+      .flow_cfg_rd_addr_o  (flow_cfg_rd_addr),
+      .flow_cfg_rd_rvalid_i(flow_cfg_rd_rvalid),
+      .flow_cfg_rd_rdata_i (flow_cfg_rd_rdata),
+      .trk_cfg_wr_valid_o  (trk_cfg_wr_valid),
+      .trk_cfg_wr_ready_i  (trk_cfg_wr_ready),
+      .trk_cfg_wr_o        (trk_cfg_wr),
+      .trk_cfg_rd_valid_o  (trk_cfg_rd_valid),
+      .trk_cfg_rd_ready_i  (trk_cfg_rd_ready),
+      .trk_cfg_rd_addr_o   (trk_cfg_rd_addr),
+      .trk_cfg_rd_rvalid_i (trk_cfg_rd_rvalid),
+      .trk_cfg_rd_rdata_i  (trk_cfg_rd_rdata),
       .init_done_i         (init_done),
       .fe_cnt_i            (fe_cnt),
       .parser_cnt_i        (parser_cnt),
