@@ -1,8 +1,8 @@
 Flow table
 ==========
 
-The flow table holds the applied flow rules and extractor profiles and the TCP
-stream state of every rule. It serves one lookup per cycle for the eight
+The flow table holds the flow rules and extractor profiles, in an active and a
+pending bank, and the TCP stream state of every rule. It serves one lookup per cycle for the eight
 parsers and takes their TCP state write-backs. Every answer appears exactly
 seven cycles after its request is accepted, so answers to one port come back in
 request order.
@@ -22,14 +22,22 @@ Ports
      - in
      - ``klt_tb_out_t``
      - boundary pulse and token (``boundary``, ``token.apply``, ``token.key``)
-   * - ``rules_i``, ``profiles_i``
-     - in
-     - ``klt_rule_t`` x 64, ``klt_profile_t`` x 8
-     - applied rule set from the registers
    * - ``apply_now_i``
      - in
      - 1
-     - apply-now pulse, high in the first cycle of the new applied set
+     - apply-now pulse of the register block
+   * - ``cfg_wr_valid_i``, ``cfg_wr_ready_o``, ``cfg_wr_i``
+     - in, out, in
+     - ``klt_cfg_wr_t``
+     - host write of one rule or profile word
+   * - ``cfg_rd_valid_i``, ``cfg_rd_ready_o``, ``cfg_rd_addr_i``
+     - in, out, in
+     - ``klt_cfg_addr_t``
+     - host read request
+   * - ``cfg_rd_rvalid_o``, ``cfg_rd_rdata_o``
+     - out
+     - 1, 32
+     - read answer
    * - ``watermark_i``
      - in
      - key per port
@@ -133,28 +141,67 @@ not seen, so a parser that must see its own write-back waits at least one
 cycle before requesting. Write-backs to one rule take effect in the order in
 which they were accepted.
 
+Rule banks and host access
+--------------------------
+
+The rules and profiles are kept in two banks and a select bit. The selected
+bank is active and serves lookups, and the other one is pending. A host access
+addresses one word of the pending bank, in the layout of the register map.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 18 20 50
+
+   * - ``space``
+     - ``entry``
+     - ``word``
+     - Register
+   * - 0
+     - rule r
+     - 0 to 6
+     - ``RULE(r, w)``
+   * - 1
+     - profile f
+     - 0 to 4, 8 to 15
+     - ``PROFILE(f, w)``
+
+A write is taken in a cycle with ``cfg_wr_valid_i`` and ``cfg_wr_ready_o`` high
+and changes the bytes whose strobe is set at the end of that cycle. A read is
+taken in the same way and answered in the next cycle with ``cfg_rd_rvalid_o``
+high for one cycle and the word as it stood before any write of the same cycle.
+Other words, and entries beyond the configuration's counts, read as zero and
+ignore writes. Both ready outputs are high except during reset and the hold
+below.
+
 Rule sets at an apply
 ---------------------
 
-The applied set on ``rules_i`` and ``profiles_i`` changes in the cycle after
-a boundary pulse with ``token.apply`` = 1, and the pulse is high in cycle P.
-From then on the table
-keeps the set that was applied before, the outgoing set, and answers a
-lookup whose key precedes the boundary key ``token.key`` (difference modulo
-2^32 negative) from the outgoing set and every other lookup from the applied
-set. A lookup accepted before cycle P is always answered from the outgoing
-set, which is correct because no frame that starts at or after the boundary
-can be looked up that early. Rule, action and profile of one answer
-always come from one set.
+A boundary pulse with ``token.apply`` = 1 in cycle P flips the select bit at the
+end of P, so the pending bank becomes active. From then on the table keeps the
+bank that was active before, the outgoing set, and answers a lookup whose key
+precedes the boundary key ``token.key`` (difference modulo 2^32 negative) from
+the outgoing set and every other lookup from the new active set. A lookup
+accepted before cycle P is always answered from the outgoing set, which is
+correct because no frame that starts at or after the boundary can be looked up
+that early. Rule, action and profile of one answer always come from one set.
 
 The outgoing set is released once every port's watermark is at or after the
 boundary key (difference modulo 2^32 not negative) and no lookup answered from
 it is still in flight. The release takes at least four cycles after the
-boundary pulse. A further applying boundary before the release replaces the
-outgoing set with the set applied at that moment.
+boundary pulse. In the cycle after the release the pending bank is loaded
+with a copy of the active one, so both hold the applied set.
+
+The host port is held, with both ready outputs low, from P itself until the
+cycle after the load. A write offered in P or later therefore reaches the
+pending bank after the load and takes effect at the next apply. The register
+section gives the length of the hold. An applying boundary during a hold
+changes nothing, because no write can have reached the pending bank since the
+apply before it. Boundaries are at least 262,144 cycles apart, so this does not
+happen in operation.
 
 A rule whose definition changed at the apply (any field of ``klt_rule_t``, or
-any field of the profile that its new action names) gets generation + 1
+any field of the profile that its new action names), found by comparing the two
+banks in the cycle after P, gets generation + 1
 (modulo 256), and its new generation starts with a TCP state with ``valid`` =
 0. Unchanged rules keep their generation and state.
 
@@ -177,8 +224,23 @@ generation 5 and ``tcp`` = 0, whatever generation 4 holds by then.
 Apply-now
 ---------
 
-When ``apply_now_i`` is high (cycle N), the applied set changes at once and any
-outgoing set is released. Every lookup accepted before cycle N and answered
-after it is answered with ``hit`` = 0. Lookups accepted in cycle N or later use
-the new set. Every rule gets generation + 1 and a TCP state with ``valid`` = 0,
-whether or not it changed, so write-backs of earlier lookups are dropped.
+When ``apply_now_i`` is high in cycle N and no outgoing period or load is
+owed, the select bit flips at the end of N and the pending bank is loaded in
+N + 1. When an outgoing period is in progress, the select bit stays and the
+outgoing set is released at once, and the load follows in N + 1. The set of the
+last apply thus stays active (an apply-now in the cycle after an applying pulse
+leaves that apply's set active). The host port is held in N and N + 1.
+
+Every lookup accepted before cycle N and answered after it is answered with
+``hit`` = 0. Lookups accepted in cycle N or later use the active set. Every
+rule gets generation + 1 and a TCP state with ``valid`` = 0, whether or not it
+changed, so write-backs of earlier lookups are dropped. An apply-now in the
+cycle after an applying pulse adds this to the generation + 1 that the apply
+gives a changed rule.
+
+Reset
+-----
+
+Reset clears both banks, the select bit, the hold, the generations and the TCP
+state valid bits. A reset in mid-hold abandons the outgoing set and the load.
+The host port is open in the first cycle after reset.

@@ -16,8 +16,9 @@ valid in the cycle after that. A read samples the register file in the cycle
 after its AR handshake and its R response is valid two cycles later, except for
 ``RES_DATA`` (see the results window). A read whose AR handshake comes in the
 same cycle as the later write handshake, or earlier, returns the value before
-that write. Reads and writes proceed independently, and a read never waits for
-a write.
+that write. Reads and writes proceed independently, except that a read of a
+register held by the flow table or the tracker waits for the earlier writes to
+that unit (see "Settings held by other units").
 
 Byte strobes are honoured. On a read/write register the bytes whose strobe is
 low keep their value. On a write-one-to-clear, write-one-to-set or command
@@ -27,8 +28,9 @@ value subtracted from a counter.
 An access to an address that no register occupies, including the unused words
 inside a rule, profile or threshold block and the entries beyond the
 configuration's rule, profile and stream counts, gets a SLVERR response. Such a
-read returns zero and such a write changes nothing. A write to a read-only
-register is ignored with an OKAY response.
+read returns zero and such a write changes nothing, and neither reaches the flow
+table or the tracker. A write to a read-only register is ignored with an OKAY
+response.
 
 While ``rst_ni`` is low the AW, W and AR ready outputs and the B and R valid
 outputs are low. In the first cycle after the release every ready output is
@@ -367,27 +369,29 @@ Control and status
 ------------------
 
 Writing 1 to ``CTRL.APPLY`` sets ``APPLY_PENDING``. The time base then marks the
-next interval boundary as applying. In the cycle of that boundary's pulse, in
-which its token leaves the time base with ``apply`` set, every shadow copy is
-copied to the applied outputs and ``APPLY_PENDING`` clears. The applied values
-are visible from the next cycle. A shadow write that takes effect in the cycle
-of the pulse misses that apply. An apply request in that same cycle leaves
-``APPLY_PENDING`` set, so the following boundary applies again.
+next interval boundary as applying. In the cycle of that boundary's pulse P, in
+which its token leaves the time base with ``apply`` set, ``APPLY_PENDING``
+clears, the table settings are copied to their applied copy and the flow table
+and the tracker start their own apply. The applied table settings are visible
+from the next cycle. A shadow write that takes effect in P or later misses that
+apply. An apply request in P leaves ``APPLY_PENDING`` set, so the following
+boundary applies again.
 
-Writing 1 to ``CTRL.APPLY_NOW`` copies every shadow copy at once when
-``PORTS_DISABLED`` is set (every port's ``ENABLE`` is 0). The applied values and
-the one-cycle apply-now pulse to the other units appear in the cycle after the
-write takes effect, and a pending apply is cleared. While any port is enabled
-the command is ignored. Writing both bits at once acts as ``APPLY_NOW`` when it
-is accepted and as ``APPLY`` otherwise.
+Writing 1 to ``CTRL.APPLY_NOW`` applies every shadow copy at once when
+``PORTS_DISABLED`` is set (every port's ``ENABLE`` is 0). The applied table
+settings and the one-cycle apply-now pulse to the other units appear in the
+cycle after the write takes effect, and a pending apply is cleared. While any
+port is enabled the command is ignored. Writing both bits at once acts as
+``APPLY_NOW`` when it is accepted and as ``APPLY`` otherwise.
 
-The shadowed settings are the flow rules, the extractor profiles, the
-percentiles, the thresholds and the table settings (``FEED_AGE_LIMIT``,
-``ORDER_AGE_LIMIT``, ``ORDER_SALT``). The feed store and the order table use the
-applied table settings from the cycle after the apply, for every event they
-handle from then on, including events still in the pipeline with earlier keys.
-A changed salt loses the orders in the table, so it should only be changed
-with apply-now on an idle block.
+The shadowed settings are the flow rules and extractor profiles, which the flow
+table holds, the percentiles and thresholds, which the tracker holds, and the
+table settings (``FEED_AGE_LIMIT``, ``ORDER_AGE_LIMIT``, ``ORDER_SALT``), which
+stay in the register block. The feed store and the order table use the applied
+table settings from the cycle after the apply, for every event they handle from
+then on, including events still in the pipeline with earlier keys. A changed
+salt loses the orders in the table, so it should only be changed with apply-now
+on an idle block.
 
 The age limit fields hold 22 bits and read back as written, but the tables
 accept a limit of at most 2^20 (``KLT_AGE_LIMIT_MAX``). A larger value is
@@ -395,6 +399,71 @@ applied as 2^20.
 
 ``INIT_DONE`` is set once the tables have finished their initialization sweep
 after reset. ``DMA_IDLE`` is set while the export DMA has no burst outstanding.
+
+Settings held by other units
+----------------------------
+
+``RULE`` and ``PROFILE`` are kept by the flow table, and ``PCT_Q``,
+``THRESH_CTRL`` and ``THRESH_MIN_COUNT`` by the tracker, each in a pending
+(shadow) and an active copy. The register block decodes the address and passes
+every access of a mapped word to its unit with the byte strobes. Only one word
+crosses to each unit per cycle. A unit refuses host accesses while it applies,
+from the pulse cycle P until its new copy is in place (the hold). Outside a
+hold a write to such a register takes effect and is answered with the usual
+timing, and a read of the flow table answers with the usual timing. A read of
+the tracker answers two cycles later than a read of a local register, or one
+cycle later in the reduced configuration.
+
+Each of the two units has a one-entry write buffer in the register block. A
+write that the unit refuses is taken into the buffer and answered at once, and
+the buffer passes it on when the hold ends. A second write to the same unit
+while the buffer is full is held by the slave, with AW and W ready low, until
+the buffer has drained. Because the slave takes one write at a time, that
+write also holds back every later write to any register, including
+``IRQ_STATUS`` and ``ALARM_STATUS``. Reads of other registers are not
+affected.
+
+Accesses to one unit reach it in the order of their handshakes, and a read
+whose AR handshake comes in the same cycle as the later handshake of a write
+comes first. A read therefore returns every write to the same unit whose
+handshake came before it, also when that write still waits in the buffer, and
+none that came after it. A write after a waiting read is still answered at
+once, since it goes to the buffer.
+
+Let E be the first cycle after the hold. A write held behind a full buffer is
+answered with B valid in E + 2. A held read of the flow table has R valid in
+E + 2, or E + 3 when a buffered write goes first, and a held read of the
+tracker two cycles later. The holds from P are about as follows. The hold of the flow table lasts until every port's
+watermark has passed the boundary key and the pending copy has been loaded,
+which is about four cycles after the watermarks. The hold of the tracker lasts
+until the swap with ``apply`` has passed its update stage and the 64 streams
+have been copied (see the tracker section). The watermarks pass the boundary
+key once the last event with an earlier key has left the parser's event queue,
+so the holds depend on the traffic in flight at P.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Traffic at P
+     - Flow table hold
+     - Tracker hold
+   * - idle block
+     - 10 cycles
+     - 175 cycles
+   * - one 1,522-byte frame of six-byte messages keyed just before the
+       boundary key, other ports loaded (merger section, Long frames)
+     - 540 cycles
+     - 710 cycles
+   * - eight full event queues, 8 x 256 events released at 255 per 256
+       cycles after a commit 280 cycles after the key
+     - 2,350 cycles (6.0 us)
+     - 2,520 cycles (6.5 us)
+
+Apply-now starts the same load in the units without waiting for watermarks,
+and the hold then lasts two cycles in the flow table and 66 cycles in the
+tracker. Writes still waiting at an apply-now reach the pending copy after it
+and take effect at the next apply.
 
 Interrupts
 ----------
