@@ -18,6 +18,7 @@ rtl/parser/klt_parser_fwd.sv
 rtl/parser/klt_parser.sv
 rtl/flow/klt_flow_pkg.sv
 rtl/flow/klt_flow_arbiter.sv
+rtl/flow/klt_flow_banks.sv
 rtl/flow/klt_flow_table.sv
 rtl/merger/klt_merger.sv
 rtl/tables/klt_feed_store.sv
@@ -42,6 +43,8 @@ rtl/export/klt_export_queue.sv
 rtl/export/klt_export.sv
 rtl/regs/klt_regs_pkg.sv
 rtl/regs/klt_regs_counters.sv
-rtl/regs/klt_regs_shadow.sv
+rtl/regs/klt_regs_owner.sv
+rtl/regs/klt_regs_table.sv
+rtl/regs/klt_regs_ctrl.sv
 rtl/regs/klt_regs.sv
 rtl/top/klt_top.sv
