@@ -77,10 +77,15 @@ module klt_pct_tracker
   } item_t;
 
   // stage 0, classify
+  klt_thresh_t [NumPct-1:0] s2_thresh;
+  logic [NumPct-1:0][QFracW-1:0] q_active;
+  logic [NumPct-1:0] q_change;
+  logic in_lookup;
+  logic in_swap_apply;
   logic in_valid;
   item_t in_item;
   logic in_stream_ok;
-  logic [StreamW-1:0] in_stream;
+  logic [IndexW-1:0] in_stream;
 
   always_comb begin
     in_item  = '0;
@@ -110,18 +115,13 @@ module klt_pct_tracker
 
   // updates for streams outside the configured range are dropped here
   assign in_stream_ok = (in_item.kind == ItemSwap) || (32'(in_item.stream) < NumStreams);
-  assign in_stream = (32'(in_item.stream) < NumStreams) ? in_item.stream : '0;
+  assign in_stream = (32'(in_item.stream) < NumStreams) ? in_item.stream[IndexW-1:0] : '0;
 
 
   assign in_lookup = in_valid && in_item.kind == ItemUpdate && in_stream_ok;
   assign in_swap_apply = in_valid && in_item.kind == ItemSwap && in_item.apply;
 
   // percentiles and thresholds, shadowed for the host and applied at swaps
-  klt_thresh_t [NumPct-1:0] s2_thresh;
-  logic [NumPct-1:0][QFracW-1:0] q_active;
-  logic [NumPct-1:0] q_change;
-  logic in_lookup;
-  logic in_swap_apply;
 
   klt_pct_cfg #(
       .Cfg   (Cfg),
@@ -140,7 +140,7 @@ module klt_pct_tracker
       .cfg_rd_rvalid_o(cfg_rd_rvalid_o),
       .cfg_rd_rdata_o (cfg_rd_rdata_o),
       .lookup_valid_i (in_lookup),
-      .lookup_stream_i(in_stream[IndexW-1:0]),
+      .lookup_stream_i(in_stream),
       .swap_apply_i   (in_swap_apply),
       .thresh_o       (s2_thresh),
       .q_o            (q_active),
@@ -204,7 +204,7 @@ module klt_pct_tracker
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .apply_now_i  (apply_now_i),
-      .in_stream_i  (in_stream[IndexW-1:0]),
+      .in_stream_i  (in_stream),
       .s1_update_i  (s1_update),
       .s1_swap_i    (s1_swap),
       .s1_outside_i (item_q[1].outside),
