@@ -275,9 +275,10 @@ full size), and both ready outputs are high again from S + ``Cfg.NumStreams`` +
 
 The hold therefore lasts from P to S + ``Cfg.NumStreams`` + 1. S follows P by
 the boundary token's path: the merger releases the token once every port's
-watermark has passed the boundary key (see the merger section), after which it
-reaches the tracker 43 cycles later plus the wait in the histogram engine's
-input queue (at most 63 entries). On an idle block S is about P + 110.
+watermark has passed the boundary key (see the merger section), and then
+passes the feed store, the order table, the binner and the histogram engine,
+whose input queue can hold up to 63 entries ahead of it (see the latency budget
+in the interface specification).
 
 ``apply_now_i`` in cycle A makes the active q take the shadow q at the end of A
 and starts the same copy from A + 1. A copy already running is left to finish,
