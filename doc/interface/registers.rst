@@ -439,7 +439,11 @@ which is about four cycles after the watermarks. The hold of the tracker lasts
 until the swap with ``apply`` has passed its update stage and the 64 streams
 have been copied (see the tracker section). The watermarks pass the boundary
 key once the last event with an earlier key has left the parser's event queue,
-so the holds depend on the traffic in flight at P.
+so the holds depend on the traffic in flight at P. For the tracker the table
+adds the token's path from the merger to the histogram update (about 60 cycles
+by the latency budget), up to 63 entries of the histogram engine's queue and
+the copy of 65 cycles. The figures are derived from those budgets and from the
+merger section and were not measured.
 
 .. list-table::
    :header-rows: 1
@@ -450,15 +454,15 @@ so the holds depend on the traffic in flight at P.
      - Tracker hold
    * - idle block
      - 10 cycles
-     - 175 cycles
+     - 200 cycles
    * - one 1,522-byte frame of six-byte messages keyed just before the
        boundary key, other ports loaded (merger section, Long frames)
      - 540 cycles
-     - 710 cycles
+     - 730 cycles
    * - eight full event queues, 8 x 256 events released at 255 per 256
        cycles after a commit 280 cycles after the key
      - 2,350 cycles (6.0 us)
-     - 2,520 cycles (6.5 us)
+     - 2,540 cycles (6.5 us)
 
 Apply-now starts the same load in the units without waiting for watermarks,
 and the hold then lasts two cycles in the flow table and 66 cycles in the
