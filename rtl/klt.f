@@ -20,6 +20,7 @@ rtl/parser/klt_parser_fwd.sv
 rtl/parser/klt_parser.sv
 rtl/flow/klt_flow_pkg.sv
 rtl/flow/klt_flow_arbiter.sv
+rtl/flow/klt_flow_banks.sv
 rtl/flow/klt_flow_table.sv
 rtl/merger/klt_merger.sv
 rtl/tables/klt_feed_store.sv
@@ -30,14 +31,22 @@ rtl/hist/klt_hist_pkg.sv
 rtl/hist/klt_hist_stats.sv
 rtl/hist/klt_hist_scan.sv
 rtl/hist/klt_hist_engine.sv
+rtl/tracker/klt_pct_pkg.sv
 rtl/tracker/klt_pct_window.sv
 rtl/tracker/klt_pct_probe.sv
+rtl/tracker/klt_pct_cfg.sv
+rtl/tracker/klt_pct_alarm.sv
+rtl/tracker/klt_pct_host.sv
+rtl/tracker/klt_pct_snapshot.sv
+rtl/tracker/klt_pct_records.sv
 rtl/tracker/klt_pct_tracker.sv
 rtl/convert/klt_convert.sv
 rtl/export/klt_export_queue.sv
 rtl/export/klt_export.sv
 rtl/regs/klt_regs_pkg.sv
 rtl/regs/klt_regs_counters.sv
-rtl/regs/klt_regs_shadow.sv
+rtl/regs/klt_regs_owner.sv
+rtl/regs/klt_regs_table.sv
+rtl/regs/klt_regs_ctrl.sv
 rtl/regs/klt_regs.sv
 rtl/top/klt_top.sv
