@@ -3,7 +3,8 @@ module klt_hist_formal
   import klt_hist_pkg::*;
 #(
     parameter int unsigned NumStreams = 2,
-    parameter int unsigned QueueDepth = 4
+    parameter int unsigned QueueDepth = 4,
+    parameter int unsigned Checks = 0
 ) (
     input  logic                       clk_i,
     input  logic                       rst_ni,
@@ -360,15 +361,22 @@ module klt_hist_formal
   assume property (@(posedge clk_i) !rst_ni || env_live);
   assume property (@(posedge clk_i) env_fields);
 
-  assert property (@(posedge clk_i) !rst_ni || chk_update_word);
-  assert property (@(posedge clk_i) !rst_ni || chk_update_count);
-  assert property (@(posedge clk_i) !rst_ni || chk_stream_count);
-  assert property (@(posedge clk_i) !rst_ni || chk_probe_count);
-  assert property (@(posedge clk_i) !rst_ni || chk_no_extra);
-  assert property (@(posedge clk_i) !rst_ni || chk_interval_total);
-  assert property (@(posedge clk_i) !rst_ni || chk_snapshot);
-  assert property (@(posedge clk_i) !rst_ni || chk_live);
-  assert property (@(posedge clk_i) !rst_ni || chk_drop);
+  // the counts take the solver longest, so they form a shallower task of their own
+  if (Checks != 2) begin : g_count_checks
+    assert property (@(posedge clk_i) !rst_ni || chk_update_count);
+    assert property (@(posedge clk_i) !rst_ni || chk_probe_count);
+    assert property (@(posedge clk_i) !rst_ni || chk_no_extra);
+    assert property (@(posedge clk_i) !rst_ni || chk_interval_total);
+  end
+
+  if (Checks != 1) begin : g_other_checks
+    assert property (@(posedge clk_i) !rst_ni || chk_update_word);
+    assert property (@(posedge clk_i) !rst_ni || chk_stream_count);
+    assert property (@(posedge clk_i) !rst_ni || chk_snapshot);
+    assert property (@(posedge clk_i) !rst_ni || chk_live);
+    assert property (@(posedge clk_i) !rst_ni || chk_drop);
+  end
+
 `else
   // the testbench keeps these
   m_track :
