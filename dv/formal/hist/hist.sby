@@ -4,6 +4,7 @@ others
 
 [options]
 mode bmc
+aigsmt none
 counts: depth 11
 others: depth 20
 

@@ -65,15 +65,12 @@ module klt_hist_formal
       .rst_ni          (rst_ni),
       .in_valid_i      (in_valid_i),
       .in_i            (in_i),
-      .apply_now_i     (1'b0),
       .snap_timeout_i  (snap_timeout_i),
       .probe_valid_i   (probe_valid_i),
       .probe_ready_o   (probe_ready_o),
       .probe_i         (probe_i),
       .hupd_valid_o    (hupd_valid),
       .hupd_o          (hupd),
-      .pct_cfg_i       ('0),
-      .markers_i       ('0),
       .scan_valid_o    (scan_valid),
       .scan_ready_i    (scan_ready_i),
       .scan_o          (scan),
@@ -87,7 +84,11 @@ module klt_hist_formal
       .live_rsp_valid_o(live_rsp_valid),
       .live_rsp_o      (live_rsp),
       .init_done_o     (init_done_o),
-      .cnt_o           (cnt)
+      .cnt_o           (cnt),
+      // percentile inputs, tied off
+      .apply_now_i     (1'b0),
+      .pct_cfg_i       ('0),
+      .markers_i       ('0)
   );
 
   // conversion stand-in: one result per scan result, when conv_go_i allows. Only the stream of

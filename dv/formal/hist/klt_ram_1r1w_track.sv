@@ -1,5 +1,5 @@
-// proof model of the RAM wrapper: the address that the harness tracks is stored exactly, and
-// every other address reads a free value, so the proof keeps one word per RAM
+// stands in for the RAM wrapper in the histogram proof. Only the address that the harness tracks
+// is stored, and every other address reads a free value, so the proof keeps one word per RAM.
 module klt_ram_1r1w #(
     parameter  int unsigned Depth   = 64,
     parameter  int unsigned Width   = 32,
