@@ -1,8 +1,9 @@
 Formal proofs
 =============
 
-The event merger, the export DMA and the flop FIFO are proved with SymbiYosys
-at small sizes, where requests meet after a few cycles. Each proof has a folder
+The event merger, the export DMA, the flop FIFO and the histogram engine's
+counting are proved with SymbiYosys at small sizes, where requests meet after a
+few cycles. Each proof has a folder
 in ``dv/formal`` holding a harness module, its ``.sby`` file and a random
 testbench. The harness instantiates the unit with a reduced configuration,
 models the units around it, states their contract as assumptions and states
@@ -60,6 +61,16 @@ Results
        after its error flush ends
      - smtbmc bitwuzla
      - 11 cycles
+     - no failure
+   * - hist (counts)
+     - two streams, input queue of 4 entries, one tracked stream and bin
+     - abc bmc3
+     - 12 cycles
+     - no failure
+   * - hist (others)
+     - as counts
+     - abc bmc3
+     - 20 cycles
      - no failure
 
 A bounded proof shows that no assertion fails in the stated number of cycles
@@ -183,6 +194,101 @@ beat have been accepted, in order per ring, with OKAY or an error.
      - the producer index advances only on an OKAY response, by the length of
        the ring's oldest outstanding burst, and not during an error flush
 
+Histogram engine
+----------------
+
+The engine is proved with ``NumStreams`` = 2 and ``HistQueueDepth`` = 4, so
+three measurements and a token can wait in the queue. Two streams is the
+smallest size that the RAM wrapper accepts for the statistics RAMs, and the
+queue lets updates issue back to back. While in reset the harness picks a
+stream and a bin, which stay fixed until the next reset. It counts the accepted
+updates of that bin and of that stream in each interval. A measurement is
+accepted when ``cnt_o.drop`` does not report it in the next cycle, and a token
+closes the interval of the measurements presented before it. These counts are
+compared with what leaves the engine: the tracker records, the live statistics
+and the snapshot.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Property
+     - Statement
+   * - update count
+     - an update record of the tracked stream and word carries in the tracked
+       lane of ``word_counts`` the number of update records of the tracked bin
+       since the last swap record, itself included when it is for that bin
+   * - probe count
+     - a probe answer for the tracked stream and word carries that number
+   * - no extra
+     - the update records of the tracked bin, and of the tracked stream, since
+       the last swap record never outnumber the accepted updates of their
+       interval
+   * - interval total
+     - every swap record follows a token, and at the swap record the update
+       records of the closed interval equal its accepted updates, for the bin
+       and for the stream
+   * - record word
+     - the ``word`` of an update record is bits 9:3 of its ``bin``
+   * - stream count
+     - the ``count`` of an update record of the tracked stream is the number
+       of update records of the stream in the interval, itself included
+   * - snapshot
+     - a bins beat of the tracked stream and word carries in the tracked lane
+       the accepted updates of the interval that its snapshot covers
+   * - live count
+     - a live response for the tracked stream has the stream's count after
+       every update record sent three or more cycles before the response
+   * - drop
+     - a drop is reported only for a measurement that the engine would
+       queue, never for a token, and against its ``stream`` when it is binned
+
+Update count, no extra and interval total together state that every accepted
+update is counted exactly once, in its own interval, across swaps with
+updates of the same word in flight and with probes and live reads between
+them, and that a dropped update is never counted. The live rule follows from
+the interface timing. An update record leaves four cycles after its issue slot
+and a live response six cycles after its own slot, and a swap taken in the
+live read's own slot acts after the read.
+
+The environment keeps the contract of the units around the engine:
+
+- a token is presented only after the swap record of the previous one, so at
+  most one token waits;
+- a refused probe is held unchanged, and probes and live requests name a
+  stream below ``NumStreams``;
+- one live request is outstanding at a time;
+- ``scan_ready_i``, ``snap_ready_i``, ``snap_timeout_i`` and the conversion
+  delay are free in every cycle.
+
+The proof abstracts the following, and nothing else:
+
+- The RAM wrapper is replaced by a proof model that stores exactly the word at
+  the tracked address (the tracked counter word in both banks of both copies,
+  the tracked stream in the statistics RAMs), with the wrapper's read
+  latency and read-before-write behaviour. A read of any other address
+  returns a new free value.
+- The initialization sweep is skipped. The proof script gives the engine's
+  initialization flag a reset value of 1, so ``init_done_o`` is set from
+  reset, and the RAM model clears its word while reset is asserted. This is
+  the state that an idle sweep leaves. Traffic during the sweep is covered by the twin only.
+- ``latency``, ``log2``, ``key``, ``ts``, ``msg_idx`` and ``interval`` of the
+  measurements are zero. They reach only the sums, the minimum and maximum
+  and record fields that no property reads.
+- The conversion stand-in answers each scan result with its stream and zero
+  values. ``pct_cfg_i``, ``markers_i`` and ``apply_now_i`` are zero.
+
+The counts task checks the first four properties to 12 cycles and the others
+task the rest to 20, with reset in cycle 0 and again in any cycle. Records
+first appear in cycle 6, so 12 cycles cover a token presented as late as
+cycle 6 with updates of the bin before and after it, all in flight across the
+swap, and probes of the word answered around it. The first bins beat of a
+scan leaves 15 cycles after its token at the earliest, so 20 cycles reach the
+snapshot words 0 to 3 of stream 0 only. The two tasks run side by side and
+took 2 minutes 24 seconds on two cores of a loaded machine. With the newest
+write left out of the forwarding in a copy of the engine, the counts task
+fails at cycle 8.
+
 Simulation twins
 ----------------
 
@@ -207,6 +313,15 @@ Simulation twins
    * - formal_export_restart
      - as formal_export without the slow restart, with more errors and a ring
        enabled again in the cycle after an error on it while disabled
+   * - formal_hist
+     - the proof size with the RAM wrapper itself and the full sweep, 8 resets
+       of 2,500 cycles with traffic during the sweep, tokens whenever allowed,
+       most bins in or next to the tracked word, out-of-range streams, random
+       probes, live reads and ready inputs, and a reference histogram of its
+       own that checks every lane of every bins beat. The snapshot timeout
+       stays at 4,096 cycles, so no snapshot is truncated, because the second
+       simulator fails the snapshot FIFO's hold assertion on the stall that
+       truncates, which is also the FIFO's flush.
 
 Open faults
 -----------
@@ -224,7 +339,11 @@ after the flush ends. The random twin has not reproduced the fault.
 Not proved
 ----------
 
-- The histogram engine's read-modify-write forwarding has no proof.
+- The histogram proof reaches only the first words of the first snapshot and
+  one swap. Later scans, the clearing of a copy before its reuse, the
+  statistics other than the count, the negative counts, the scan results and
+  the rule for when a measurement is dropped are covered by the twin and the
+  unit tests only.
 - The merger is proved with two ports. Keys lie within 16 columns of tap
   time, so the raise of the last released key across a spell longer than 2^31
   columns is covered by simulation only.

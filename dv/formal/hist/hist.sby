@@ -5,7 +5,7 @@ others
 [options]
 mode bmc
 aigsmt none
-counts: depth 11
+counts: depth 12
 others: depth 20
 
 [engines]
