@@ -6,32 +6,32 @@ module klt_hist_formal
     parameter int unsigned QueueDepth = 4,
     parameter int unsigned Checks = 0
 ) (
-    input  logic                       clk_i,
-    input  logic                       rst_ni,
-    input  logic                       in_valid_i,
-    input  klt_binned_t                in_i,
-    input  logic        [        31:0] snap_timeout_i,
-    input  logic                       probe_valid_i,
-    input  klt_probe_t                 probe_i,
-    input  logic                       scan_ready_i,
-    input  logic                       conv_go_i,
-    input  logic                       snap_ready_i,
-    input  logic                       live_req_valid_i,
-    input  logic        [ StreamW-1:0] live_req_stream_i,
-    input  logic        [ StreamW-1:0] track_stream_i,
-    input  klt_bin_t                   track_bin_i,
-    output logic                       probe_ready_o,
-    output logic                       init_done_o,
-    output logic                       token_wait_o,
-    output logic                       live_wait_o,
-    output logic                       track_update_o,
-    output logic                       track_probe_o,
-    output logic                       track_beat_o,
-    output logic                       track_live_o,
-    output logic                       swap_o,
-    output logic                       drop_o,
-    output logic                       snap_valid_o,
-    output klt_snap_beat_t             snap_o
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  logic                         in_valid_i,
+    input  klt_binned_t                  in_i,
+    input  logic           [       31:0] snap_timeout_i,
+    input  logic                         probe_valid_i,
+    input  klt_probe_t                   probe_i,
+    input  logic                         scan_ready_i,
+    input  logic                         conv_go_i,
+    input  logic                         snap_ready_i,
+    input  logic                         live_req_valid_i,
+    input  logic           [StreamW-1:0] live_req_stream_i,
+    input  logic           [StreamW-1:0] track_stream_i,
+    input  klt_bin_t                     track_bin_i,
+    output logic                         probe_ready_o,
+    output logic                         init_done_o,
+    output logic                         token_wait_o,
+    output logic                         live_wait_o,
+    output logic                         track_update_o,
+    output logic                         track_probe_o,
+    output logic                         track_beat_o,
+    output logic                         track_live_o,
+    output logic                         swap_o,
+    output logic                         drop_o,
+    output logic                         snap_valid_o,
+    output klt_snap_beat_t               snap_o
 );
 
   function automatic klt_cfg_t small_cfg();
@@ -61,34 +61,34 @@ module klt_hist_formal
   klt_hist_engine #(
       .Cfg(Cfg)
   ) u_engine (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .in_valid_i      (in_valid_i),
-      .in_i            (in_i),
-      .snap_timeout_i  (snap_timeout_i),
-      .probe_valid_i   (probe_valid_i),
-      .probe_ready_o   (probe_ready_o),
-      .probe_i         (probe_i),
-      .hupd_valid_o    (hupd_valid),
-      .hupd_o          (hupd),
-      .scan_valid_o    (scan_valid),
-      .scan_ready_i    (scan_ready_i),
-      .scan_o          (scan),
-      .conv_valid_i    (conv_valid),
-      .conv_i          (conv),
-      .snap_valid_o    (snap_valid),
-      .snap_ready_i    (snap_ready_i),
-      .snap_o          (snap),
-      .live_req_valid_i(live_req_valid_i),
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .in_valid_i       (in_valid_i),
+      .in_i             (in_i),
+      .snap_timeout_i   (snap_timeout_i),
+      .probe_valid_i    (probe_valid_i),
+      .probe_ready_o    (probe_ready_o),
+      .probe_i          (probe_i),
+      .hupd_valid_o     (hupd_valid),
+      .hupd_o           (hupd),
+      .scan_valid_o     (scan_valid),
+      .scan_ready_i     (scan_ready_i),
+      .scan_o           (scan),
+      .conv_valid_i     (conv_valid),
+      .conv_i           (conv),
+      .snap_valid_o     (snap_valid),
+      .snap_ready_i     (snap_ready_i),
+      .snap_o           (snap),
+      .live_req_valid_i (live_req_valid_i),
       .live_req_stream_i(live_req_stream_i),
-      .live_rsp_valid_o(live_rsp_valid),
-      .live_rsp_o      (live_rsp),
-      .init_done_o     (init_done_o),
-      .cnt_o           (cnt),
+      .live_rsp_valid_o (live_rsp_valid),
+      .live_rsp_o       (live_rsp),
+      .init_done_o      (init_done_o),
+      .cnt_o            (cnt),
       // percentile inputs, tied off
-      .apply_now_i     (1'b0),
-      .pct_cfg_i       ('0),
-      .markers_i       ('0)
+      .apply_now_i      (1'b0),
+      .pct_cfg_i        ('0),
+      .markers_i        ('0)
   );
 
   // conversion stand-in: one result per scan result, when conv_go_i allows. Only the stream of
@@ -127,8 +127,8 @@ module klt_hist_formal
     end
   end
 
-  assign track_word = track_bin_q[BinW-1:LaneW];
-  assign track_lane = track_bin_q[LaneW-1:0];
+  assign track_word  = track_bin_q[BinW-1:LaneW];
+  assign track_lane  = track_bin_q[LaneW-1:0];
   assign track_index = {track_stream_q, track_word[WordIdxW-1:1]};
 
   // input side: whether a measurement was accepted is known from the drop counter a cycle later
@@ -171,10 +171,10 @@ module klt_hist_formal
   count_t in_stream_q;
   count_t closed_bin_q;
   count_t closed_stream_q;
-  logic closed_q;
-  logic token_wait_q;
-  logic bin_accepted;
-  logic stream_accepted;
+  logic   closed_q;
+  logic   token_wait_q;
+  logic   bin_accepted;
+  logic   stream_accepted;
 
   assign bin_accepted = bin_in_q && !cnt.drop;
   assign stream_accepted = stream_in_q && !cnt.drop;
@@ -184,8 +184,8 @@ module klt_hist_formal
   logic rec_swap;
 
   assign rec_update = hupd_valid && (hupd.kind == HupdUpdate);
-  assign rec_probe = hupd_valid && (hupd.kind == HupdProbe);
-  assign rec_swap = hupd_valid && (hupd.kind == HupdSwap);
+  assign rec_probe  = hupd_valid && (hupd.kind == HupdProbe);
+  assign rec_swap   = hupd_valid && (hupd.kind == HupdSwap);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -219,11 +219,11 @@ module klt_hist_formal
   count_t out_stream_q;
   count_t out_stream_d1_q;
   count_t out_stream_d2_q;
-  logic rec_stream;
-  logic rec_word;
+  logic   rec_stream;
+  logic   rec_word;
 
   assign rec_stream = hupd.stream == track_stream_q;
-  assign rec_word = rec_stream && (hupd.word == track_word);
+  assign rec_word   = rec_stream && (hupd.word == track_word);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -247,7 +247,7 @@ module klt_hist_formal
   // snapshot of the closed interval, expected from the header beat on
   count_t swap_total_q;
   count_t snap_expect_q;
-  logic beat_taken;
+  logic   beat_taken;
 
   assign beat_taken = snap_valid && snap_ready_i;
 
@@ -267,10 +267,10 @@ module klt_hist_formal
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      live_wait_q <= 1'b0;
+      live_wait_q   <= 1'b0;
       live_stream_q <= '0;
     end else if (live_req_valid_i) begin
-      live_wait_q <= 1'b1;
+      live_wait_q   <= 1'b1;
       live_stream_q <= live_req_stream_i;
     end else if (live_rsp_valid) begin
       live_wait_q <= 1'b0;
@@ -303,23 +303,22 @@ module klt_hist_formal
       && (!probe_held_q || (probe_valid_i && probe_i == probe_q));
   assign env_fields = (in_i.latency == '0) && (in_i.log2 == '0) && (in_i.key == '0)
       && (in_i.ts == '0) && (in_i.msg_idx == '0) && (in_i.interval == '0);
-  assign env_live = !live_req_valid_i
-      || (!live_wait_q && live_req_stream_i < StreamW'(NumStreams));
+  assign env_live = !live_req_valid_i || (!live_wait_q && live_req_stream_i < StreamW'(NumStreams));
 
   // properties
   count_t word_lane;
   count_t bin_bound;
   count_t stream_bound;
   count_t beat_lane;
-  logic chk_update_word;
-  logic chk_update_count;
-  logic chk_stream_count;
-  logic chk_probe_count;
-  logic chk_no_extra;
-  logic chk_interval_total;
-  logic chk_snapshot;
-  logic chk_live;
-  logic chk_drop;
+  logic   chk_update_word;
+  logic   chk_update_count;
+  logic   chk_stream_count;
+  logic   chk_probe_count;
+  logic   chk_no_extra;
+  logic   chk_interval_total;
+  logic   chk_snapshot;
+  logic   chk_live;
+  logic   chk_drop;
 
   assign word_lane = hupd.word_counts[track_lane];
   assign bin_bound = closed_q ? closed_bin_q : in_bin_q;
@@ -389,7 +388,9 @@ module klt_hist_formal
       probe_valid_i |-> probe_i.stream < StreamW'(NumStreams));
   m_probe_held :
   assume property (@(posedge clk_i) disable iff (!rst_ni)
-      probe_valid_i && !probe_ready_o |=> probe_valid_i && $stable(probe_i));
+      probe_valid_i && !probe_ready_o |=> probe_valid_i && $stable(
+      probe_i
+  ));
   m_live :
   assume property (@(posedge clk_i) disable iff (!rst_ni)
       live_req_valid_i |-> !live_wait_q && live_req_stream_i < StreamW'(NumStreams));

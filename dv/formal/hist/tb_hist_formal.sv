@@ -188,11 +188,20 @@ module tb_hist_formal;
           check(snap.stream < NumStreams, "bins beat of a stream beyond the configuration");
           if (snap.stream < NumStreams) begin
             for (int lane = 0; lane < 8; lane++) begin
-              check(snap.data[32*lane+:32]
-                    == closed_hist[expect_interval%Slots][snap.stream][8*snap.word+lane],
-                    $sformatf("interval %0d stream %0d bin %0d: snapshot %0d, expected %0d",
-                    expect_interval, snap.stream, 8 * snap.word + lane, snap.data[32*lane+:32],
-                    closed_hist[expect_interval%Slots][snap.stream][8*snap.word+lane]));
+              int unsigned bin;
+              int unsigned seen;
+              int unsigned expected;
+              bin = 8 * snap.word + lane;
+              seen = snap.data[32*lane+:32];
+              expected = closed_hist[expect_interval%Slots][snap.stream][bin];
+              check(seen == expected, $sformatf(
+                    "interval %0d stream %0d bin %0d: %0d, expected %0d",
+                    expect_interval,
+                    snap.stream,
+                    bin,
+                    seen,
+                    expected
+                    ));
             end
           end
         end
@@ -246,8 +255,8 @@ module tb_hist_formal;
 
     check(updates > 0 && probes > 0 && swaps > 0 && lives > 0, "tracked records exercised");
     check(drops > 0 && beats > 0 && tracked_beats > 0 && truncated == 0, "snapshots exercised");
-    $display("%0d checks, %0d bins beats, %0d tracked updates, %0d probes, %0d live reads",
-             checks, beats, updates, probes, lives);
+    $display("%0d checks, %0d bins beats, %0d tracked updates, %0d probes, %0d live reads", checks,
+             beats, updates, probes, lives);
     $display("%0d swaps, %0d drops, %0d tracked beats, %0d truncated snapshots", swaps, drops,
              tracked_beats, truncated);
     if (errors == 0) $display("TEST PASSED");
