@@ -10,8 +10,9 @@ models the units around it, states their contract as assumptions and states
 every property as an assertion. ``make formal`` runs every proof and then every
 harness testbench under the second simulator, whose command is kept with the
 other tool commands in ``tools/``. It fails when a proof fails, ends with an
-error or is left undecided, or when a testbench fails. The whole run takes
-about 5 minutes on two cores, and the work folders go to ``build/formal``.
+error or is left undecided, or when a testbench fails. The whole run took 7
+minutes 30 seconds on two cores of a loaded machine, and the work folders go
+to ``build/formal``.
 
 Yosys reads the sources with ``read_slang``, which takes immediate assertions
 and a clocked ``assert property`` of one expression. Each property is therefore
