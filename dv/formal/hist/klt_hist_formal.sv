@@ -58,6 +58,9 @@ module klt_hist_formal
   klt_stats_t live_rsp;
   klt_hist_cnt_t cnt;
 
+  logic snap_rd_valid;
+  logic [1:0] snap_rd_rvalid_q;
+
   klt_hist_engine #(
       .Cfg(Cfg)
   ) u_engine (
@@ -85,11 +88,18 @@ module klt_hist_formal
       .live_rsp_o       (live_rsp),
       .init_done_o      (init_done_o),
       .cnt_o            (cnt),
-      // percentile inputs, tied off
+      // percentile snapshot, answered with zeros two cycles after each read
       .apply_now_i      (1'b0),
-      .pct_cfg_i        ('0),
-      .markers_i        ('0)
+      .snap_rd_valid_o  (snap_rd_valid),
+      .snap_rd_stream_o (),
+      .snap_rd_rvalid_i (snap_rd_rvalid_q[1]),
+      .snap_rd_data_i   ('0)
   );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) snap_rd_rvalid_q <= '0;
+    else snap_rd_rvalid_q <= {snap_rd_rvalid_q[0], snap_rd_valid};
+  end
 
   // conversion stand-in: one result per scan result, when conv_go_i allows. Only the stream of
   // the scan result is returned, because the trailer beats that carry the rest are not checked.
