@@ -374,8 +374,9 @@ which its token leaves the time base with ``apply`` set, ``APPLY_PENDING``
 clears, the table settings are copied to their applied copy and the flow table
 and the tracker start their own apply. The applied table settings are visible
 from the next cycle. A shadow write that takes effect in P or later misses that
-apply. An apply request in P leaves ``APPLY_PENDING`` set, so the following
-boundary applies again.
+apply. The time base takes the apply flag of a boundary from ``APPLY_PENDING``
+in the cycle P - 1, so an apply request that takes effect in P - 1 or in P
+leaves ``APPLY_PENDING`` set, and the following boundary applies.
 
 Writing 1 to ``CTRL.APPLY_NOW`` applies every shadow copy at once when
 ``PORTS_DISABLED`` is set (every port's ``ENABLE`` is 0). The applied table
