@@ -5,7 +5,11 @@ The architecture was reviewed before design work by reviewers who had no part
 in it, from the requirements and the plan alone. Each finding below is a
 concrete case that broke the plan. The plan was changed as stated, and the last
 column names the test or run that covers the case. A second review of the plan
-added the findings SR-1 to SR-6.
+added the findings SR-1 to SR-6. The move of the flow rules, profiles,
+percentiles and thresholds from the register block into the flow table and the
+tracker was reviewed the same way, by two reviewers working from the
+requirements, the interface specification and the proposed change, and added
+the findings CR-1 to CR-10.
 
 .. list-table::
    :header-rows: 1
@@ -196,3 +200,91 @@ added the findings SR-1 to SR-6.
      - On feed rules an unmapped message becomes a sequence-only event that
        takes part in gap and duplicate tracking and closes no measurement.
      - tables_seq_only, parser_basic (unmapped feed type), parser_udp_random
+   * - CR-1
+     - Every port is disabled and an apply is pending. APPLY_NOW takes effect
+       in the cycle in which an applying boundary arrives, or during the
+       outgoing period after it. The flow table flips its banks at the
+       boundary and flips them back at the apply-now, so the old rules become
+       active and the load copies them over the new ones. In the tracker an
+       apply-now during the copy reverted the streams not yet copied.
+     - critical
+     - The flow table never flips while an outgoing period or load is owed.
+       An apply-now then releases the outgoing set and finishes the load. The
+       tracker's apply copies a shadow copy that no host write can change
+       until the copy ends, and an apply-now during a copy lets it finish.
+     - flow_now_in_hold, klt_pct_tracker_apply_edges
+   * - CR-2
+     - Software writes a threshold a few cycles after APPLY_DONE. The write
+       reaches the pending copy before the boundary token reaches the tracker,
+       so it joins an apply that it should miss, and a read-modify-write in
+       flight at the switch could meet an update's read of the same word.
+     - major
+     - Tracker writes and reads are held from the applying pulse until the
+       swap has passed and the copy has finished.
+     - klt_pct_tracker_apply_hold, top_thresh_apply
+   * - CR-3
+     - A rule write accepted in the pulse cycle lands in the bank that becomes
+       active and escapes the generation compare, so the rule keeps its TCP
+       state under a new definition.
+     - major
+     - The flow table's host port is closed in the pulse cycle itself, from
+       the time base's boundary and apply bits.
+     - flow_hold, flow_host
+   * - CR-4
+     - TCP rule 9 names profile 2. Only PROFILE(2,2) is changed and applied.
+       A dirty bit per written rule leaves rule 9 with its generation and a
+       carry framed by the old profile.
+     - major
+     - At the flip every rule and the profile named by its new action are
+       compared with the outgoing bank, without dirty bits.
+     - flow_profile_change, top_tcp_apply
+   * - CR-5
+     - The scan needs stream 0's percentiles a few cycles after the swap,
+       before the tracker has taken its snapshot, and after the first swap
+       following reset it would read storage never written.
+     - major
+     - The tracker answers a snapshot read only once the capture of the
+       latest swap it has received is done, and the scan waits for the
+       answer.
+     - klt_hist_engine tests with the snapshot stand-in, klt_pct_tracker_cfg_ports
+   * - CR-6
+     - A snapshot written into a RAM one stream per cycle records, for a
+       stream copied late, a marker already moved by the new interval, which
+       the scan counts as a false miss.
+     - major
+     - The markers and q are captured in flops in one cycle at the swap and
+       read through a multiplexer.
+     - klt_pct_tracker_cfg_ports (snapshot reads against the model's markers)
+   * - CR-7
+     - A reset cannot clear a threshold RAM. A partial-strobe write in the
+       first cycle after reset merged onto power-up contents, and ENABLE
+       could read back as 1.
+     - major
+     - A valid bit per RAM word in flops, reset to zero. An invalid word reads
+       as zero and a partial write merges onto zero.
+     - klt_pct_tracker_reduced_cfg_ports, klt_pct_tracker_cfg_ports
+   * - CR-8
+     - A read and a write of one rule are both held and released together, and
+       the read returns the new value although its address came first. The
+       tracker could read a word before its own pending write had landed.
+     - major
+     - The register block sends owner accesses in handshake order, the read
+       first on a tie, and the tracker forwards a pending write to a later
+       read.
+     - regs_owner, regs_owner_reduced, klt_pct_tracker_cfg_ports
+   * - CR-9
+     - The hold bounds were understated, and a held write blocks every
+       register write. A tracker copy through free read cycles could take
+       16,384 cycles at full load, and a lone write could wait 256 cycles.
+     - major
+     - Separate shadow and active threshold RAMs with a copy of at most 64
+       cycles at the swap, a one-entry write buffer per owner in the register
+       block, and every bound stated in the register section.
+     - regs_owner (buffer and B timing), flow_hold, top_rule_hold
+   * - CR-10
+     - The engine's copies held q = 0 after reset, so scans before the first
+       apply gave bin 0. With the tracker's snapshot they use the PCT_Q reset
+       values, a change the host can see.
+     - minor
+     - Stated in the histogram specification and followed by the model.
+     - klt_hist_engine tests, top_random
