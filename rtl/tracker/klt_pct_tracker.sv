@@ -572,11 +572,13 @@ module klt_pct_tracker
   logic  [NumPct-1:0] s9_high;
   logic  [NumPct-1:0] s9_zero;
 
+  // a swap reads no row and carries whatever the ram last gave, so only updates and probe
+  // answers count as window items
   for (genvar p = 0; p < NumPct; p++) begin : g_window
     klt_pct_window u_window (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
-        .valid_i    (valid_q[4]),
+        .valid_i    (s4_write),
         .lanes_i    (s4_state[p].lanes),
         .below_i    (s4_state[p].below),
         .below_end_i(s4_state[p].below_end),
