@@ -1223,7 +1223,7 @@ module tb_klt_pct_tracker;
         add_swap_now(1'b1);
         run_plan_until_swap();
         swap_cycle = cycle;
-        idle(10);
+        idle(NumStreams / 4);
         apply_now = 1'b1;
         tick();
         apply_now = 1'b0;
