@@ -34,6 +34,7 @@ tracker takes every item.
      - Use
    * - ``HupdUpdate``
      - ``stream``, ``bin``, ``count`` (the stream's count after this update),
+       ``word_counts`` (the eight counts of the bin's word after this update),
        ``key``, ``ts``, ``msg_idx`` and ``interval`` of one counted sample
    * - ``HupdSwap``
      - the boundary token. A new interval starts with the item that follows
@@ -80,6 +81,14 @@ dropped, when a taken answer brings the percentile into the window, or when no
 word beyond holds a sample. An evaluation that finds the percentile on the
 other side of the window turns the run around. A marker whose rank is zero
 keeps its last position and starts no run.
+
+An update outside the window is taken in the same way as an answer for its
+own word. When, after the update, the percentile lies beyond the window on the
+update's side and no word between the window and the update's word holds a
+sample, the window moves to the update's word with the ``word_counts`` it
+carries. A marker therefore follows a jump to a far sample (a new maximum
+that becomes the p99.9) with that sample itself, without waiting for a probe,
+and an update just ahead of a swap is in the snapshot of its interval.
 
 The markers as they stood when a swap was processed, after every update ahead
 of it, are kept in the snapshot (see "Snapshot read"). The exact scan compares

@@ -105,7 +105,7 @@ module klt_pct_tracker
       in_item.stream = hupd_i.stream;
       in_item.bin = hupd_i.bin;
       in_item.count = hupd_i.count;
-      in_item.word = hupd_i.word;
+      in_item.word = (hupd_i.kind == HupdUpdate) ? hupd_i.bin[BinW-1:LaneW] : hupd_i.word;
       in_item.tag = hupd_i.probe_tag;
       in_item.key = hupd_i.key;
       in_item.ts = hupd_i.ts;
@@ -161,6 +161,7 @@ module klt_pct_tracker
   logic [1:0][CountW-1:0] s3_quads_q;
   lanes_t s3_counts_q;
   count_t s4_sum_q;
+  count_t s4_sum_less_q;
   lanes_t s4_counts_q;
 
   logic [9:3][NumPct-1:0] fired_q;
@@ -251,6 +252,7 @@ module klt_pct_tracker
   always_ff @(posedge clk_i) begin
     s4_counts_q <= s3_counts_q;
     s4_sum_q <= s3_quads_q[0] + s3_quads_q[1];
+    s4_sum_less_q <= s3_quads_q[0] + s3_quads_q[1] - 1'b1;
   end
 
   // stage 4, marker windows, with the state of every stream in a ram
@@ -279,7 +281,7 @@ module klt_pct_tracker
   logic s4_write;
   logic [IndexW-1:0] s4_stream;
   logic [PctIdxW-1:0] s4_tag;
-  logic s4_skip;
+  logic [NumPct-1:0] s4_skip;
 
   assign s4_update = valid_q[4] && item_q[4].kind == ItemUpdate;
   assign s4_probe = valid_q[4] && item_q[4].kind == ItemProbe;
@@ -415,16 +417,16 @@ module klt_pct_tracker
     if (restart_q) cur_occupied = '0;
   end
 
-  // every word a taken answer passes over must be empty in this interval
+  // every word a taken answer or update passes over must be empty in this interval
   always_comb begin
-    logic [WordsPerStream-1:0] between;
-    word_t window;
-    window = cur_window[32'(s4_tag)%NumPct];
-    for (int k = 0; k < WordsPerStream; k++) begin
-      between[k] = (word_t'(k) > window && word_t'(k) < item_q[4].word) ||
-          (word_t'(k) < window && word_t'(k) > item_q[4].word);
+    for (int p = 0; p < NumPct; p++) begin
+      logic [WordsPerStream-1:0] between;
+      for (int k = 0; k < WordsPerStream; k++) begin
+        between[k] = (word_t'(k) > cur_window[p] && word_t'(k) < item_q[4].word) ||
+            (word_t'(k) < cur_window[p] && word_t'(k) > item_q[4].word);
+      end
+      s4_skip[p] = (cur_occupied & between) == '0;
     end
-    s4_skip = (cur_occupied & between) == '0;
   end
 
   // the two shifted counts of the answered percentile, ahead of the decision
@@ -448,8 +450,11 @@ module klt_pct_tracker
       logic  rank_nz;
       logic  beyond_up;
       logic  beyond_down;
+      logic  beyond_down_after;
       logic  pass_up;
       logic  pass_down;
+      logic  jump_up;
+      logic  jump_down;
       rank = rank_q[4][p];
       rank_nz = (rank.whole != '0) || (rank.frac != '0);
       s4_state[p] = s4_base[p];
@@ -462,14 +467,32 @@ module klt_pct_tracker
           (s4_base[p].below_end == rank.whole && rank.frac != '0);
       beyond_down = rank_nz && ((s4_base[p].below > rank.whole) ||
           (s4_base[p].below == rank.whole && rank.frac == '0));
-      pass_up = s4_skip && (item_q[4].word > cur_window[p]);
-      pass_down = s4_skip && (item_q[4].word < cur_window[p]);
+      pass_up = s4_skip[p] && (item_q[4].word > cur_window[p]);
+      pass_down = s4_skip[p] && (item_q[4].word < cur_window[p]);
+
+      // an update below the window raises the count below by one before the compare
+      beyond_down_after = rank_nz && ((s4_base[p].below >= rank.whole) ||
+          (s4_base[p].below + 1'b1 == rank.whole && rank.frac == '0));
+      jump_up = cur_placed[p] && pass_up && beyond_up;
+      jump_down = cur_placed[p] && pass_down && beyond_down_after;
 
       if (s4_place[p]) begin
         // the stream's only sample, so the window is exact at its word
         s4_state[p] = '0;
         s4_state[p].lanes[bin_lane] = CountW'(1);
         s4_state[p].below_end = CountW'(1);
+        s4_window[p] = bin_word;
+      end else if (s4_update && (jump_up || jump_down)) begin
+        // the update's own word is the next occupied one toward the percentile, so the window
+        // moves there at once, counted from the word the engine sends with the update
+        if (jump_down) begin
+          s4_state[p].below = s4_base[p].below - s4_sum_less_q;
+          s4_state[p].below_end = s4_base[p].below + 1'b1;
+        end else begin
+          s4_state[p].below = s4_base[p].below_end;
+          s4_state[p].below_end = s4_base[p].below_end + s4_sum_q;
+        end
+        s4_state[p].lanes = s4_counts_q;
         s4_window[p] = bin_word;
       end else if (s4_update) begin
         if (bin_word < cur_window[p]) begin

@@ -598,6 +598,10 @@ module tb_klt_pct_tracker;
         msg_idx++;
         ref_update(it.stream, it.bin);
         hupd.count = count[it.stream];
+        hupd.word = WordIdxW'(it.bin / BinsPerWord);
+        for (int i = 0; i < BinsPerWord; i++) begin
+          hupd.word_counts[i] = hist[it.stream][BinsPerWord*(it.bin/BinsPerWord)+i];
+        end
         hupd.key = KeyW'(msg_idx * 3);
         hupd.ts = TimeW'(msg_idx * 7);
         hupd.msg_idx = MsgIdxW'(msg_idx);
