@@ -11,7 +11,7 @@ Failing tests
 -------------
 
 Under the team's simulator (``make test SIM=poppy``), which draws other random
-initial states and stimulus from the same seed, the tests below fail:
+initial states and stimulus from the same seed, the test below fails:
 
 .. list-table::
    :header-rows: 1
@@ -19,13 +19,6 @@ initial states and stimulus from the same seed, the tests below fail:
 
    * - Item
      - Reason
-   * - ``klt_pct_tracker_reduced_reset``
-     - At the reduced configuration the moving p99.9 marker of stream 0 ends
-       interval 2 at bin 288 against the exact scan's 243, so 59 of 60
-       interval ends are within one bin (98.3%, target 99%). The same test
-       passes under Verilator, and seeds 3 and 5 under Verilator also show one
-       miss in 60. A p99.9 jump in the last updates before a swap cannot be
-       followed by any probe.
    * - ``timebase_random``
      - The random draw puts the time within about 300,000 ns of the 2^64 ns
        wrap, where the next multiple of the interval length wraps too, and the
@@ -36,7 +29,7 @@ initial states and stimulus from the same seed, the tests below fail:
 Eight top-level tests failed there only because the harness wrote the
 percentile check inputs into the Verilator build folder, and one because it
 expected no status change for a refused conversion request. Both were fixed,
-and those tests, the two above and every test added after that run passed or
+and those tests, the one above and every test added after that run passed or
 failed as stated here on the final revision.
 
 Missed targets and steps not passed
