@@ -10,9 +10,8 @@ reported by ``make mutants`` without failing it.
 Failing tests
 -------------
 
-Under Verilator the two apply-edge tests of the tracker fail. Under the team's
-simulator (``make test SIM=poppy``), which draws other random initial states
-and stimulus from the same seed, the tests below fail:
+Under the team's simulator (``make test SIM=poppy``), which draws other random
+initial states and stimulus from the same seed, the test below fails:
 
 .. list-table::
    :header-rows: 1
@@ -20,21 +19,6 @@ and stimulus from the same seed, the tests below fail:
 
    * - Item
      - Reason
-   * - ``klt_pct_tracker_reduced_reset``
-     - At the reduced configuration the moving p99.9 marker of stream 0 ends
-       interval 2 at bin 288 against the exact scan's 243, so 59 of 60
-       interval ends are within one bin (98.3%, target 99%). The same test
-       passes under Verilator, and seeds 3 and 5 under Verilator also show one
-       miss in 60. A p99.9 jump in the last updates before a swap cannot be
-       followed by any probe.
-   * - ``klt_pct_tracker_apply_edges``, ``klt_pct_tracker_reduced_apply_edges``
-     - Under Verilator, with one update each of streams 0 to 5 just ahead of
-       an applying swap and again just behind it, the assertion
-       ``a_cum_monotonic`` of the p99.9 window fires in the first interval after
-       the swap. The threshold and alarm checks of the
-       same run pass up to that point. The cause has not been found, and the
-       test was added with the tracker's configuration ports, so no earlier
-       revision ran it.
    * - ``timebase_random``
      - The random draw puts the time within about 300,000 ns of the 2^64 ns
        wrap, where the next multiple of the interval length wraps too, and the
@@ -45,7 +29,7 @@ and stimulus from the same seed, the tests below fail:
 Eight top-level tests failed there only because the harness wrote the
 percentile check inputs into the Verilator build folder, and one because it
 expected no status change for a refused conversion request. Both were fixed,
-and those tests, the two above and every test added after that run passed or
+and those tests, the one above and every test added after that run passed or
 failed as stated here on the final revision.
 
 Missed targets and steps not passed

@@ -598,6 +598,10 @@ module tb_klt_pct_tracker;
         msg_idx++;
         ref_update(it.stream, it.bin);
         hupd.count = count[it.stream];
+        hupd.word = WordIdxW'(it.bin / BinsPerWord);
+        for (int i = 0; i < BinsPerWord; i++) begin
+          hupd.word_counts[i] = hist[it.stream][BinsPerWord*(it.bin/BinsPerWord)+i];
+        end
         hupd.key = KeyW'(msg_idx * 3);
         hupd.ts = TimeW'(msg_idx * 7);
         hupd.msg_idx = MsgIdxW'(msg_idx);
@@ -1223,7 +1227,7 @@ module tb_klt_pct_tracker;
         add_swap_now(1'b1);
         run_plan_until_swap();
         swap_cycle = cycle;
-        idle(10);
+        idle(NumStreams / 4);
         apply_now = 1'b1;
         tick();
         apply_now = 1'b0;
