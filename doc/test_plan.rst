@@ -15,6 +15,13 @@ test from random initial state (``+verilator+rand+reset+2``) with the seed given
 by ``+seed``. Assertions are enabled from the end of the first reset. The
 harness contains these components.
 
+Before any test the harness resets the block once and reads ``CAPS``. The ports,
+rules, streams and profiles it reports select one of the two shipped
+configurations, whose ring and table sizes the model then takes, and a value
+that matches neither fails the test. A harness compiled with ``KLT_REDUCED``
+also fails unless ``CAPS`` reports the reduced configuration. Every test keeps
+its rules, profiles and streams within the counts of the build.
+
 .. list-table::
    :header-rows: 1
    :widths: 22 78
@@ -74,6 +81,7 @@ format is defined by the test's extractor profiles.
        (source port 9000)
    * - streams
      - 0 A/B, 1 B-leads, 2 tick-to-trade, 3 order-to-ack, 4 order-to-first-fill
+       (3 in a build of four streams)
 
 Model
 -----
@@ -103,6 +111,16 @@ clamped to one unit. It does not model event drops, so a test that overloads
 the block checks the accounting of its drops instead of a record-by-record
 comparison.
 
+The model keeps the time modulo 2^64 ns and follows the time arithmetic of the
+time base section: a scheduled time is reached when the signed difference is
+zero or positive, and the next multiple of an interval length past the wrap is
+0. Latencies are the signed difference of two stored times modulo 2^56 (40.16
+ns). Measurements and negatives of a stream at or above the build's stream
+count are left out of the histograms and alarms. A test can request several
+applies, and each one takes the shadow copies as the test wrote them to the
+first boundary after the request. A rule that changes at an apply starts a new
+TCP generation there.
+
 Only one constant is taken from the block: the cycle in which the time base
 leaves reset, found from a ``TB_TIME``/``TB_TAP`` read at start-up, because the
 depth of the reset synchronizer is not specified. It must lie within four
@@ -128,12 +146,12 @@ Checks
        write-back counts are not predicted. A frame with a bad verdict is
        still parsed for the counters, as the parser section requires.
    * - live statistics
-     - ``LIVE_*`` of streams 0 to 5 after traffic: count, negatives, minimum,
-       maximum and sum exact, sum of log2 within N x 2^-12.
+     - ``LIVE_*`` of streams 0 to 5 of the build after traffic: count,
+       negatives, minimum, maximum and sum exact, sum of log2 within N x 2^-12.
    * - results window
      - after a snapshot, the 16 words of streams 0 to 7 read through
        ``RES_ADDR``/``RES_DATA``: interval, count, stream word and exact bins
-       exact, values within 0.1%
+       exact, values within 0.1%. Streams beyond the build's count read zero.
    * - snapshots
      - for every finished interval: header times, every bin exact, trailer
        statistics as above, rank, bin, below and bin count of the scan exact,
@@ -288,7 +306,8 @@ Tests
        straddling the first boundary: every measurement is counted once in the
        interval of its key
    * - ``top_apply``
-     - new streams on both feed rules and a new p50 written to the shadow
+     - new streams on both feed rules (5 and 6, or the last two streams of a
+       smaller build) and a new p50 written to the shadow
        copies and applied at the first boundary: records before the boundary
        key use the old streams, later ones the new, and each snapshot uses its
        interval's percentiles
@@ -301,6 +320,36 @@ Tests
        state. All six orders are measured, the first three in stream 2 and
        interval 0 and the last three in stream 5 and interval 1, with no
        framing error and no carry dropped.
+   * - ``top_time_wrap``
+     - a step scheduled 20 us ahead that lands 40 us before the 2^64 ns wrap,
+       a 100 us interval length requested after it, whose first multiple is the
+       wrap, and a +30 us step armed before the wrap for 20 us after it, with
+       A/B pairs, orders and acks on both sides of the wrap. The boundary must
+       come in the first cycle past the wrap and the second step at 20 us, the
+       100 us multiple is skipped by the spacing rule, and ``TB_TIME``,
+       ``TB_STATUS`` and ``TB_BOUNDARIES_SKIPPED`` follow the model. Records,
+       snapshot, live statistics and interval numbers are compared in full.
+   * - ``top_rule_hold``
+     - 100 us intervals, an apply at the first boundary with frames in flight
+       on six ports, one of them a 1,486-byte frame of 60 updates, and a write
+       to rule 1 whose handshake comes in the cycle after the boundary. The B
+       response must come within the hold that the registers section allows,
+       a read of rule 0 after it must return the applied value, and the write
+       must read back and take effect at the next apply (800 us), not before.
+   * - ``top_thresh_apply``
+     - new thresholds of the A/B stream applied at the first boundary, with
+       same-bin A/B pairs every 40 ns on both sides of the boundary key. Each
+       setting alarms on every other update, so alarms fall close to the key on
+       both sides, and every alarm record, with its threshold and count, must
+       equal the model's, which takes the old copy before the key and the new
+       one after it.
+   * - ``top_cfg_readback``
+     - random values within the field widths, whole and with random strobes, in
+       every rule, profile, percentile and threshold word of the build. All
+       words read back before an apply at a boundary, after it (with a rule
+       write in the cycle after the boundary and reads at once), and after an
+       apply-now with every port disabled. Every answer must come within the
+       hold that the registers section allows.
    * - ``top_swap_load``
      - 700 us intervals, full-load bursts on all ports across two
        boundaries: exact histograms of every interval and the NumPy check
@@ -350,6 +399,10 @@ Tests
        the markers included, over two interval ends
    * - ``top_random_seed2``, ``top_random_seed3``
      - as ``top_random`` with other stimulus seeds (``+case_seed``)
+   * - ``top_single_ab_reduced``, ``top_feed_orders_reduced``,
+       ``top_random_reduced``
+     - ``top_single_ab``, ``top_feed_orders`` and ``top_random`` on the reduced
+       configuration, built with ``KLT_REDUCED``
    * - ``top_random_errors``
      - as ``top_random`` with a SLVERR on one record burst: the ring stops
        with the error status and interrupt, the records before it are
@@ -488,7 +541,12 @@ Cover points
    * - dead entries in both tables
      - ``top_aging``
    * - shadow apply at a boundary
-     - ``top_apply``, ``top_tcp_apply``
+     - ``top_apply``, ``top_tcp_apply``, ``top_thresh_apply``
+   * - configuration access held after an apply, write taking effect at the
+       next apply, read-back of every configuration word
+     - ``top_rule_hold``, ``top_cfg_readback``
+   * - time, boundary, step and latencies across the 2^64 ns wrap
+     - ``top_time_wrap``
    * - carried TCP message across a rule change
      - ``top_tcp_apply``
    * - table lookups one unit below, at and above the age limit

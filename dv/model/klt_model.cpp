@@ -178,7 +178,7 @@ i128 Model::fine(i64 n) const {
   i128 value = incr_sum(n - TimeLag - 2);
   for (const Step &step : steps)
     if (step.fire && (i64)step.fire + TimeLag + 1 <= n) value += step.offset << 16;
-  return value;
+  return value & (((i128)1 << 96) - 1);
 }
 
 unsigned Model::step_count(i64 n) const {
@@ -188,21 +188,22 @@ unsigned Model::step_count(i64 n) const {
   return count;
 }
 
+// no step falls between from and limit, so once reached a time stays reached
 i64 Model::first_reaching(i64 from, i128 time, i64 limit) const {
-  if (now(from) >= time) return from;
+  if (time_reached(now(from), time)) return from;
   i64 stride = 1;
   i64 low = from;
   i64 high = from + 1;
-  while (high < limit && now(high) < time) {
+  while (high < limit && !time_reached(now(high), time)) {
     low = high;
     stride *= 2;
     high = from + stride;
   }
-  if (high >= limit && now(limit) < time) return -1;
+  if (high >= limit && !time_reached(now(limit), time)) return -1;
   high = std::min(high, limit);
   while (high - low > 1) {
     i64 mid = low + (high - low) / 2;
-    if (now(mid) >= time)
+    if (time_reached(now(mid), time))
       high = mid;
     else
       low = mid;
@@ -362,6 +363,7 @@ void Model::front_end(const WireFrame &frame, u64 index) {
   if (!good) {
     counting_only_ = true;
     rules_ = &cfg;
+    set_ = 0;
     if (length >= 18) parse(frame, index, 0, 0);
     counting_only_ = false;
     return;
@@ -370,11 +372,13 @@ void Model::front_end(const WireFrame &frame, u64 index) {
   i64 start = tb_cycle(frame.cycle);
   i128 correction = (i128)port.corr_ps * 65536;
   i128 rounded = correction >= 0 ? (correction + 500) / 1000 : -((-correction + 500) / 1000);
-  i128 ts = now(start) + (frame.lane4 ? half_incr(start) : 0) + rounded;
+  i128 ts = wrap_time(now(start) + (frame.lane4 ? half_incr(start) : 0) + rounded);
   u64 key = 2 * (u64)start + (frame.lane4 ? 1 : 0);
   port_ts[frame.port].push_back(ts);
   correction_ = rounded;
-  rules_ = key >= apply_key_ ? &applied : &cfg;
+  set_ = 0;
+  while (set_ < apply_keys_.size() && key >= apply_keys_[set_]) set_++;
+  rules_ = sets_[set_];
   parse(frame, index, key, step_count(start));
 }
 
@@ -538,7 +542,7 @@ void Model::extract(const Rule &rule, int rule_index, const WireFrame &frame, u6
     i64 word_cycle = start + 1 + (i64)(frame_byte / 8);
     i128 time = now(word_cycle) + (frame.lane4 ? half_incr(word_cycle) : 0) + correction_;
     if (frame_byte % 8 >= 4) time += half;
-    return time;
+    return wrap_time(time);
   };
   auto framing = [&]() { counters.add(KLT_CNT_PARSER(frame.port, KLT_CNT_PARSER_FRAMING_ERR)); };
 
@@ -562,8 +566,9 @@ void Model::extract(const Rule &rule, int rule_index, const WireFrame &frame, u6
 
   // tcp: one byte stream per rule, changed only by good segments
   // a rule changed at the apply starts a new generation at the boundary key
-  bool new_generation = key >= apply_key_ && rule_index < (int)changed_.size() && changed_[rule_index];
-  TcpState &kept = new_generation ? tcp_applied_[rule_index] : tcp_[rule_index];
+  size_t generation = set_;
+  while (generation > 0 && !changed_[generation][rule_index]) generation--;
+  TcpState &kept = tcp_[{rule_index, generation}];
   TcpState scratch = kept;
   TcpState &state = counting_only_ ? scratch : kept;
   auto tcp_count = [&](unsigned item) {
@@ -738,14 +743,16 @@ static bool same_rule(const Rule &a, const Rule &b) {
 }
 
 void Model::find_changed_rules() {
-  changed_.assign(cfg.rules.size(), false);
-  if (!apply_requested) return;
-  for (size_t r = 0; r < cfg.rules.size() && r < applied.rules.size(); r++) {
-    const Rule &next = applied.rules[r];
-    bool same = same_rule(cfg.rules[r], next);
-    if (next.action.profile < applied.profiles.size() && next.action.profile < cfg.profiles.size())
-      same = same && same_profile(cfg.profiles[next.action.profile], applied.profiles[next.action.profile]);
-    changed_[r] = !same;
+  changed_.assign(sets_.size(), std::vector<bool>(cfg.rules.size(), false));
+  for (size_t k = 1; k < sets_.size(); k++) {
+    const Config &before = *sets_[k - 1], &after = *sets_[k];
+    for (size_t r = 0; r < cfg.rules.size() && r < after.rules.size(); r++) {
+      const Rule &next = after.rules[r];
+      bool same = same_rule(before.rules[r], next);
+      if (next.action.profile < after.profiles.size() && next.action.profile < before.profiles.size())
+        same = same && same_profile(before.profiles[next.action.profile], after.profiles[next.action.profile]);
+      changed_[k][r] = !same;
+    }
   }
 }
 
@@ -775,11 +782,9 @@ void Model::compute_boundaries(i64 end) {
     if (step.fire) changes.push_back({(i64)step.fire + TimeLag + 1, nullptr, &step});
   std::stable_sort(changes.begin(), changes.end(), [](const Change &a, const Change &b) { return a.cycle < b.cycle; });
 
-  auto above = [](i128 whole, u64 length) { return (whole / (i128)length + 1) * (i128)length; };
-
   u64 length = 0;
   bool have_next = false;
-  i128 next = 0;
+  u64 next = 0;
   i64 compare_from = 0, allowed_from = 0, last_accepted = 0, last_reached = -1;
   bool accepted_any = false;
 
@@ -789,7 +794,7 @@ void Model::compute_boundaries(i64 end) {
     while (have_next && length) {
       i64 from = std::max(compare_from, allowed_from);
       if (from > limit) break;
-      i64 reached = first_reaching(from, next << 16, limit);
+      i64 reached = first_reaching(from, (i128)next << 16, limit);
       if (reached < 0 || reached > limit) break;
       if (!accepted_any || reached - last_accepted >= (i64)cfg.min_boundary_cycles) {
         boundary_keys.push_back(2 * (u64)reached);
@@ -801,7 +806,7 @@ void Model::compute_boundaries(i64 end) {
         boundaries_skipped++;
       }
       last_reached = reached;
-      next += length;
+      next = next_multiple(next, length);
       allowed_from = reached + 4;
     }
   };
@@ -809,7 +814,7 @@ void Model::compute_boundaries(i64 end) {
   for (const Change &change : changes) {
     i64 x = change.cycle;
     if (x > end) break;
-    i128 whole = now(x) >> 16;
+    u64 whole = (u64)(now(x) >> 16);
     u64 new_length = change.length ? change.length->length : length;
     if (!new_length) {
       // boundaries stop in the switch cycle, and a step without a length changes nothing
@@ -822,20 +827,20 @@ void Model::compute_boundaries(i64 end) {
     }
 
     // the first of the two computed ahead that lies above the time, else the serial remainder
-    i128 ahead;
+    u64 ahead;
     if (change.length) {
-      ahead = above(now(change.length->lead) >> 16, new_length);
+      ahead = next_multiple((u64)(now(change.length->lead) >> 16), new_length);
     } else {
       const Step &step = *change.step;
-      i128 from = std::max(step.at, now(step.hold));
-      ahead = above((from + step.offset) >> 16, new_length);
+      i128 start = time_reached(now(step.hold), step.at) ? now(step.hold) : step.at;
+      ahead = next_multiple((u64)(wrap_time(start + step.offset) >> 16), new_length);
     }
     bool serial = false;
-    i128 value = ahead;
-    if (value <= whole) value += new_length;
-    if (value <= whole) {
+    u64 value = ahead;
+    if (ns_reached(whole, value)) value = next_multiple(value, new_length);
+    if (ns_reached(whole, value)) {
       serial = true;
-      value = above(whole, new_length);
+      value = next_multiple(whole, new_length);
     }
 
     compare_until(serial ? x : x + 1);
@@ -872,7 +877,9 @@ bool Model::record_enabled(const Record &record) const {
   return ((cfg.kind_en >> record.kind) & 1) && ((cfg.outcome_en >> record.outcome) & 1);
 }
 
+// the histogram engine and the tracker ignore streams beyond the build's count
 void Model::hist_negative(unsigned stream, u32) {
+  if (stream >= cfg.num_streams) return;
   StreamInterval &si = intervals.back().streams[stream];
   si.stats.neg_count++;
 }
@@ -935,8 +942,10 @@ void Model::measure(const Event &event, Record &record, unsigned stream, bool st
     record.meas_valid = true;
     record.stream = stream;
     record.bin = m.bin;
-    measurements.push_back(m);
-    hist_update(m);
+    if (stream < cfg.num_streams) {
+      measurements.push_back(m);
+      hist_update(m);
+    }
     binned = true;
   }
   if (neg_stream_en) {
@@ -974,8 +983,8 @@ void Model::feed_update(const Event &event, Record &record, u64 msg_idx, u32 int
     }
     i128 t_a = line ? entry.ts : event.ts;
     i128 t_b = line ? event.ts : entry.ts;
-    i128 d = t_b - t_a;
-    if (event.ts < entry.ts) {
+    i128 d = stored_difference(t_b, t_a);
+    if (stored_difference(event.ts, entry.ts) < 0) {
       entry.ts = event.ts;
       entry.line_b = event.line_b;
     }
@@ -1044,7 +1053,7 @@ void Model::feed_cite(const Event &event, Record &record, u64 msg_idx, u32 inter
     count_feed(ch, KLT_CNT_FEED_T2T_EXPIRED);
   } else {
     count_feed(ch, KLT_CNT_FEED_T2T_MEASURED);
-    i128 latency = event.ts - entry.ts;
+    i128 latency = stored_difference(event.ts, entry.ts);
     if (latency >= 0)
       measure(event, record, event.action.stream_a, true, 0, false, latency, msg_idx, interval);
     else
@@ -1105,7 +1114,7 @@ void Model::order_lookup(const Event &event, Record &record, u64 msg_idx, u32 in
     return;
   }
   flag = true;
-  i128 latency = event.ts - live_hit->ts;
+  i128 latency = stored_difference(event.ts, live_hit->ts);
   counters.add(KLT_CNT_ORDER(ack ? KLT_CNT_ORDER_ACK_MEASURED : KLT_CNT_ORDER_FILL_MEASURED));
   if (latency < 0) counters.add(KLT_CNT_ORDER(KLT_CNT_ORDER_NEGATIVE));
   bool enable = ack ? event.action.stream_a_en : event.action.stream_b_en;
@@ -1149,7 +1158,6 @@ void Model::run(u64 end_cycle) {
   intervals.clear();
   alarms.clear();
   tcp_.clear();
-  tcp_applied_.clear();
   trackers_.clear();
   counters = Counters();
   for (auto &list : port_ts) list.clear();
@@ -1159,18 +1167,23 @@ void Model::run(u64 end_cycle) {
   compute_slews();
   compute_steps();
   compute_boundaries(tb_cycle(end_cycle));
-  apply_key_ = ~0ull;
-  apply_boundary_ = ~(size_t)0;
   tracker_ = &cfg;
-  find_changed_rules();
-  if (apply_requested) {
-    for (size_t b = 0; b < boundary_cycles.size() && apply_boundary_ == ~(size_t)0; b++) {
-      if (boundary_cycles[b] > tb_cycle(apply_cycle)) {
-        apply_boundary_ = b;
-        apply_key_ = boundary_keys[b];
-      }
+  sets_.assign(1, &cfg);
+  apply_keys_.clear();
+  apply_boundaries_.clear();
+  size_t boundary = 0;
+  for (const Apply &apply : applies) {
+    while (boundary < boundary_cycles.size() && boundary_cycles[boundary] <= tb_cycle(apply.cycle)) boundary++;
+    if (boundary == boundary_cycles.size()) break;
+    if (!apply_boundaries_.empty() && apply_boundaries_.back() == boundary) {
+      sets_.back() = &apply.shadow;
+      continue;
     }
+    apply_boundaries_.push_back(boundary);
+    apply_keys_.push_back(boundary_keys[boundary]);
+    sets_.push_back(&apply.shadow);
   }
+  find_changed_rules();
 
   // front ends and parsers in wire order
   std::stable_sort(frames_.begin(), frames_.end(), [](const WireFrame &a, const WireFrame &b) {
@@ -1191,7 +1204,8 @@ void Model::run(u64 end_cycle) {
     close_interval(intervals.back());
     i128 time = now(boundary_cycles[next_boundary]);
     intervals.back().end_time = time;
-    if (next_boundary == apply_boundary_) tracker_ = &applied;
+    for (size_t k = 0; k < apply_boundaries_.size(); k++)
+      if (apply_boundaries_[k] == next_boundary) tracker_ = sets_[k + 1];
     start_interval(intervals.back().number + 1, boundary_keys[next_boundary], time);
     next_boundary++;
   };

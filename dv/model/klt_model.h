@@ -31,6 +31,24 @@ constexpr int StepHold = 135;
 constexpr int SerialCycles = 133;
 constexpr u64 AgeLimitMax = 1u << 20;
 
+// time arithmetic modulo 2^64 ns: the time in 64.16 ns, stored times in 40.16
+constexpr i128 TimeMask = ((i128)1 << 80) - 1;
+constexpr i128 StoredMask = ((i128)1 << 56) - 1;
+inline i128 wrap_time(i128 time) { return time & TimeMask; }
+// a scheduled time is reached when the signed 64.16 difference is zero or positive
+inline bool time_reached(i128 now, i128 at) { return ((now - at) & TimeMask) < ((i128)1 << 79); }
+inline bool ns_reached(u64 now, u64 at) { return (int64_t)(now - at) >= 0; }
+// the next multiple of a length above an integer time, 2^64 counting as 0
+inline u64 next_multiple(u64 time, u64 length) {
+  unsigned __int128 next = ((unsigned __int128)(time / length) + 1) * length;
+  return (next >> 64) ? 0 : (u64)next;
+}
+// latency from two stored times
+inline i128 stored_difference(i128 later, i128 earlier) {
+  i128 d = (later - earlier) & StoredMask;
+  return d > (StoredMask >> 1) ? d - StoredMask - 1 : d;
+}
+
 enum Kind { KindNone = 0, KindUpdate = 1, KindOrder = 2, KindAck = 3, KindFill = 4, KindSeqOnly = 5, KindToken = 7 };
 
 enum Outcome {
@@ -127,15 +145,38 @@ struct PortCfg {
   i64 corr_ps = 0;
 };
 
+// the shipped configurations of klt_pkg (KltCfgFull, KltCfgReduced)
+struct BuildSize {
+  const char *name;
+  unsigned rules, profiles, streams, ring_depth, order_sets, order_ways, event_fifo_depth;
+};
+
+inline constexpr BuildSize FullSize = {"full", 64, 8, 64, 16384, 4096, 4, 256};
+inline constexpr BuildSize ReducedSize = {"reduced", 16, 4, 4, 256, 64, 4, 64};
+#ifdef KLT_REDUCED
+inline constexpr BuildSize DefaultSize = ReducedSize;
+#else
+inline constexpr BuildSize DefaultSize = FullSize;
+#endif
+
 struct Config {
   // block size
-  unsigned num_rules = 64;
-  unsigned num_profiles = 8;
-  unsigned num_streams = 64;
-  unsigned ring_depth = 16384;
-  unsigned order_sets = 4096;
-  unsigned order_ways = 4;
+  unsigned num_rules = DefaultSize.rules;
+  unsigned num_profiles = DefaultSize.profiles;
+  unsigned num_streams = DefaultSize.streams;
+  unsigned ring_depth = DefaultSize.ring_depth;
+  unsigned order_sets = DefaultSize.order_sets;
+  unsigned order_ways = DefaultSize.order_ways;
   unsigned min_boundary_cycles = 262144;
+
+  void size_for(const BuildSize &size) {
+    num_rules = size.rules;
+    num_profiles = size.profiles;
+    num_streams = size.streams;
+    ring_depth = size.ring_depth;
+    order_sets = size.order_sets;
+    order_ways = size.order_ways;
+  }
 
   std::array<PortCfg, NumPorts> port{};
   std::vector<Rule> rules = std::vector<Rule>(64);
@@ -322,10 +363,14 @@ class Model {
   std::vector<Step> steps;
   std::vector<Slew> slews;
 
-  // shadow set applied at the first boundary after apply_cycle
-  bool apply_requested = false;
-  u64 apply_cycle = 0;
-  Config applied;
+  // shadow sets, each applied at the first boundary after its request cycle; a later request
+  // that meets the same boundary stands for the shadow as it then was
+  struct Apply {
+    u64 cycle = 0;
+    Config shadow;
+  };
+  std::vector<Apply> applies;
+  void request_apply(u64 cycle, const Config &shadow) { applies.push_back({cycle, shadow}); }
 
   void add_frame(const WireFrame &frame) { frames_.push_back(frame); }
   void run(u64 end_cycle);
@@ -391,9 +436,12 @@ class Model {
   };
 
   std::vector<WireFrame> frames_;
-  std::map<int, TcpState> tcp_;
-  std::map<int, TcpState> tcp_applied_;  // new generation of a rule changed at the apply
-  std::vector<bool> changed_;
+  std::map<std::pair<int, size_t>, TcpState> tcp_;  // by rule and the set that started its generation
+  std::vector<const Config *> sets_;                  // rule sets in force, the first until the first apply
+  std::vector<u64> apply_keys_;                       // boundary key from which set k + 1 is in force
+  std::vector<size_t> apply_boundaries_;
+  std::vector<std::vector<bool>> changed_;            // rules whose definition set k brought
+  size_t set_ = 0;                                    // set of the frame being parsed
   std::vector<std::vector<RingEntry>> ring_;
   std::vector<std::vector<OrderEntry>> order_;
   std::array<bool, 4> high_valid_{};
@@ -406,8 +454,6 @@ class Model {
   std::vector<Event> held_;
   const Config *rules_ = &cfg;    // rule set in force for the frame being parsed
   const Config *tracker_ = &cfg;  // thresholds in force for the current interval
-  u64 apply_key_ = ~0ull;
-  size_t apply_boundary_ = ~(size_t)0;
 
   void front_end(const WireFrame &frame, u64 index);
   void parse(const WireFrame &frame, u64 index, u64 key, unsigned step_cnt);

@@ -586,6 +586,66 @@ def case_random(case):
                          error=case.rng.choice(("fcs", "echar", "runt")))
 
 
+def case_time_wrap(case):
+    # run with a step at 20 us that lands 40 us short of the 2^64 ns wrap and a
+    # step scheduled at 20 us after it: A/B pairs every 500 ns, a burst of pairs
+    # on channel 1 and orders across the wrap, with the traffic held off around
+    # both steps
+    session = Session(0, case.rng)
+    case.add(2, 1_000, session.syn("out"))
+    case.add(3, 1_000, session.syn("in"))
+    seq = 3000
+    cited = []
+    for n in range(300):
+        t = 3_000 + 500 * n
+        if 16_000 <= t < 26_000 or 76_000 <= t < 86_000:
+            continue
+        lead = 150 + (n % 9) * 40
+        case.add(0, t, feed_frame("A", update_msg(0, seq)))
+        case.add(1, t + lead, feed_frame("B", update_msg(0, seq)))
+        if 50_000 <= t < 62_000:
+            cited.append((0, seq, t))
+        seq += 1
+    for n in range(20):
+        t = 59_000 + 100 * n
+        case.add(4, t, feed_frame("A", update_msg(1, 8000 + n)))
+        case.add(5, t + 300, feed_frame("B", update_msg(1, 8000 + n)))
+    for n, (channel, cited_seq, t) in enumerate(cited[::2]):
+        session.queue("out", order_msg(ORDER, channel, cited_seq, 700 + n))
+        case.add(2, t + 900, session.send("out"))
+        session.queue("in", order_msg(ACK, 0, 0, 700 + n))
+        case.add(3, t + 2_100, session.send("in"))
+
+
+def case_rule_hold(case):
+    # run with 100 us intervals from time base zero: pairs on two channels and a
+    # 1,486-byte frame of 60 updates on port 4 in flight at the first boundary,
+    # then pairs between the applies and after the second one at 800 us
+    for n in range(40):
+        t = 98_000 + 100 * n
+        case.add(0, t, feed_frame("A", update_msg(0, 100 + n)))
+        case.add(1, t + 300, feed_frame("B", update_msg(0, 100 + n)))
+        case.add(2, t + 20, feed_frame("A", update_msg(2, 100 + n)))
+        case.add(3, t + 250, feed_frame("B", update_msg(2, 100 + n)))
+    messages = b"".join(update_msg(1, 500 + i, length=24) for i in range(60))
+    case.add(4, 99_800, feed_frame("A", messages))
+    case.add(5, 100_100, feed_frame("B", messages))
+    for start, base in ((400_000, 1000), (805_000, 2000)):
+        for n in range(40):
+            t = start + 200 * n
+            case.add(0, t, feed_frame("A", update_msg(0, base + n)))
+            case.add(1, t + 300, feed_frame("B", update_msg(0, base + n)))
+
+
+def case_thresh_apply(case):
+    # run with 100 us intervals from time base zero: same-bin A/B pairs every
+    # 40 ns straddling the first boundary, at which new thresholds apply
+    for n in range(120):
+        t = 97_600 + n * 40
+        case.add(0, t, feed_frame("A", update_msg(0, 50 + n)))
+        case.add(1, t + 300, feed_frame("B", update_msg(0, 50 + n)))
+
+
 CASES = {name[5:]: fn for name, fn in globals().items() if name.startswith("case_")}
 
 

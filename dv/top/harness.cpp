@@ -310,6 +310,7 @@ void Harness::sample_and_commit() {
     if (expected) {
       lite_.resp = (unsigned)lite("b_resp");
       lite_.active = false;
+      last_b_cycle = cycle;
     }
   }
   if (lite("r_valid")) {
@@ -319,6 +320,7 @@ void Harness::sample_and_commit() {
       lite_.rdata = (u32)lite("r_data");
       lite_.resp = (unsigned)lite("r_resp");
       lite_.active = false;
+      last_r_cycle = cycle;
     }
   }
 
@@ -413,7 +415,7 @@ void Harness::post_read(u32 addr) {
 bool Harness::write32(u32 addr, u32 data, u32 strb) {
   post_write(addr, data);
   lite_.strb = strb;
-  bool done = run_until([&] { return !lite_.active; }, 2000);
+  bool done = run_until([&] { return !lite_.active; }, access_limit);
   check.check(done, "axi4-lite write to 0x%x timed out", addr);
   if (!done) lite_ = Lite();
   last_resp = lite_.resp;
@@ -422,7 +424,7 @@ bool Harness::write32(u32 addr, u32 data, u32 strb) {
 
 u32 Harness::read32(u32 addr) {
   post_read(addr);
-  bool done = run_until([&] { return !lite_.active; }, 2000);
+  bool done = run_until([&] { return !lite_.active; }, access_limit);
   check.check(done, "axi4-lite read of 0x%x timed out", addr);
   if (!done) lite_ = Lite();
   last_resp = lite_.resp;

@@ -176,6 +176,9 @@ class Harness {
   };
   std::vector<WriteEvent> write_log;
   u64 last_ar_cycle = 0;
+  u64 last_b_cycle = 0;  // cycle in which the last B or R response was valid
+  u64 last_r_cycle = 0;
+  u64 access_limit = 2000;
 
  private:
   struct Lite {

@@ -11,8 +11,18 @@ static u32 field_word(const kltm::Field &field) {
   return (field.offset & 0x1F) | ((field.width & 0xF) << 8) | (field.big_endian ? KLT_FIELD_BIG_ENDIAN : 0);
 }
 
-kltm::Config lab_config() {
+const kltm::BuildSize *size_from_caps(u32 caps) {
+  for (const kltm::BuildSize *size : {&kltm::FullSize, &kltm::ReducedSize}) {
+    u32 want = 8u | (size->rules << KLT_CAPS_RULES_SHIFT) | (size->streams << KLT_CAPS_STREAMS_SHIFT) |
+               (size->profiles << KLT_CAPS_PROFILES_SHIFT);
+    if (caps == want) return size;
+  }
+  return nullptr;
+}
+
+kltm::Config lab_config(const kltm::BuildSize &size) {
   kltm::Config cfg;
+  cfg.size_for(size);
 
   // feed updates: length, type, channel, sequence
   kltm::Profile feed;
@@ -75,7 +85,7 @@ kltm::Config lab_config() {
   in.action.inbound = true;
   in.action.stream_a = StreamOrderAck;
   in.action.stream_b_en = true;
-  in.action.stream_b = StreamOrderFill;
+  in.action.stream_b = stream_order_fill(cfg);
   cfg.rules[3] = in;
 
   for (auto &port : cfg.port) port.enable = true;
@@ -87,24 +97,44 @@ kltm::Config lab_config() {
   return cfg;
 }
 
-void write_rule(Harness &h, unsigned index, const kltm::Rule &rule) {
+u32 rule_word(const kltm::Rule &rule, unsigned word) {
   const kltm::Action &a = rule.action;
-  u32 words[7];
-  words[0] = (rule.valid ? KLT_RULE_VALID : 0) | (rule.vlan_en ? KLT_RULE_VLAN_EN : 0) |
+  switch (word) {
+    case 0:
+      return (rule.valid ? KLT_RULE_VALID : 0) | (rule.vlan_en ? KLT_RULE_VLAN_EN : 0) |
              (rule.sport_en ? KLT_RULE_SPORT_EN : 0) | (rule.dport_en ? KLT_RULE_DPORT_EN : 0) |
              ((u32)rule.port_mask << KLT_RULE_PORT_MASK_SHIFT) | ((rule.proto & 0xFF) << KLT_RULE_PROTO_SHIFT);
-  words[1] = (rule.vlan_id & 0xFFF) | ((rule.src_plen & 0x3F) << KLT_RULE_SRC_PLEN_SHIFT) |
+    case 1:
+      return (rule.vlan_id & 0xFFF) | ((rule.src_plen & 0x3F) << KLT_RULE_SRC_PLEN_SHIFT) |
              ((rule.dst_plen & 0x3F) << KLT_RULE_DST_PLEN_SHIFT);
-  words[2] = rule.src_ip;
-  words[3] = rule.dst_ip;
-  words[4] = (rule.sport & 0xFFFF) | ((rule.dport & 0xFFFF) << KLT_RULE_DPORT_SHIFT);
-  words[5] = (a.role & 3) | ((a.profile & 7) << KLT_RULE_PROFILE_SHIFT) | ((a.channel & 3) << KLT_RULE_CHANNEL_SHIFT) |
+    case 2:
+      return rule.src_ip;
+    case 3:
+      return rule.dst_ip;
+    case 4:
+      return (rule.sport & 0xFFFF) | ((rule.dport & 0xFFFF) << KLT_RULE_DPORT_SHIFT);
+    case 5:
+      return (a.role & 3) | ((a.profile & 7) << KLT_RULE_PROFILE_SHIFT) | ((a.channel & 3) << KLT_RULE_CHANNEL_SHIFT) |
              (a.channel_from_field ? KLT_RULE_CHANNEL_FROM_FIELD : 0) | (a.line_b ? KLT_RULE_LINE_B : 0) |
              (a.inbound ? KLT_RULE_INBOUND : 0) | ((a.session & 0x3F) << KLT_RULE_SESSION_SHIFT);
-  words[6] = (a.stream_a & 0x3F) | (a.stream_a_en ? KLT_RULE_STREAM_A_EN : 0) |
+    default:
+      return (a.stream_a & 0x3F) | (a.stream_a_en ? KLT_RULE_STREAM_A_EN : 0) |
              ((a.stream_b & 0x3F) << KLT_RULE_STREAM_B_SHIFT) | (a.stream_b_en ? KLT_RULE_STREAM_B_EN : 0) |
              ((a.stream_c & 0x3F) << KLT_RULE_STREAM_C_SHIFT) | (a.stream_c_en ? KLT_RULE_STREAM_C_EN : 0);
-  for (unsigned w = 0; w < 7; w++) h.write32(KLT_RULE(index, w), words[w]);
+  }
+}
+
+void write_rule(Harness &h, unsigned index, const kltm::Rule &rule) {
+  for (unsigned w = 0; w < 7; w++) h.write32(KLT_RULE(index, w), rule_word(rule, w));
+}
+
+u32 thresh_ctrl_word(const kltm::Threshold &th) {
+  return (th.threshold & 0x3FF) | ((th.hysteresis & 0x3FF) << KLT_THRESH_HYST_SHIFT) | (th.enable ? KLT_THRESH_ENABLE : 0);
+}
+
+void write_threshold(Harness &h, unsigned stream, unsigned pct, const kltm::Threshold &th) {
+  h.write32(KLT_THRESH_CTRL(stream, pct), thresh_ctrl_word(th));
+  h.write32(KLT_THRESH_MIN_COUNT(stream, pct), th.min_count);
 }
 
 void write_profile(Harness &h, unsigned index, const kltm::Profile &p) {
@@ -141,10 +171,7 @@ void write_config(Harness &h, const kltm::Config &cfg) {
   for (unsigned s = 0; s < cfg.num_streams; s++) {
     for (unsigned p = 0; p < 3; p++) {
       const kltm::Threshold &th = cfg.thresh[s][p];
-      if (!th.enable) continue;
-      h.write32(KLT_THRESH_CTRL(s, p), (th.threshold & 0x3FF) | ((th.hysteresis & 0x3FF) << KLT_THRESH_HYST_SHIFT) |
-                                           KLT_THRESH_ENABLE);
-      h.write32(KLT_THRESH_MIN_COUNT(s, p), th.min_count);
+      if (th.enable) write_threshold(h, s, p, th);
     }
   }
   for (unsigned n = 0; n < 8; n++) {

@@ -1,5 +1,6 @@
 #pragma once
 
+#include <algorithm>
 #include <string>
 #include <vector>
 
@@ -20,16 +21,24 @@ constexpr unsigned StreamAb = 0;
 constexpr unsigned StreamBLeads = 1;
 constexpr unsigned StreamTickToTrade = 2;
 constexpr unsigned StreamOrderAck = 3;
-constexpr unsigned StreamOrderFill = 4;
+
+// fills share the order-to-ack stream when the build has only four streams
+inline unsigned stream_order_fill(const kltm::Config &cfg) { return std::min(4u, cfg.num_streams - 1); }
 
 constexpr u64 RingBase[3] = {0x10000000ull, 0x20000000ull, 0x30000000ull};
 constexpr unsigned RingSizeLog2[3] = {16, 16, 10};
 
-kltm::Config lab_config();
+kltm::Config lab_config(const kltm::BuildSize &size);
+
+// the shipped configuration whose counts CAPS reports, or none
+const kltm::BuildSize *size_from_caps(u32 caps);
 
 // register access
 
+u32 rule_word(const kltm::Rule &rule, unsigned word);
+u32 thresh_ctrl_word(const kltm::Threshold &th);
 void write_rule(Harness &h, unsigned index, const kltm::Rule &rule);
+void write_threshold(Harness &h, unsigned stream, unsigned pct, const kltm::Threshold &th);
 void write_profile(Harness &h, unsigned index, const kltm::Profile &profile);
 void write_config(Harness &h, const kltm::Config &cfg);
 void setup_rings(Harness &h);

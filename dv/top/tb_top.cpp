@@ -10,7 +10,10 @@
 #include <string>
 
 #include "Vklt_top.h"
+// the netlist build has no latency probe, and so no DPI header
+#if __has_include("Vklt_top__Dpi.h")
 #include "Vklt_top__Dpi.h"
+#endif
 #include "harness.h"
 #include "klt_host.h"
 #include "klt_model.h"
@@ -54,6 +57,7 @@ struct Env {
   std::unique_ptr<Harness> h;
   kltm::Model model;
   kltm::Config cfg;
+  const kltm::BuildSize *size = &kltm::DefaultSize;
   u64 traffic_start = 0;
   u32 snap_timeout = 0;  // EXPORT_SNAP_TIMEOUT when not zero
 };
@@ -74,12 +78,14 @@ struct RegSpec {
   const char *name;
 };
 
-std::vector<RegSpec> register_table() {
+std::vector<RegSpec> register_table(const kltm::Config &cfg) {
   std::vector<RegSpec> table = {
       {KLT_ID, KLT_ID_VALUE, 0, "ID"},
       {KLT_VERSION, KLT_VERSION_VALUE, 0, "VERSION"},
-      {KLT_CAPS, 8u | (64u << KLT_CAPS_RULES_SHIFT) | (64u << KLT_CAPS_STREAMS_SHIFT) | (8u << KLT_CAPS_PROFILES_SHIFT), 0,
-       "CAPS"},
+      {KLT_CAPS,
+       8u | (cfg.num_rules << KLT_CAPS_RULES_SHIFT) | (cfg.num_streams << KLT_CAPS_STREAMS_SHIFT) |
+           (cfg.num_profiles << KLT_CAPS_PROFILES_SHIFT),
+       0, "CAPS"},
       {KLT_CTRL, 0, 0, "CTRL"},
       {KLT_IRQ_STATUS, 0, 0, "IRQ_STATUS"},
       {KLT_IRQ_ENABLE, 0, KLT_IRQ_ALL, "IRQ_ENABLE"},
@@ -127,17 +133,17 @@ std::vector<RegSpec> register_table() {
   for (u32 a = KLT_LIVE_COUNT; a <= KLT_LIVE_SUM_LOG2(1); a += 4) table.push_back({a, 0, 0, "LIVE_*"});
   for (unsigned p = 0; p < 3; p++)
     for (unsigned half = 0; half < 2; half++) table.push_back({KLT_ALARM_STATUS(p, half), 0, 0, "ALARM_STATUS"});
-  for (unsigned s = 0; s < 64; s++) {
+  for (unsigned s = 0; s < cfg.num_streams; s++) {
     for (unsigned p = 0; p < 3; p++) {
       table.push_back({KLT_THRESH_CTRL(s, p), 0, 0x83FF03FF, "THRESH_CTRL"});
       table.push_back({KLT_THRESH_MIN_COUNT(s, p), 0, 0xFFFFFFFF, "THRESH_MIN_COUNT"});
     }
   }
   static const u32 rule_masks[7] = {0x00FFFF0F, 0x3F3F0FFF, 0xFFFFFFFF, 0xFFFFFFFF, 0xFFFFFFFF, 0x003F7373, 0x00BFBFBF};
-  for (unsigned r = 0; r < 64; r++)
+  for (unsigned r = 0; r < cfg.num_rules; r++)
     for (unsigned w = 0; w < 7; w++) table.push_back({KLT_RULE(r, w), 0, rule_masks[w], "RULE"});
   static const u32 profile_masks[5] = {0x00F307FF, 0xFFFF07FF, 0x1F1F1F1F, 0x1F1F1F1F, 0x00001F1F};
-  for (unsigned f = 0; f < 8; f++) {
+  for (unsigned f = 0; f < cfg.num_profiles; f++) {
     for (unsigned w = 0; w < 5; w++) table.push_back({KLT_PROFILE(f, w), 0, profile_masks[w], "PROFILE"});
     for (unsigned e = 0; e < 8; e++) table.push_back({KLT_PROFILE(f, KLT_PROFILE_TYPE_MAP(e)), 0, 0x8007FFFF, "TYPE_MAP"});
   }
@@ -154,8 +160,23 @@ std::vector<RegSpec> register_table() {
     table.push_back({KLT_RING_PRODUCER(k), 0, 0, "RING_PRODUCER"});
     table.push_back({KLT_RING_STATUS(k), 0, 0, "RING_STATUS"});
   }
-  for (unsigned index : counter_indices(8, 64)) table.push_back({KLT_CNT(index), 0, 0, "CNT"});
+  for (unsigned index : counter_indices(8, cfg.num_streams)) table.push_back({KLT_CNT(index), 0, 0, "CNT"});
   return table;
+}
+
+// the build's counts from CAPS, before any test; a harness compiled for the reduced build insists on it
+bool find_size(Env &env) {
+  Harness &h = *env.h;
+  h.reset(10);
+  u32 caps = h.read32(KLT_CAPS);
+  env.size = size_from_caps(caps);
+  if (!env.check.check(env.size != nullptr, "CAPS 0x%08x names no shipped configuration", caps)) return false;
+#ifdef KLT_REDUCED
+  env.check.check(env.size == &kltm::ReducedSize, "CAPS 0x%08x in a harness built for the reduced configuration", caps);
+#endif
+  std::printf("%s configuration: %u rules, %u profiles, %u streams\n", env.size->name, env.size->rules,
+              env.size->profiles, env.size->streams);
+  return true;
 }
 
 // test 1: every register of the header
@@ -184,7 +205,7 @@ void test_regs(Env &env) {
   wait_init_done(h);
 
   // reset values
-  auto table = register_table();
+  auto table = register_table(env.cfg);
   for (const RegSpec &reg : table) {
     u32 value = h.read32(reg.addr);
     c.check(value == reg.reset && h.last_resp == 0, "%s at 0x%04x resets to 0x%08x resp %u, expected 0x%08x",
@@ -214,8 +235,11 @@ void test_regs(Env &env) {
   c.check(h.write32(KLT_RING_PRODUCER(0), 55) && h.read32(KLT_RING_PRODUCER(0)) == 0, "write to RING_PRODUCER");
 
   // unmapped addresses answer SLVERR and read zero
-  const u32 holes[] = {0x0024, KLT_RULE(0, 7), KLT_PROFILE(0, 5), KLT_PROFILE(0, 7), KLT_THRESH_CTRL(0, 3),
-                       KLT_CNT(9), KLT_CNT(258), 0x9000, 0xFFFC};
+  std::vector<u32> holes = {0x0024, KLT_RULE(0, 7), KLT_PROFILE(0, 5), KLT_PROFILE(0, 7), KLT_THRESH_CTRL(0, 3),
+                            KLT_CNT(9), KLT_CNT(258), 0x9000, 0xFFFC};
+  if (env.cfg.num_rules < 64) holes.push_back(KLT_RULE(env.cfg.num_rules, 0));
+  if (env.cfg.num_profiles < 8) holes.push_back(KLT_PROFILE(env.cfg.num_profiles, 0));
+  if (env.cfg.num_streams < 64) holes.push_back(KLT_THRESH_MIN_COUNT(env.cfg.num_streams, 0));
   for (u32 addr : holes) {
     u32 value = h.read32(addr);
     c.check(h.last_resp == 2 && value == 0, "read of unmapped 0x%04x gave 0x%08x resp %u", addr, value, h.last_resp);
@@ -605,6 +629,12 @@ void compare_results(Env &env, unsigned streams) {
     h.write32(KLT_RES_ADDR, s * 16);
     u32 words[16];
     for (unsigned w = 0; w < 16; w++) words[w] = h.read32(KLT_RES_DATA);
+    if (s >= env.cfg.num_streams) {
+      bool zero = true;
+      for (unsigned w = 0; w < 16; w++) zero = zero && words[w] == 0;
+      env.check.check(zero, "results of stream %u beyond the build's %u streams are not zero", s, env.cfg.num_streams);
+      continue;
+    }
     auto found = last.streams.find(s);
     if (found == last.streams.end()) continue;
     const kltm::StreamInterval &si = found->second;
@@ -630,9 +660,17 @@ void compare_results(Env &env, unsigned streams) {
   }
 }
 
+// percentiles that fire on one update leave in round-robin order, so both lists go by message
+// and percentile
 void compare_alarms(Env &env) {
   auto beats = read_ring(*env.h, KLT_RING_ALARMS);
-  const auto &want = env.model.alarms;
+  std::stable_sort(beats.begin(), beats.end(), [](const Beat &a, const Beat &b) {
+    return a.field(92, 32) != b.field(92, 32) ? a.field(92, 32) < b.field(92, 32) : a.field(6, 2) < b.field(6, 2);
+  });
+  std::vector<kltm::Alarm> want = env.model.alarms;
+  std::stable_sort(want.begin(), want.end(), [](const kltm::Alarm &a, const kltm::Alarm &b) {
+    return (u32)a.msg_idx != (u32)b.msg_idx ? (u32)a.msg_idx < (u32)b.msg_idx : a.pct < b.pct;
+  });
   env.check.check(beats.size() == want.size(), "%zu alarm records, model %zu", beats.size(), want.size());
   for (size_t i = 0; i < beats.size() && i < want.size(); i++) {
     const Beat &b = beats[i];
@@ -695,8 +733,9 @@ void check_invariants(Env &env, const std::vector<HostRecord> &host) {
   };
   for (size_t i = 0; i < host.size(); i++) {
     const HostRecord &r = host[i];
+    // the time wraps at 2^64 ns, with the record's low 64 bits of it
     if (last_ts.count(r.port) && last_step[r.port] == r.step_cnt)
-      c.check(r.ts >= last_ts[r.port], "port %u timestamp decreased: %llu after %llu", r.port,
+      c.check((int64_t)(r.ts - last_ts[r.port]) >= 0, "port %u timestamp decreased: %llu after %llu", r.port,
               (unsigned long long)r.ts, (unsigned long long)last_ts[r.port]);
     last_ts[r.port] = r.ts;
     last_step[r.port] = r.step_cnt;
@@ -742,7 +781,7 @@ void traffic_test(Env &env, const std::string &case_name, const TrafficOptions &
   compare_records(env, host);
   compare_counters(env);
   check_invariants(env, host);
-  compare_live_stats(env, 6);
+  compare_live_stats(env, std::min(6u, env.cfg.num_streams));
   compare_alarms(env);
   std::vector<ScanRow> rows;
   u64 marker_checks = 0, marker_misses = 0;
@@ -941,6 +980,9 @@ void test_step_boundary(Env &env) {
   };
   traffic_test(env, "step_boundary", options);
 }
+
+// the time advanced per cycle at the configured increment, 64.16
+i128 rate_of(const Env &env) { return (i128)(env.cfg.incr >> 16); }
 
 // harness cycle in which the time reaches ns at the configured increment
 u64 cycle_at(Env &env, i128 ns) {
@@ -1243,6 +1285,97 @@ void test_step_late(Env &env) {
     check_polls(e, *skips, [&m](kltm::i64 n) { return (u32)m.skipped_by(n); }, "TB_BOUNDARIES_SKIPPED");
   };
   traffic_test(env, "step_late", options);
+}
+
+// the time base across the 2^64 ns wrap: a step to 40 us before it, a 100 us length whose
+// first boundary is the wrap itself, and a step scheduled at 20 us after the wrap
+void test_time_wrap(Env &env) {
+  const i128 Wrap = (i128)1 << 80;  // 2^64 ns in 64.16
+  auto arms = std::make_shared<std::vector<kltm::i64>>();
+  auto status = std::make_shared<std::vector<Poll>>();
+  auto skips = std::make_shared<std::vector<Poll>>();
+  auto times = std::make_shared<std::vector<TimeSample>>();
+  TrafficOptions options;
+  options.settle = 40000;
+  options.tune = [](Env &e) { e.cfg.interval_len = 0; };
+  options.during = [=](Env &e) {
+    Harness &h = *e.h;
+    auto cycle_of = [&](u64 ns) { return e.traffic_start + ns * 100 / 256; };
+    auto armed = [&] { arms->push_back(e.model.tb_cycle(h.write_log.back().cycle + 2)); };
+    i128 rate = (i128)(e.cfg.incr >> 16);
+
+    // first step, at the time of traffic plus 20 us, to 40 us short of the wrap
+    run_to(e, cycle_of(1000));
+    TimeSample now = read_time(h);
+    i128 at = now.time + (i128)(cycle_of(20000) - (now.read_cycle + 1)) * rate;
+    arm_step(h, at, (Wrap - ((i128)40000 << 16)) - at);
+    armed();
+
+    // 100 us intervals, requested after the step, so that the first multiple is the wrap
+    run_to(e, cycle_of(25000));
+    h.write32(KLT_TB_INTERVAL_LO, 100000);
+    run_to(e, cycle_of(40000));
+    times->push_back(read_time(h));
+
+    // second step, armed before the wrap for 20 us after it, +30 us
+    run_to(e, cycle_of(45000));
+    arm_step(h, (i128)20000 << 16, (i128)30000 << 16);
+    armed();
+    poll_until(e, KLT_TB_STATUS, cycle_of(50000), *status);
+    run_to(e, cycle_of(70000));
+    times->push_back(read_time(h));
+    run_to(e, cycle_of(78000));
+    poll_until(e, KLT_TB_STATUS, cycle_of(82000), *status);
+    times->push_back(read_time(h));
+
+    // the multiple after the wrap comes too soon and is skipped
+    run_to(e, cycle_of(126000));
+    poll_until(e, KLT_TB_BOUNDARIES_SKIPPED, cycle_of(134000), *skips);
+  };
+  options.extra = [=](Env &e, std::vector<HostRecord> &host) {
+    const kltm::Model &m = e.model;
+    if (!e.check.check(arms->size() == 2 && m.steps.size() == 2 && m.steps[0].fire && m.steps[1].fire,
+                       "%zu arms, model %zu steps", arms->size(), m.steps.size()))
+      return;
+
+    // the model's own schedule: the wrap is the one boundary, the second step fires past it
+    if (!e.check.check(m.boundary_cycles.size() == 1, "model boundaries %zu, expected the wrap only",
+                       m.boundary_cycles.size()))
+      return;
+    kltm::i64 wrap = m.boundary_cycles.front();
+    e.check.check(m.now(wrap) < rate_of(e) && m.now(wrap - 1) >= Wrap - rate_of(e),
+                  "model boundary at %.3f ns, not the first cycle past the wrap", (double)m.now(wrap) / 65536.0);
+    kltm::i64 second = (kltm::i64)m.steps[1].fire;
+    e.check.check(second > wrap && m.now(second) >= ((i128)20000 << 16) && m.now(second - 1) < ((i128)20000 << 16),
+                  "model fires the second step at %.3f ns", (double)m.now(second) / 65536.0);
+    e.check.check(!m.skipped_cycles.empty() && m.now(m.skipped_cycles.front()) >= ((i128)100000 << 16) &&
+                      m.now(m.skipped_cycles.front() - 1) < ((i128)100000 << 16),
+                  "model skips no boundary at 100 us after the wrap");
+
+    // the block against the model
+    for (const TimeSample &sample : *times) {
+      i128 want = m.now(m.tb_cycle(sample.read_cycle + 1));
+      e.check.check(sample.time == want, "TB_TIME %.3f ns, model %.3f ns", (double)sample.time / 65536.0,
+                    (double)want / 65536.0);
+    }
+    check_polls(e, *status, [&m](kltm::i64 n) {
+      bool pending = false;
+      for (const kltm::Step &step : m.steps)
+        pending |= n > m.tb_cycle(step.arm_cycle) && n < (kltm::i64)step.fire;
+      return pending ? KLT_TB_STATUS_STEP_PENDING : 0u;
+    }, "TB_STATUS");
+    check_polls(e, *skips, [&m](kltm::i64 n) { return (u32)m.skipped_by(n); }, "TB_BOUNDARIES_SKIPPED");
+    e.check.check(e.h->read32(KLT_TB_STEP_COUNT) == 2, "step count %u", e.h->read32(KLT_TB_STEP_COUNT));
+    check_swap(e, host, 1);
+
+    // pairs across the wrap, measured in the interval of their key
+    unsigned across = 0;
+    for (const kltm::Record &r : m.records)
+      if (r.outcome == kltm::OutMeasured && r.ts < r.latency) across++;
+    std::printf("measurements that start before the wrap and close after it: %u\n", across);
+    e.check.check(across >= 2, "%u measurements cross the wrap", across);
+  };
+  traffic_test(env, "time_wrap", options);
 }
 
 // a second live request while the first is outstanding is refused
@@ -1707,6 +1840,9 @@ void test_swap(Env &env, const std::string &case_name, unsigned intervals) {
   traffic_test(env, case_name, options);
 }
 
+// new streams of the feed rules at an apply, the last two of a build with few streams
+unsigned apply_stream_a(const kltm::Config &cfg) { return cfg.num_streams > 6 ? 5 : cfg.num_streams - 2; }
+
 // a rule's streams and a percentile change at the first boundary
 void test_apply(Env &env) {
   TrafficOptions options;
@@ -1716,16 +1852,14 @@ void test_apply(Env &env) {
     Harness &h = *e.h;
     kltm::Config next = e.cfg;
     for (unsigned r = 0; r < 2; r++) {
-      next.rules[r].action.stream_a = 5;
-      next.rules[r].action.stream_b = 6;
+      next.rules[r].action.stream_a = apply_stream_a(e.cfg);
+      next.rules[r].action.stream_b = apply_stream_a(e.cfg) + 1;
       write_rule(h, r, next.rules[r]);
     }
     next.q[0] = 0x400000;
     h.write32(KLT_PCT_Q(0), next.q[0]);
     h.write32(KLT_CTRL, KLT_CTRL_APPLY);
-    e.model.apply_requested = true;
-    e.model.apply_cycle = h.write_log.back().cycle + 2;
-    e.model.applied = next;
+    e.model.request_apply(h.write_log.back().cycle + 2, next);
     e.check.check(h.read32(KLT_STATUS) & KLT_STATUS_APPLY_PENDING, "APPLY_PENDING not set");
   };
   options.extra = [](Env &e, std::vector<HostRecord> &host) {
@@ -1734,7 +1868,7 @@ void test_apply(Env &env) {
     for (const HostRecord &r : host) {
       if (!r.meas_valid) continue;
       if (r.interval == 0) before += r.stream == StreamAb || r.stream == StreamBLeads;
-      if (r.interval == 1) after += r.stream == 5 || r.stream == 6;
+      if (r.interval == 1) after += r.stream == apply_stream_a(e.cfg) || r.stream == apply_stream_a(e.cfg) + 1;
     }
     e.check.check(before > 0 && after > 0, "streams before and after the apply: %u, %u", before, after);
     e.check.check(!(e.h->read32(KLT_STATUS) & KLT_STATUS_APPLY_PENDING), "APPLY_PENDING still set");
@@ -1745,22 +1879,20 @@ void test_apply(Env &env) {
 
 // rule 2 changes at a boundary while its session holds a cut order
 void test_tcp_apply(Env &env) {
-  constexpr unsigned NewStream = 5;
+  const unsigned NewStream = env.cfg.num_streams > 5 ? 5 : env.cfg.num_streams - 1;
   TrafficOptions options;
   options.absolute = true;
   options.settle = 40000;
   options.tune = [](Env &e) { e.cfg.interval_len = 700000; };
-  options.during = [](Env &e) {
+  options.during = [NewStream](Env &e) {
     Harness &h = *e.h;
     kltm::Config next = e.cfg;
     next.rules[2].action.stream_a = NewStream;
     write_rule(h, 2, next.rules[2]);
     h.write32(KLT_CTRL, KLT_CTRL_APPLY);
-    e.model.apply_requested = true;
-    e.model.apply_cycle = h.write_log.back().cycle + 2;
-    e.model.applied = next;
+    e.model.request_apply(h.write_log.back().cycle + 2, next);
   };
-  options.extra = [](Env &e, std::vector<HostRecord> &host) {
+  options.extra = [NewStream](Env &e, std::vector<HostRecord> &host) {
     const kltm::Model &m = e.model;
     if (!e.check.check(!m.boundary_keys.empty(), "no boundary")) return;
 
@@ -2046,6 +2178,7 @@ void test_random(Env &env, bool errors) {
 }
 
 #include "tb_top_paths.cpp"
+#include "tb_top_config.cpp"
 
 }  // namespace
 
@@ -2057,8 +2190,9 @@ int main(int argc, char **argv) {
   env.seed = std::stoull(plusarg("case_seed", plusarg("seed", "1").c_str()));
   env.h.reset(new Harness(&env.context, env.check, env.seed));
   probe_log.harness = env.h.get();
-  env.cfg = lab_config();
   std::printf("test %s seed %llu\n", env.test.c_str(), (unsigned long long)env.seed);
+  if (!find_size(env)) return env.check.finish();
+  env.cfg = lab_config(*env.size);
 
   std::map<std::string, std::function<void()>> tests = {
       {"regs", [&] { test_regs(env); }},
@@ -2087,6 +2221,7 @@ int main(int argc, char **argv) {
       {"interval_serial", [&] { test_interval_serial(env); }},
       {"step_late", [&] { test_step_late(env); }},
       {"live_refused", [&] { test_live_refused(env); }},
+      {"time_wrap", [&] { test_time_wrap(env); }},
       {"order_before_b", [&] { test_order_before_b(env); }},
       {"full_load", [&] { test_full_load(env); }},
       {"conv_load", [&] { test_conv_load(env); }},
@@ -2109,6 +2244,7 @@ int main(int argc, char **argv) {
       {"random_errors", [&] { test_random(env, true); }},
   };
   add_path_tests(tests, env);
+  add_config_tests(tests, env);
   auto found = tests.find(env.test);
   if (found == tests.end())
     env.check.check(false, "unknown test %s", env.test.c_str());

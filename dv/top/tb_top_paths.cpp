@@ -2,7 +2,6 @@
 
 constexpr unsigned PacketProfile = 2, PacketProfileLittle = 3, PacketRuleA = 4, PacketRuleB = 5;
 constexpr unsigned VlanRuleOuter100 = 4, VlanRuleOuter200 = 5;
-constexpr unsigned SnapshotBeats = 2 + 133 * 64;
 
 void compare_counters_except(Env &env, const std::set<unsigned> &excluded) {
   std::set<unsigned> skipped = {KLT_CNT_HIST_PROBES, KLT_CNT_TRACKER_MISS, KLT_CNT_TRACKER_ALARM,
@@ -117,7 +116,7 @@ void test_host_conv(Env &env) {
 
     // percentiles 0 to 2 of the A/B stream, then an empty stream
     for (unsigned n = 0; n < 4; n++) {
-      unsigned stream = n < 3 ? StreamAb : 5, pct = n < 3 ? n : 0;
+      unsigned stream = n < 3 ? StreamAb : std::min(5u, e.cfg.num_streams - 1), pct = n < 3 ? n : 0;
       h.write32(KLT_IRQ_STATUS, KLT_IRQ_CONV_DONE);
       h.write32(KLT_CONV_REQ, (pct << KLT_CONV_REQ_PCT_SHIFT) | stream);
       bool done = h.run_until([&] { return (h.read32(KLT_CONV_STATUS) & KLT_CONV_STATUS_DONE) != 0; }, 2000);
@@ -566,6 +565,7 @@ void test_ring_errors(Env &env) {
   std::printf("snapshot ring: producer %u, %u beats written, %u dropped\n", producer, written, dropped);
   c.check(producer >= 2 && producer <= 32 && written > producer, "snapshot producer %u, %u beats written", producer,
           written);
+  const u32 SnapshotBeats = 2 + 133 * env.cfg.num_streams;
   c.check(written + dropped <= SnapshotBeats && written + dropped + 32 >= SnapshotBeats,
           "%u snapshot beats written and %u dropped of %u", written, dropped, SnapshotBeats);
   c.check(read_counter(h, KLT_CNT_HIST_SNAP_TRUNCATED) == 0, "snapshot truncated");

@@ -1,0 +1,330 @@
+// included inside the anonymous namespace of tb_top.cpp, whose helpers it uses
+
+// answers of a register access counted from its handshake, and the longest hold of a rule,
+// profile, percentile or threshold access after an apply
+constexpr u64 WriteAnswerCycles = 2, ReadAnswerCycles = 3;
+constexpr u64 HeldAccessCycles = 0;
+
+// a host access placed so that its handshake falls in a given time base cycle
+struct TimedAccess {
+  u64 issued = 0;
+  u64 handshake = 0;
+  u64 response = 0;
+  u32 data = 0;
+  unsigned resp = 0;
+};
+
+TimedAccess timed_write(Env &env, u32 addr, u32 data, kltm::i64 cycle) {
+  Harness &h = *env.h;
+  u64 before = h.cycle;
+  h.write32(KLT_SCRATCH, 0);
+  u64 delay = h.write_log.back().cycle - before;
+  run_to(env, env.model.cycle0 + (u64)cycle - delay);
+  TimedAccess access;
+  access.issued = h.cycle;
+  h.write32(addr, data);
+  access.handshake = h.write_log.back().cycle;
+  access.response = h.last_b_cycle;
+  access.resp = h.last_resp;
+  return access;
+}
+
+TimedAccess timed_read(Env &env, u32 addr) {
+  Harness &h = *env.h;
+  TimedAccess access;
+  access.issued = h.cycle;
+  access.data = h.read32(addr);
+  access.handshake = h.last_ar_cycle;
+  access.response = h.last_r_cycle;
+  access.resp = h.last_resp;
+  return access;
+}
+
+// every rule, profile, percentile and threshold word of the build, with its writable bits
+std::vector<RegSpec> unit_config_words(const kltm::Config &cfg) {
+  std::vector<RegSpec> words;
+  for (const RegSpec &reg : register_table(cfg)) {
+    std::string name = reg.name;
+    if (name == "RULE" || name == "PROFILE" || name == "TYPE_MAP" || name.rfind("PCT_Q", 0) == 0 ||
+        name.rfind("THRESH", 0) == 0)
+      words.push_back(reg);
+  }
+  return words;
+}
+
+u32 merge_strobes(u32 old_value, u32 value, u32 strb) {
+  u32 keep = 0;
+  for (unsigned b = 0; b < 4; b++)
+    if (!((strb >> b) & 1)) keep |= 0xFFu << (8 * b);
+  return (old_value & keep) | (value & ~keep);
+}
+
+// the boundary that a length requested in time base cycle c gives, at the plain increment and
+// without steps: the first multiple above the time of c, or the next when the switch passes it
+kltm::i64 first_boundary_after(Env &env, kltm::i64 request, u64 length) {
+  kltm::Model plain;
+  plain.cycle0 = env.model.cycle0;
+  u64 multiple = kltm::next_multiple((u64)(plain.now(request) >> 16), length);
+  if (kltm::ns_reached((u64)(plain.now(request + kltm::LengthLead) >> 16), multiple))
+    multiple = kltm::next_multiple(multiple, length);
+  return reaching(plain, request + kltm::LengthLead + 2, (i128)multiple);
+}
+
+// a rule write held during the pending-bank load after an applying boundary, with frames in
+// flight on six ports; it takes effect at the next apply
+void test_rule_hold(Env &env) {
+  struct Seen {
+    kltm::i64 boundary = 0;
+    TimedAccess write, held_read, read_back;
+    u32 first_word = 0, written = 0;
+  };
+  auto seen = std::make_shared<Seen>();
+  TrafficOptions options;
+  options.absolute = true;
+  options.settle = 40000;
+  options.limit = 4000000;
+  options.tune = [](Env &e) { e.cfg.interval_len = 100000; };
+  options.during = [seen](Env &e) {
+    Harness &h = *e.h;
+    h.access_limit = 100000;
+    unsigned stream = apply_stream_a(e.cfg);
+
+    // first apply at the 100 us boundary: new A/B stream on both feed rules
+    kltm::Config first = e.cfg;
+    for (unsigned r = 0; r < 2; r++) {
+      first.rules[r].action.stream_a = stream;
+      write_rule(h, r, first.rules[r]);
+    }
+    h.write32(KLT_CTRL, KLT_CTRL_APPLY);
+    e.model.request_apply(h.write_log.back().cycle + 2, first);
+
+    // rule 1 written in the cycle after the boundary, then rule 0 and rule 1 read back
+    kltm::Config second = first;
+    second.rules[1].action.stream_a = stream + 1;
+    seen->first_word = rule_word(first.rules[0], KLT_RULE_STREAMS);
+    seen->written = rule_word(second.rules[1], KLT_RULE_STREAMS);
+    seen->boundary = plain_reaching(e, 100000);
+    seen->write = timed_write(e, KLT_RULE(1, KLT_RULE_STREAMS), seen->written, seen->boundary + 1);
+    seen->held_read = timed_read(e, KLT_RULE(0, KLT_RULE_STREAMS));
+    seen->read_back = timed_read(e, KLT_RULE(1, KLT_RULE_STREAMS));
+
+    // second apply at the 800 us boundary
+    h.write32(KLT_CTRL, KLT_CTRL_APPLY);
+    e.model.request_apply(h.write_log.back().cycle + 2, second);
+  };
+  options.extra = [seen](Env &e, std::vector<HostRecord> &host) {
+    const kltm::Model &m = e.model;
+    Harness &h = *e.h;
+    if (!e.check.check(m.boundary_cycles.size() >= 2 && m.boundary_cycles[0] == seen->boundary,
+                       "model boundaries %zu, the first in cycle %lld, expected %lld", m.boundary_cycles.size(),
+                       m.boundary_cycles.empty() ? -1ll : (long long)m.boundary_cycles[0], (long long)seen->boundary))
+      return;
+    check_swap(e, host, 2);
+
+    // the write came right after the boundary and was answered within the hold
+    kltm::i64 handshake = m.tb_cycle(seen->write.handshake);
+    u64 answer = seen->write.response - seen->write.handshake;
+    std::printf("rule write: handshake %lld cycles after the boundary, B response %llu cycles after it\n",
+                (long long)(handshake - seen->boundary), (unsigned long long)answer);
+    e.check.check(handshake > seen->boundary && handshake <= seen->boundary + 3,
+                  "rule write handshake %lld cycles after the boundary", (long long)(handshake - seen->boundary));
+    e.check.check(seen->write.resp == 0 && answer >= WriteAnswerCycles && answer <= WriteAnswerCycles + HeldAccessCycles,
+                  "rule write answered %llu cycles after its handshake with resp %u", (unsigned long long)answer,
+                  seen->write.resp);
+
+    // read-back after the load, before the next apply and at the end
+    u64 read_answer = seen->held_read.response - seen->held_read.handshake;
+    e.check.check(seen->held_read.resp == 0 && seen->held_read.data == seen->first_word &&
+                      read_answer <= ReadAnswerCycles + HeldAccessCycles,
+                  "rule 0 word 6 read after the boundary: 0x%08x in %llu cycles, applied 0x%08x", seen->held_read.data,
+                  (unsigned long long)read_answer, seen->first_word);
+    e.check.check(seen->read_back.data == seen->written, "rule 1 word 6 reads 0x%08x after the write of 0x%08x",
+                  seen->read_back.data, seen->written);
+    u32 last = h.read32(KLT_RULE(1, KLT_RULE_STREAMS));
+    e.check.check(last == seen->written, "rule 1 word 6 reads 0x%08x after the second apply, written 0x%08x", last,
+                  seen->written);
+
+    // the written stream appears from the second apply on, and the long frame pairs across the first
+    unsigned stream = apply_stream_a(e.cfg);
+    std::map<unsigned, std::map<unsigned, unsigned>> by_interval;
+    unsigned long_before = 0, long_after = 0;
+    for (const HostRecord &r : host) {
+      if (r.outcome == kltm::OutMeasured && r.rule == 1) by_interval[r.interval][r.stream]++;
+      if (r.channel == 1 && r.port == 4 && r.interval == 0) long_before++;
+      if (r.channel == 1 && r.port == 5 && r.interval == 1 && r.outcome == kltm::OutMeasured) long_after++;
+    }
+    e.check.check(by_interval[1][stream] > 0 && by_interval[1][stream + 1] == 0 && by_interval[2][stream + 1] > 0 &&
+                      by_interval[2][stream] == 0,
+                  "rule 1 measurements in streams %u and %u: %u and %u between the applies, %u and %u after", stream,
+                  stream + 1, by_interval[1][stream], by_interval[1][stream + 1], by_interval[2][stream],
+                  by_interval[2][stream + 1]);
+    e.check.check(long_before == 60 && long_after == 60, "long frame: %u updates before the boundary, %u pairs after",
+                  long_before, long_after);
+  };
+  traffic_test(env, "rule_hold", options);
+}
+
+// thresholds changed at a boundary with A/B updates of the alarm stream in flight on both sides
+void test_thresh_apply(Env &env) {
+  struct Side {
+    unsigned before[3] = {0, 0, 0}, after[3] = {0, 0, 0};
+  };
+  TrafficOptions options;
+  options.absolute = true;
+  options.settle = 40000;
+  options.tune = [](Env &e) {
+    e.cfg.interval_len = 100000;
+
+    // the pairs land in bin 263 or 264, between threshold and hysteresis, so that an alarm
+    // fires on every other update and re-arms on the ones between
+    e.cfg.thresh[StreamAb][0] = {true, 250, 280, 1};
+    e.cfg.thresh[StreamAb][2] = {true, 100, 500, 3};
+    e.cfg.alarm_en[StreamAb][0] = true;
+    e.cfg.alarm_en[StreamAb][2] = true;
+  };
+  options.during = [](Env &e) {
+    Harness &h = *e.h;
+    run_to(e, e.model.cycle0 + 20000);
+    kltm::Config next = e.cfg;
+    next.thresh[StreamAb][0] = {true, 200, 300, 2};
+    next.thresh[StreamAb][1] = {true, 260, 270, 1};
+    next.thresh[StreamAb][2] = {};
+    next.alarm_en[StreamAb] = {true, true, false};
+    for (unsigned p = 0; p < 3; p++) write_threshold(h, StreamAb, p, next.thresh[StreamAb][p]);
+    h.write32(KLT_CTRL, KLT_CTRL_APPLY);
+    e.model.request_apply(h.write_log.back().cycle + 2, next);
+  };
+  options.extra = [](Env &e, std::vector<HostRecord> &host) {
+    const kltm::Model &m = e.model;
+    if (!e.check.check(!m.boundary_keys.empty(), "no boundary")) return;
+    check_swap(e, host, 1);
+
+    // the model itself must see both copies at work around the boundary key
+    u64 key = m.boundary_keys.front();
+    Side side;
+    u64 wrong = 0;
+    for (const kltm::Alarm &a : m.alarms) {
+      bool after = a.key >= key;
+      (after ? side.after : side.before)[a.pct]++;
+      const kltm::Threshold &th = (after ? m.applies.front().shadow : m.cfg).thresh[a.stream][a.pct];
+      wrong += !th.enable || a.threshold != th.threshold || (a.interval == 0) == after;
+    }
+    std::printf("model alarms p0/p1/p2: %u/%u/%u before the boundary key, %u/%u/%u after\n", side.before[0],
+                side.before[1], side.before[2], side.after[0], side.after[1], side.after[2]);
+    e.check.check(wrong == 0 && side.before[0] >= 5 && side.before[2] >= 5 && side.before[1] == 0 &&
+                      side.after[0] >= 5 && side.after[1] >= 5 && side.after[2] == 0,
+                  "model alarms do not follow the copy of their side of the boundary (%llu wrong)",
+                  (unsigned long long)wrong);
+
+    // the last updates before the boundary key and the first after it are within 40 cycles
+    kltm::i64 last_before = -1, first_after = -1;
+    for (const kltm::Measurement &meas : m.measurements) {
+      if (meas.stream != StreamAb) continue;
+      if (meas.key < key) last_before = (kltm::i64)meas.key;
+      if (meas.key >= key && first_after < 0) first_after = (kltm::i64)meas.key;
+    }
+    e.check.check(last_before >= 0 && first_after >= 0 && first_after - last_before <= 80,
+                  "no updates close to the boundary key on both sides (%lld, %lld, key %llu)", (long long)last_before,
+                  (long long)first_after, (unsigned long long)key);
+    e.check.check(probe_log.alarm_pulses.size() == m.alarms.size(), "%zu alarm pulses, model %zu alarms",
+                  probe_log.alarm_pulses.size(), m.alarms.size());
+    u32 status = e.h->read32(KLT_ALARM_STATUS(0, 0)) | e.h->read32(KLT_ALARM_STATUS(1, 0)) |
+                 e.h->read32(KLT_ALARM_STATUS(2, 0));
+    e.check.check(status & (1u << StreamAb), "ALARM_STATUS of stream %u not set", StreamAb);
+  };
+  traffic_test(env, "thresh_apply", options);
+}
+
+// every rule, profile, percentile and threshold word of the build read back after an apply at a
+// boundary, with accesses held across it, and again after an apply-now
+void test_cfg_readback(Env &env) {
+  Harness &h = *env.h;
+  Checker &c = env.check;
+  env.cfg.interval_len = 0;
+  bring_up(env);
+  h.access_limit = 100000;
+  std::mt19937_64 rng(env.seed * 7919 + 17);
+  auto words = unit_config_words(env.cfg);
+  std::map<u32, u32> image;
+  u64 slowest_read = 0, slowest_write = 0, reads = 0, mismatches = 0;
+
+  auto write_random = [&](bool strobes) {
+    for (const RegSpec &reg : words) {
+      u32 value = (u32)rng();
+      u32 strb = strobes ? (u32)(rng() & 0xF) : 0xF;
+      h.write32(reg.addr, value, strb);
+      slowest_write = std::max<u64>(slowest_write, h.last_b_cycle - h.write_log.back().cycle);
+      image[reg.addr] = merge_strobes(strobes ? image[reg.addr] : 0, value, strb) & reg.mask;
+    }
+  };
+  auto read_all = [&](const char *when) {
+    u64 wrong = 0;
+    for (const RegSpec &reg : words) {
+      TimedAccess read = timed_read(env, reg.addr);
+      slowest_read = std::max<u64>(slowest_read, read.response - read.handshake);
+      reads++;
+      if (read.data != image[reg.addr] || read.resp != 0) {
+        if (++wrong <= 5)
+          c.note("%s: %s at 0x%04x reads 0x%08x resp %u, written 0x%08x", when, reg.name, reg.addr, read.data,
+                 read.resp, image[reg.addr]);
+      }
+    }
+    mismatches += wrong;
+    c.check(wrong == 0, "%s: %llu of %zu words differ", when, (unsigned long long)wrong, words.size());
+  };
+
+  // whole words first, then random strobes
+  write_random(false);
+  write_random(true);
+  read_all("before the apply");
+
+  // an apply at the first 10 us multiple after the length switch
+  h.write32(KLT_CTRL, KLT_CTRL_APPLY);
+  h.write32(KLT_TB_INTERVAL_LO, 10000);
+  kltm::i64 boundary = first_boundary_after(env, env.model.tb_cycle(h.write_log.back().cycle + 2), 10000);
+
+  // a rule word and a threshold word written in the cycle after the boundary, the others read at once
+  const RegSpec *rule = nullptr, *thresh = nullptr;
+  for (const RegSpec &reg : words) {
+    if (!rule && std::string(reg.name) == "RULE" && reg.addr == KLT_RULE(env.cfg.num_rules - 1, KLT_RULE_STREAMS))
+      rule = &reg;
+    if (!thresh && reg.addr == KLT_THRESH_CTRL(env.cfg.num_streams - 1, 2)) thresh = &reg;
+  }
+  if (!c.check(rule && thresh, "no rule or threshold word to write after the boundary")) return;
+  u32 rule_value = (u32)rng() & rule->mask, thresh_value = (u32)rng() & thresh->mask;
+  TimedAccess first = timed_write(env, rule->addr, rule_value, boundary + 1);
+  image[rule->addr] = rule_value;
+  h.write32(thresh->addr, thresh_value);
+  image[thresh->addr] = thresh_value;
+  slowest_write = std::max<u64>(slowest_write, h.last_b_cycle - h.write_log.back().cycle);
+  kltm::i64 handshake = env.model.tb_cycle(first.handshake);
+  c.check(handshake > boundary && handshake <= boundary + 3, "write after the boundary: handshake %lld cycles after it",
+          (long long)(handshake - boundary));
+  slowest_write = std::max<u64>(slowest_write, first.response - first.handshake);
+  read_all("after the apply");
+  c.check(!(h.read32(KLT_STATUS) & KLT_STATUS_APPLY_PENDING) && h.read32(KLT_TB_INTERVAL_NUM) == 1,
+          "no apply at the boundary: STATUS 0x%x, TB_INTERVAL_NUM %u", h.read32(KLT_STATUS),
+          h.read32(KLT_TB_INTERVAL_NUM));
+
+  // new values, an apply-now with every port disabled, and the reads at once
+  write_random(true);
+  for (unsigned n = 0; n < 8; n++) h.write32(KLT_PORT_CTRL(n), 0);
+  c.check(h.read32(KLT_STATUS) & KLT_STATUS_PORTS_DISABLED, "PORTS_DISABLED not set");
+  h.write32(KLT_IRQ_STATUS, KLT_IRQ_APPLY_DONE);
+  h.write32(KLT_CTRL, KLT_CTRL_APPLY_NOW);
+  read_all("after the apply-now");
+  c.check(h.read32(KLT_IRQ_STATUS) & KLT_IRQ_APPLY_DONE, "APPLY_DONE not raised by the apply-now");
+
+  std::printf("%zu words, %llu reads, slowest write answer %llu cycles, slowest read answer %llu cycles\n",
+              words.size(), (unsigned long long)reads, (unsigned long long)slowest_write,
+              (unsigned long long)slowest_read);
+  c.check(slowest_write <= WriteAnswerCycles + HeldAccessCycles && slowest_read <= ReadAnswerCycles + HeldAccessCycles,
+          "slowest answers %llu (write) and %llu (read) cycles", (unsigned long long)slowest_write,
+          (unsigned long long)slowest_read);
+}
+
+void add_config_tests(std::map<std::string, std::function<void()>> &tests, Env &env) {
+  tests["rule_hold"] = [&] { test_rule_hold(env); };
+  tests["thresh_apply"] = [&] { test_thresh_apply(env); };
+  tests["cfg_readback"] = [&] { test_cfg_readback(env); };
+}
