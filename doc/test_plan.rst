@@ -331,11 +331,13 @@ Tests
        snapshot, live statistics and interval numbers are compared in full.
    * - ``top_rule_hold``
      - 100 us intervals, an apply at the first boundary with frames in flight
-       on six ports, one of them a 1,486-byte frame of 60 updates, and a write
-       to rule 1 whose handshake comes in the cycle after the boundary. The B
-       response must come within the hold that the registers section allows,
-       a read of rule 0 after it must return the applied value, and the write
-       must read back and take effect at the next apply (800 us), not before.
+       on six ports, one of them a 1,486-byte frame of 60 updates, a write to
+       rule 1 whose handshake comes in the cycle after the boundary and a
+       second write to rule 0 right behind it. The first must be answered at
+       once, and the second and a read of rule 0 after it within the
+       long-frame hold of the registers section. The read must return the
+       applied value, and the first write must read back and take effect at
+       the next apply (800 us), not before.
    * - ``top_thresh_apply``
      - new thresholds of the A/B stream applied at the first boundary, with
        same-bin A/B pairs every 40 ns on both sides of the boundary key. Each
@@ -348,8 +350,9 @@ Tests
        every rule, profile, percentile and threshold word of the build. All
        words read back before an apply at a boundary, after it (with a rule
        write in the cycle after the boundary and reads at once), and after an
-       apply-now with every port disabled. Every answer must come within the
-       hold that the registers section allows.
+       apply-now with every port disabled. Every answer must come with the
+       usual timing of the registers section or, during a hold, within its
+       hold for an idle block or an apply-now.
    * - ``top_swap_load``
      - 700 us intervals, full-load bursts on all ports across two
        boundaries: exact histograms of every interval and the NumPy check

@@ -148,11 +148,11 @@ struct PortCfg {
 // the shipped configurations of klt_pkg (KltCfgFull, KltCfgReduced)
 struct BuildSize {
   const char *name;
-  unsigned rules, profiles, streams, ring_depth, order_sets, order_ways, event_fifo_depth;
+  unsigned rules, profiles, streams, ring_depth, order_sets, order_ways;
 };
 
-inline constexpr BuildSize FullSize = {"full", 64, 8, 64, 16384, 4096, 4, 256};
-inline constexpr BuildSize ReducedSize = {"reduced", 16, 4, 4, 256, 64, 4, 64};
+inline constexpr BuildSize FullSize = {"full", 64, 8, 64, 16384, 4096, 4};
+inline constexpr BuildSize ReducedSize = {"reduced", 16, 4, 4, 256, 64, 4};
 #ifdef KLT_REDUCED
 inline constexpr BuildSize DefaultSize = ReducedSize;
 #else

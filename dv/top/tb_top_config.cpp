@@ -1,9 +1,17 @@
 // included inside the anonymous namespace of tb_top.cpp, whose helpers it uses
 
-// answers of a register access counted from its handshake, and the longest hold of a rule,
-// profile, percentile or threshold access after an apply
-constexpr u64 WriteAnswerCycles = 2, ReadAnswerCycles = 3;
-constexpr u64 HeldAccessCycles = 0;
+// holds of the flow table and the tracker from the applying pulse, as the registers section
+// gives them for an idle block and for one long frame in flight, and after an apply-now
+struct Hold {
+  u64 flow, tracker;
+};
+constexpr Hold IdleHold = {10, 175};
+constexpr Hold LongFrameHold = {540, 710};
+constexpr Hold ApplyNowHold = {2, 66};
+
+// a write held behind a full buffer is answered two cycles after its hold ends, a read of the
+// flow table up to three, and a read of the tracker two cycles after that
+constexpr u64 HeldWriteAnswer = 2, HeldFlowReadAnswer = 3, TrackerReadExtra = 2;
 
 // a host access placed so that its handshake falls in a given time base cycle
 struct TimedAccess {
@@ -29,6 +37,17 @@ TimedAccess timed_write(Env &env, u32 addr, u32 data, kltm::i64 cycle) {
   return access;
 }
 
+TimedAccess timed_write_now(Env &env, u32 addr, u32 data) {
+  Harness &h = *env.h;
+  TimedAccess access;
+  access.issued = h.cycle;
+  h.write32(addr, data);
+  access.handshake = h.write_log.back().cycle;
+  access.response = h.last_b_cycle;
+  access.resp = h.last_resp;
+  return access;
+}
+
 TimedAccess timed_read(Env &env, u32 addr) {
   Harness &h = *env.h;
   TimedAccess access;
@@ -38,6 +57,17 @@ TimedAccess timed_read(Env &env, u32 addr) {
   access.response = h.last_r_cycle;
   access.resp = h.last_resp;
   return access;
+}
+
+// cycles from the start of an access to its response, for a register that no unit holds
+struct PlainTiming {
+  u64 write = 0, read = 0;
+};
+
+PlainTiming plain_timing(Env &env) {
+  TimedAccess write = timed_write_now(env, KLT_SCRATCH, 0x5A5A0000);
+  TimedAccess read = timed_read(env, KLT_SCRATCH);
+  return {write.response - write.issued, read.response - read.issued};
 }
 
 // every rule, profile, percentile and threshold word of the build, with its writable bits
@@ -75,7 +105,8 @@ kltm::i64 first_boundary_after(Env &env, kltm::i64 request, u64 length) {
 void test_rule_hold(Env &env) {
   struct Seen {
     kltm::i64 boundary = 0;
-    TimedAccess write, held_read, read_back;
+    PlainTiming plain;
+    TimedAccess write, second_write, held_read, read_back;
     u32 first_word = 0, written = 0;
   };
   auto seen = std::make_shared<Seen>();
@@ -98,13 +129,16 @@ void test_rule_hold(Env &env) {
     h.write32(KLT_CTRL, KLT_CTRL_APPLY);
     e.model.request_apply(h.write_log.back().cycle + 2, first);
 
-    // rule 1 written in the cycle after the boundary, then rule 0 and rule 1 read back
+    // rule 1 written in the cycle after the boundary, the ports word of rule 0 written again
+    // with its applied value right behind it, then the stream words read back
     kltm::Config second = first;
     second.rules[1].action.stream_a = stream + 1;
+    seen->plain = plain_timing(e);
     seen->first_word = rule_word(first.rules[0], KLT_RULE_STREAMS);
     seen->written = rule_word(second.rules[1], KLT_RULE_STREAMS);
     seen->boundary = plain_reaching(e, 100000);
     seen->write = timed_write(e, KLT_RULE(1, KLT_RULE_STREAMS), seen->written, seen->boundary + 1);
+    seen->second_write = timed_write_now(e, KLT_RULE(0, KLT_RULE_PORTS), rule_word(first.rules[0], KLT_RULE_PORTS));
     seen->held_read = timed_read(e, KLT_RULE(0, KLT_RULE_STREAMS));
     seen->read_back = timed_read(e, KLT_RULE(1, KLT_RULE_STREAMS));
 
@@ -121,23 +155,38 @@ void test_rule_hold(Env &env) {
       return;
     check_swap(e, host, 2);
 
-    // the write came right after the boundary and was answered within the hold
+    // the writes came right after the boundary and were answered within the hold
     kltm::i64 handshake = m.tb_cycle(seen->write.handshake);
-    u64 answer = seen->write.response - seen->write.handshake;
-    std::printf("rule write: handshake %lld cycles after the boundary, B response %llu cycles after it\n",
-                (long long)(handshake - seen->boundary), (unsigned long long)answer);
+    u64 first_answer = seen->write.response - seen->write.issued;
+    u64 second_answer = seen->second_write.response - seen->second_write.issued;
+    u64 read_answer = seen->held_read.response - seen->held_read.issued;
+    std::printf("rule writes after the boundary: handshake %lld cycles after it, answers after %llu and %llu cycles, "
+                "read after %llu (plain write %llu, read %llu)\n",
+                (long long)(handshake - seen->boundary), (unsigned long long)first_answer,
+                (unsigned long long)second_answer, (unsigned long long)read_answer,
+                (unsigned long long)seen->plain.write, (unsigned long long)seen->plain.read);
     e.check.check(handshake > seen->boundary && handshake <= seen->boundary + 3,
                   "rule write handshake %lld cycles after the boundary", (long long)(handshake - seen->boundary));
-    e.check.check(seen->write.resp == 0 && answer >= WriteAnswerCycles && answer <= WriteAnswerCycles + HeldAccessCycles,
-                  "rule write answered %llu cycles after its handshake with resp %u", (unsigned long long)answer,
+    // the first write goes to the buffer and is answered at once, the second waits for the hold
+    u64 pulse = m.cycle0 + (u64)seen->boundary;
+    e.check.check(seen->write.resp == 0 && first_answer <= seen->plain.write,
+                  "first rule write answered after %llu cycles with resp %u", (unsigned long long)first_answer,
                   seen->write.resp);
+    u64 write_limit = std::max(seen->second_write.issued + seen->plain.write,
+                               pulse + LongFrameHold.flow + HeldWriteAnswer);
+    e.check.check(seen->second_write.resp == 0 && seen->second_write.response <= write_limit,
+                  "second rule write answered %llu cycles after the pulse, limit %llu",
+                  (unsigned long long)(seen->second_write.response - pulse), (unsigned long long)(write_limit - pulse));
 
     // read-back after the load, before the next apply and at the end
-    u64 read_answer = seen->held_read.response - seen->held_read.handshake;
+    u64 read_limit = std::max(seen->held_read.issued + seen->plain.read,
+                              pulse + LongFrameHold.flow + HeldFlowReadAnswer);
     e.check.check(seen->held_read.resp == 0 && seen->held_read.data == seen->first_word &&
-                      read_answer <= ReadAnswerCycles + HeldAccessCycles,
-                  "rule 0 word 6 read after the boundary: 0x%08x in %llu cycles, applied 0x%08x", seen->held_read.data,
-                  (unsigned long long)read_answer, seen->first_word);
+                      seen->held_read.response <= read_limit,
+                  "rule 0 word 6 read after the boundary: 0x%08x %llu cycles after the pulse (limit %llu), applied "
+                  "0x%08x",
+                  seen->held_read.data, (unsigned long long)(seen->held_read.response - pulse),
+                  (unsigned long long)(read_limit - pulse), seen->first_word);
     e.check.check(seen->read_back.data == seen->written, "rule 1 word 6 reads 0x%08x after the write of 0x%08x",
                   seen->read_back.data, seen->written);
     u32 last = h.read32(KLT_RULE(1, KLT_RULE_STREAMS));
@@ -244,16 +293,40 @@ void test_cfg_readback(Env &env) {
   bring_up(env);
   h.access_limit = 100000;
   std::mt19937_64 rng(env.seed * 7919 + 17);
+  PlainTiming plain = plain_timing(env);
+  u64 tracker_extra = env.cfg.num_streams == kltm::FullSize.streams ? TrackerReadExtra : TrackerReadExtra - 1;
   auto words = unit_config_words(env.cfg);
   std::map<u32, u32> image;
-  u64 slowest_read = 0, slowest_write = 0, reads = 0, mismatches = 0;
+
+  // the hold in force for the accesses that follow: its pulse and lengths
+  u64 pulse = 0;
+  Hold hold = {0, 0};
+  u64 late = 0;
+  auto in_tracker = [](const RegSpec &reg) { return std::string(reg.name).rfind("RULE", 0) != 0 &&
+                                                    std::string(reg.name) != "PROFILE" &&
+                                                    std::string(reg.name) != "TYPE_MAP"; };
+  auto answer_in_time = [&](const RegSpec &reg, const TimedAccess &access, bool write) {
+    bool tracker = in_tracker(reg);
+    u64 usual = access.issued + (write ? plain.write : plain.read + (tracker ? tracker_extra : 0));
+    u64 held = pulse + (tracker ? hold.tracker : hold.flow) +
+               (write ? HeldWriteAnswer : HeldFlowReadAnswer + (tracker ? tracker_extra : 0));
+    u64 limit = std::max(usual, held);
+    if (access.response <= limit) return;
+    if (++late <= 5)
+      c.note("%s at 0x%04x answered in cycle %llu, %llu after the pulse, limit %llu", reg.name, reg.addr,
+             (unsigned long long)access.response, (unsigned long long)(access.response - pulse),
+             (unsigned long long)(limit - pulse));
+  };
 
   auto write_random = [&](bool strobes) {
     for (const RegSpec &reg : words) {
       u32 value = (u32)rng();
       u32 strb = strobes ? (u32)(rng() & 0xF) : 0xF;
+      TimedAccess write;
+      write.issued = h.cycle;
       h.write32(reg.addr, value, strb);
-      slowest_write = std::max<u64>(slowest_write, h.last_b_cycle - h.write_log.back().cycle);
+      write.response = h.last_b_cycle;
+      answer_in_time(reg, write, true);
       image[reg.addr] = merge_strobes(strobes ? image[reg.addr] : 0, value, strb) & reg.mask;
     }
   };
@@ -261,15 +334,13 @@ void test_cfg_readback(Env &env) {
     u64 wrong = 0;
     for (const RegSpec &reg : words) {
       TimedAccess read = timed_read(env, reg.addr);
-      slowest_read = std::max<u64>(slowest_read, read.response - read.handshake);
-      reads++;
+      answer_in_time(reg, read, false);
       if (read.data != image[reg.addr] || read.resp != 0) {
         if (++wrong <= 5)
           c.note("%s: %s at 0x%04x reads 0x%08x resp %u, written 0x%08x", when, reg.name, reg.addr, read.data,
                  read.resp, image[reg.addr]);
       }
     }
-    mismatches += wrong;
     c.check(wrong == 0, "%s: %llu of %zu words differ", when, (unsigned long long)wrong, words.size());
   };
 
@@ -282,25 +353,26 @@ void test_cfg_readback(Env &env) {
   h.write32(KLT_CTRL, KLT_CTRL_APPLY);
   h.write32(KLT_TB_INTERVAL_LO, 10000);
   kltm::i64 boundary = first_boundary_after(env, env.model.tb_cycle(h.write_log.back().cycle + 2), 10000);
+  pulse = env.model.cycle0 + (u64)boundary;
+  hold = IdleHold;
 
   // a rule word and a threshold word written in the cycle after the boundary, the others read at once
   const RegSpec *rule = nullptr, *thresh = nullptr;
   for (const RegSpec &reg : words) {
-    if (!rule && std::string(reg.name) == "RULE" && reg.addr == KLT_RULE(env.cfg.num_rules - 1, KLT_RULE_STREAMS))
-      rule = &reg;
-    if (!thresh && reg.addr == KLT_THRESH_CTRL(env.cfg.num_streams - 1, 2)) thresh = &reg;
+    if (reg.addr == KLT_RULE(env.cfg.num_rules - 1, KLT_RULE_STREAMS)) rule = &reg;
+    if (reg.addr == KLT_THRESH_CTRL(env.cfg.num_streams - 1, 2)) thresh = &reg;
   }
   if (!c.check(rule && thresh, "no rule or threshold word to write after the boundary")) return;
   u32 rule_value = (u32)rng() & rule->mask, thresh_value = (u32)rng() & thresh->mask;
   TimedAccess first = timed_write(env, rule->addr, rule_value, boundary + 1);
   image[rule->addr] = rule_value;
-  h.write32(thresh->addr, thresh_value);
+  TimedAccess second = timed_write_now(env, thresh->addr, thresh_value);
   image[thresh->addr] = thresh_value;
-  slowest_write = std::max<u64>(slowest_write, h.last_b_cycle - h.write_log.back().cycle);
   kltm::i64 handshake = env.model.tb_cycle(first.handshake);
   c.check(handshake > boundary && handshake <= boundary + 3, "write after the boundary: handshake %lld cycles after it",
           (long long)(handshake - boundary));
-  slowest_write = std::max<u64>(slowest_write, first.response - first.handshake);
+  answer_in_time(*rule, first, true);
+  answer_in_time(*thresh, second, true);
   read_all("after the apply");
   c.check(!(h.read32(KLT_STATUS) & KLT_STATUS_APPLY_PENDING) && h.read32(KLT_TB_INTERVAL_NUM) == 1,
           "no apply at the boundary: STATUS 0x%x, TB_INTERVAL_NUM %u", h.read32(KLT_STATUS),
@@ -312,15 +384,14 @@ void test_cfg_readback(Env &env) {
   c.check(h.read32(KLT_STATUS) & KLT_STATUS_PORTS_DISABLED, "PORTS_DISABLED not set");
   h.write32(KLT_IRQ_STATUS, KLT_IRQ_APPLY_DONE);
   h.write32(KLT_CTRL, KLT_CTRL_APPLY_NOW);
+  pulse = h.write_log.back().cycle + 2;
+  hold = ApplyNowHold;
   read_all("after the apply-now");
   c.check(h.read32(KLT_IRQ_STATUS) & KLT_IRQ_APPLY_DONE, "APPLY_DONE not raised by the apply-now");
 
-  std::printf("%zu words, %llu reads, slowest write answer %llu cycles, slowest read answer %llu cycles\n",
-              words.size(), (unsigned long long)reads, (unsigned long long)slowest_write,
-              (unsigned long long)slowest_read);
-  c.check(slowest_write <= WriteAnswerCycles + HeldAccessCycles && slowest_read <= ReadAnswerCycles + HeldAccessCycles,
-          "slowest answers %llu (write) and %llu (read) cycles", (unsigned long long)slowest_write,
-          (unsigned long long)slowest_read);
+  std::printf("%zu words, plain write %llu and read %llu cycles, %llu answers late\n", words.size(),
+              (unsigned long long)plain.write, (unsigned long long)plain.read, (unsigned long long)late);
+  c.check(late == 0, "%llu answers later than the holds of the registers section allow", (unsigned long long)late);
 }
 
 void add_config_tests(std::map<std::string, std::function<void()>> &tests, Env &env) {
