@@ -164,7 +164,7 @@ std::vector<RegSpec> register_table(const kltm::Config &cfg) {
   return table;
 }
 
-// the build's counts from CAPS, before any test; a harness compiled for the reduced build insists on it
+// the build's counts from CAPS, read before any test. A harness built for the reduced build insists on it.
 bool find_size(Env &env) {
   Harness &h = *env.h;
   h.reset(10);
