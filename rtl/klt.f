@@ -12,6 +12,10 @@ rtl/fe/klt_fe_corr.sv
 rtl/fe/klt_port_fe.sv
 rtl/parser/klt_parser_pkg.sv
 rtl/parser/klt_parser_hdr.sv
+rtl/parser/klt_parser_advance.sv
+rtl/parser/klt_parser_position.sv
+rtl/parser/klt_parser_plan.sv
+rtl/parser/klt_parser_watermark.sv
 rtl/parser/klt_parser_extract.sv
 rtl/parser/klt_parser_evq.sv
 rtl/parser/klt_parser_fwd.sv

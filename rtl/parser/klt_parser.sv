@@ -268,10 +268,10 @@ module klt_parser
   klt_widx_t head_words_q;
   logic head_complete_q;
   klt_off_t head_end_q;
+  klt_widx_t head_last_q;
   logic head_extract;
   klt_tcp_state_t state_q;
   klt_tcp_state_t post_q;
-  logic [31:0] expected_next_q;
   logic extracted_q;
   logic chain_fail_q;
   logic tcp_frame_q;
@@ -280,11 +280,6 @@ module klt_parser
   logic carry_drop_q;
   logic ext_start;
   klt_ext_ctx_t ctx_d;
-  logic plan_skip;
-  logic plan_retrans;
-  logic plan_gap;
-  logic plan_carry_drop;
-  logic [31:0] plan_expected;
   logic commit_ready;
   logic commit_good;
 
@@ -302,121 +297,45 @@ module klt_parser
   assign head_go = (head_state_q == HeadIdle) && desc_valid_q[head] && desc_ans_done_q[head];
   assign head_start = head_go && head_extract;
 
-  // tcp plan, first stage: differences of the head segment against the state
-  klt_off_t seg_len_q;
-  logic delta_zero_q;
-  logic delta_neg_q;
-  logic [31:0] overlap_q;
-  klt_off_t carry_start_q;
-  klt_off_t carry_end_q;
-  klt_off_t udp_start_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      seg_len_q <= '0;
-      delta_zero_q <= 1'b0;
-      delta_neg_q <= 1'b0;
-      overlap_q <= '0;
-      carry_start_q <= '0;
-      carry_end_q <= '0;
-      udp_start_q <= '0;
-    end else if (head_state_q == HeadPlan) begin
-      logic [31:0] delta;
-      delta = plan_hdr_q.tcp_seq - state_q.expected;
-      seg_len_q <= plan_hdr_q.payload_end - plan_hdr_q.payload_start;
-      delta_zero_q <= delta == '0;
-      delta_neg_q <= delta[31];
-      overlap_q <= state_q.expected - plan_hdr_q.tcp_seq;
-      carry_start_q <= plan_hdr_q.payload_start - klt_off_t'(state_q.carry_len);
-      carry_end_q <= plan_hdr_q.payload_start + klt_off_t'(state_q.carry_remaining);
-      udp_start_q <= plan_hdr_q.payload_start + klt_off_t'(ans_head.profile.first_offset);
-    end
-  end
-
-  // second stage: the decision and the extractor context
-  klt_off_t skip_bytes;
-  logic use_carry;
-  logic use_carry_q;
+  // tcp plan of the head segment
+  logic [31:0] plan_expected;
+  logic plan_use_carry;
   logic plan_resync;
-  logic resync_q;
-  logic skip_q;
-  klt_off_t start_pos_q;
-  klt_off_t first_new_q;
-  klt_off_t forced_end_q;
-  logic plan_retrans_q;
-  logic plan_gap_q;
-  logic plan_carry_drop_q;
+  logic plan_skip;
+  klt_off_t plan_start_pos;
+  klt_off_t plan_first_new;
+  klt_off_t plan_forced_end;
+  logic plan_retrans;
+  logic plan_gap;
+  logic plan_carry_drop;
 
-  always_comb begin
-    logic real_carry;
-    logic resync_pending;
-    logic overlap_covers;
-
-    real_carry = state_q.carry_valid && (state_q.carry_len != '0);
-    resync_pending = state_q.carry_valid && (state_q.carry_len == '0);
-    overlap_covers = (overlap_q[31:OffW] != '0) || (overlap_q[OffW-1:0] >= seg_len_q);
-    skip_bytes = '0;
-    use_carry = 1'b0;
-    plan_resync = 1'b0;
-    plan_skip = 1'b0;
-    plan_retrans = 1'b0;
-    plan_gap = 1'b0;
-    plan_carry_drop = 1'b0;
-    plan_expected = plan_hdr_q.tcp_seq + 32'(seg_len_q);
-
-    if (plan_hdr_q.syn) begin
-      plan_carry_drop = real_carry;
-      plan_expected   = plan_hdr_q.tcp_seq + 32'(seg_len_q) + 32'd1;
-    end else if (!state_q.valid) begin
-      plan_expected = plan_hdr_q.tcp_seq + 32'(seg_len_q);
-    end else if (seg_len_q == '0) begin
-      plan_skip = 1'b1;
-    end else if (delta_zero_q) begin
-      use_carry   = real_carry;
-      plan_resync = resync_pending;
-    end else if (delta_neg_q) begin
-      plan_retrans = 1'b1;
-      if (overlap_covers) begin
-        plan_skip = 1'b1;
-      end else begin
-        skip_bytes  = overlap_q[OffW-1:0];
-        use_carry   = real_carry;
-        plan_resync = resync_pending;
-      end
-    end else begin
-      plan_gap = 1'b1;
-      plan_carry_drop = real_carry;
-      plan_resync = 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      use_carry_q <= 1'b0;
-      resync_q <= 1'b0;
-      skip_q <= 1'b0;
-      start_pos_q <= '0;
-      first_new_q <= '0;
-      forced_end_q <= '0;
-      plan_retrans_q <= 1'b0;
-      plan_gap_q <= 1'b0;
-      plan_carry_drop_q <= 1'b0;
-      expected_next_q <= '0;
-    end else if (head_state_q == HeadDecide) begin
-      use_carry_q <= use_carry;
-      resync_q <= plan_resync;
-      skip_q <= plan_hdr_q.tcp && plan_skip;
-      first_new_q <= plan_hdr_q.tcp ? plan_hdr_q.payload_start + skip_bytes : plan_hdr_q.payload_start;
-      if (!plan_hdr_q.tcp) start_pos_q <= udp_start_q;
-      else if (use_carry) start_pos_q <= carry_start_q + skip_bytes;
-      else start_pos_q <= plan_hdr_q.payload_start + skip_bytes;
-      forced_end_q <= carry_end_q + skip_bytes;
-      plan_retrans_q <= plan_retrans;
-      plan_gap_q <= plan_gap;
-      plan_carry_drop_q <= plan_carry_drop;
-      expected_next_q <= plan_expected;
-    end
-  end
+  klt_parser_plan u_plan (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .plan_i           (head_state_q == HeadPlan),
+      .decide_i         (head_state_q == HeadDecide),
+      .tcp_i            (plan_hdr_q.tcp),
+      .syn_i            (plan_hdr_q.syn),
+      .seq_i            (plan_hdr_q.tcp_seq),
+      .payload_start_i  (plan_hdr_q.payload_start),
+      .payload_end_i    (plan_hdr_q.payload_end),
+      .first_offset_i   (ans_head.profile.first_offset),
+      .state_valid_i    (state_q.valid),
+      .expected_i       (state_q.expected),
+      .carry_valid_i    (state_q.carry_valid),
+      .carry_len_i      (state_q.carry_len),
+      .carry_remaining_i(state_q.carry_remaining),
+      .use_carry_o      (plan_use_carry),
+      .resync_o         (plan_resync),
+      .skip_o           (plan_skip),
+      .start_pos_o      (plan_start_pos),
+      .first_new_o      (plan_first_new),
+      .forced_end_o     (plan_forced_end),
+      .retrans_o        (plan_retrans),
+      .gap_o            (plan_gap),
+      .carry_drop_o     (plan_carry_drop),
+      .expected_o       (plan_expected)
+  );
 
   // the wide fields come from the answer and the state, both held until the frame retires
   always_comb begin
@@ -429,24 +348,24 @@ module klt_parser
     ctx_d.key = desc_key_q[head];
     ctx_d.step_cnt = desc_step_q[head];
     ctx_d.half_incr = desc_half_q[head];
-    ctx_d.first_new = first_new_q;
-    ctx_d.start_pos = start_pos_q;
-    ctx_d.first_word = klt_widx_t'(first_new_q >> 3);
+    ctx_d.first_new = plan_first_new;
+    ctx_d.start_pos = plan_start_pos;
+    ctx_d.first_word = klt_widx_t'(plan_first_new >> 3);
     if (plan_hdr_q.tcp) begin
       ctx_d.tcp = 1'b1;
-      ctx_d.resync = resync_q;
-      if (use_carry_q) begin
+      ctx_d.resync = plan_resync;
+      if (plan_use_carry) begin
         ctx_d.carry_len = state_q.carry_len;
         ctx_d.carry_bytes = state_q.carry_bytes;
         ctx_d.forced = state_q.carry_len == CarryLenW'(CarryMax);
-        ctx_d.forced_end = forced_end_q;
+        ctx_d.forced_end = plan_forced_end;
       end
     end
   end
 
   // extractor
 
-  assign ext_start = (head_state_q == HeadLaunch) && !skip_q;
+  assign ext_start = (head_state_q == HeadLaunch) && !plan_skip;
 
   klt_parser_extract #(
       .Cfg (Cfg),
@@ -457,13 +376,13 @@ module klt_parser
       .read_start_i    (head_start),
       .read_base_i     (desc_base_q[head][BufAddrW-1:0]),
       .read_word_i     (klt_widx_t'(head_hdr.payload_start >> 3)),
-      .read_end_i      (head_hdr.payload_end),
-      .read_stop_i     ((head_state_q == HeadLaunch) && skip_q),
+      .read_stop_i     ((head_state_q == HeadLaunch) && plan_skip),
       .start_i         (ext_start),
       .ctx_i           (ctx_d),
       .frame_words_i   (head_words_q),
       .frame_complete_i(head_complete_q),
-      .frame_end_i     (head_end_q),
+      .payload_end_i   (head_end_q),
+      .last_word_i     (head_last_q),
       .busy_o          (ext_busy),
       .rd_en_o         (ext_rd_en),
       .rd_addr_o       (ext_rd_addr),
@@ -477,17 +396,27 @@ module klt_parser
       .unmapped_o      (ext_unmapped)
   );
 
-  // the extractor sees the head frame's arrival one cycle late, which only delays it
+  // The extractor sees the head frame's arrival one cycle late, which only delays it. The payload
+  // end is the header's until the frame ends short of it.
+  klt_off_t head_fcs;
+  klt_off_t head_end;
+
+  assign head_fcs = (desc_bytes_q[head] > klt_off_t'(FcsBytes)) ?
+      desc_bytes_q[head] - klt_off_t'(FcsBytes) : '0;
+  assign head_end = (desc_complete_q[head] && (head_fcs < head_hdr.payload_end)) ? head_fcs :
+      head_hdr.payload_end;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       head_words_q <= '0;
       head_complete_q <= 1'b0;
       head_end_q <= '0;
+      head_last_q <= '0;
     end else begin
       head_words_q <= desc_words_q[head];
       head_complete_q <= desc_complete_q[head];
-      head_end_q <= (desc_bytes_q[head] > klt_off_t'(FcsBytes)) ?
-          desc_bytes_q[head] - klt_off_t'(FcsBytes) : '0;
+      head_end_q <= head_end;
+      head_last_q <= klt_widx_t'((head_end - 1'b1) >> 3);
     end
   end
 
@@ -534,7 +463,7 @@ module klt_parser
   always_comb begin
     post_d = '0;
     post_d.valid = 1'b1;
-    post_d.expected = expected_next_q;
+    post_d.expected = plan_expected;
     if (ext_result.framing_err || ext_result.chain_fail) begin
       post_d.carry_valid = 1'b1;
     end else if (ext_result.cut) begin
@@ -613,9 +542,9 @@ module klt_parser
         HeadLaunch: begin
           extracted_q <= ext_start;
           tcp_frame_q <= plan_hdr_q.tcp;
-          retrans_q <= plan_retrans_q;
-          gap_q <= plan_gap_q;
-          carry_drop_q <= plan_carry_drop_q;
+          retrans_q <= plan_retrans;
+          gap_q <= plan_gap;
+          carry_drop_q <= plan_carry_drop;
           post_q <= state_q;
           head_state_q <= ext_start ? HeadRun : HeadWait;
         end
@@ -792,73 +721,23 @@ module klt_parser
   end
 
   // watermark
-  // The oldest frame still to commit or still leaving the event ram bounds it, and so does the
-  // earliest key that the front end can still deliver.
-  klt_key_t wm_floor_q;
-  klt_key_t wm_frames_q;
-  klt_key_t wm_leaving_q;
-  logic wm_frames_valid_q;
-  logic wm_leaving_valid_q;
-  klt_key_t wm_candidate_q;
-  logic wm_frames_first;
-  logic wm_leaving_first;
-  klt_key_t watermark_q;
-  logic wm_primed_q;
-  logic watermark_init_q;
-  klt_key_t leaving_key;
-  logic leaving_valid;
+  logic watermark_valid;
 
-  assign leaving_valid = pend_commit_q || ev_transit;
-  assign leaving_key = (pend_commit_q && (!ev_transit || ($signed(
-      pend_key_q - ev_transit_key
-  ) < 0))) ? pend_key_q : ev_transit_key;
-
-  // Two cycles of lag are safe because a frame that arrives meanwhile has a key at or above the
-  // floor. The oldest key is registered before the watermark compare, and its three candidates
-  // are compared side by side.
-  assign wm_frames_first = wm_frames_valid_q && ($signed(wm_frames_q - wm_floor_q) < 0);
-  assign wm_leaving_first = wm_leaving_valid_q && (wm_frames_first ? ($signed(
-      wm_leaving_q - wm_frames_q
-  ) < 0) : ($signed(
-      wm_leaving_q - wm_floor_q
-  ) < 0));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wm_candidate_q <= '0;
-    end else if (wm_leaving_first) begin
-      wm_candidate_q <= wm_leaving_q;
-    end else if (wm_frames_first) begin
-      wm_candidate_q <= wm_frames_q;
-    end else begin
-      wm_candidate_q <= wm_floor_q;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wm_floor_q <= '0;
-      wm_frames_q <= '0;
-      wm_leaving_q <= '0;
-      wm_frames_valid_q <= 1'b0;
-      wm_leaving_valid_q <= 1'b0;
-      watermark_q <= '0 - KeyW'(2 * Cfg.FePipeDepth + 2);
-      wm_primed_q <= 1'b0;
-      watermark_init_q <= 1'b0;
-    end else begin
-      wm_floor_q <= tb_i.tap - KeyW'(2 * Cfg.FePipeDepth + 2);
-      wm_frames_q <= desc_key_q[head];
-      wm_frames_valid_q <= desc_valid_q[head];
-      wm_leaving_q <= leaving_key;
-      wm_leaving_valid_q <= leaving_valid;
-      wm_primed_q <= 1'b1;
-      watermark_init_q <= wm_primed_q;
-      if (!watermark_init_q) watermark_q <= tb_i.tap - KeyW'(2 * Cfg.FePipeDepth + 2);
-      else if ($signed(wm_candidate_q - watermark_q) > 0) watermark_q <= wm_candidate_q;
-    end
-  end
-
-  assign watermark_o = watermark_q;
+  klt_parser_watermark #(
+      .Cfg(Cfg)
+  ) u_watermark (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .tap_i           (tb_i.tap),
+      .frame_valid_i   (desc_valid_q[head]),
+      .frame_key_i     (desc_key_q[head]),
+      .commit_pending_i(pend_commit_q),
+      .commit_key_i    (pend_key_q),
+      .transit_i       (ev_transit),
+      .transit_key_i   (ev_transit_key),
+      .watermark_o     (watermark_o),
+      .valid_o         (watermark_valid)
+  );
 
   // counters
   klt_parser_cnt_t cnt_q;
@@ -916,16 +795,9 @@ module klt_parser
   assert property (@(posedge clk_i) disable iff (!rst_ni) head_start |-> ans_head_valid);
   a_commit_before_next_events :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ext_start |-> !pend_commit_q || ext_done);
-  a_watermark_monotonic :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) watermark_init_q && $past(
-      watermark_init_q
-  ) |-> $signed(
-      watermark_q - $past(watermark_q)
-  ) >= 0);
   a_new_frame_not_below_watermark :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      accept_new && watermark_init_q |-> $signed(
-      start_i.key - watermark_q
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept_new && watermark_valid |-> $signed(
+      start_i.key - watermark_o
   ) >= 0);
   a_extractor_idle_at_start :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ext_start |-> !ext_busy);

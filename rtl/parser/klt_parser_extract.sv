@@ -12,13 +12,13 @@ module klt_parser_extract
     input  logic                           read_start_i,
     input  logic            [BufAddrW-1:0] read_base_i,
     input  klt_widx_t                      read_word_i,
-    input  klt_off_t                       read_end_i,
     input  logic                           read_stop_i,
     input  logic                           start_i,
     input  klt_ext_ctx_t                   ctx_i,
     input  klt_widx_t                      frame_words_i,
     input  logic                           frame_complete_i,
-    input  klt_off_t                       frame_end_i,
+    input  klt_off_t                       payload_end_i,
+    input  klt_widx_t                      last_word_i,
     output logic                           busy_o,
     output logic                           rd_en_o,
     output logic            [BufAddrW-1:0] rd_addr_o,
@@ -63,10 +63,9 @@ module klt_parser_extract
   klt_ext_ctx_t ctx_q;
   logic [BufAddrW-1:0] rd_addr_q;
   logic active_q;
-  klt_off_t end_q;
   klt_off_t payload_end;
 
-  assign payload_end = (frame_complete_i && (frame_end_i < end_q)) ? frame_end_i : end_q;
+  assign payload_end = payload_end_i;
 
   // buffer reader
   // The reader starts with the frame, ahead of the message loop, and fills the prefetch fifo
@@ -94,7 +93,7 @@ module klt_parser_extract
   logic in_valid;
   fetched_t in_word;
 
-  assign last_word = klt_widx_t'((payload_end - 1'b1) >> 3);
+  assign last_word = last_word_i;
 
   always_comb begin
     inflight = '0;
@@ -115,16 +114,14 @@ module klt_parser_extract
     if (!rst_ni) begin
       rd_active_q <= 1'b0;
       rd_addr_q <= '0;
-      end_q <= '0;
       rd_word_q <= '0;
       rd_pipe_valid_q <= '0;
       rd_pipe_idx_q <= '0;
     end else begin
       if (read_start_i) begin
         rd_active_q <= 1'b1;
-        end_q <= read_end_i;
-        rd_word_q <= read_word_i;
-        rd_addr_q <= read_base_i + BufAddrW'(read_word_i);
+        rd_word_q   <= read_word_i;
+        rd_addr_q   <= read_base_i + BufAddrW'(read_word_i);
       end else begin
         if (rd_flush) rd_active_q <= 1'b0;
         if (rd_en_o) begin
@@ -206,18 +203,18 @@ module klt_parser_extract
   end
 
   // byte window
-  // Words sit in a ring at their word index modulo 8, so a message decision only moves pos_q and
-  // never shifts the window. The view starts at the word of pos_q.
+  // Words sit in a ring at their word index modulo 8, so a message decision only moves pos and
+  // never shifts the window. The view starts at the word of pos.
   logic [RingWords-1:0][63:0] ring_data_q;
   klt_time_t [RingWords-1:0] ring_ts_q;
   klt_widx_t win_end_q;
   logic [WinWords-1:0][63:0] win_view;
   logic [8*WinBytes-1:0] win_bytes;
-  klt_off_t pos_q;
+  klt_off_t pos;
 
   always_comb begin
     for (int unsigned j = 0; j < WinWords; j++) begin
-      win_view[j] = ring_data_q[RingW'(pos_q[RingW+2:3]+RingW'(j))];
+      win_view[j] = ring_data_q[RingW'(pos[RingW+2:3]+RingW'(j))];
     end
   end
 
@@ -244,18 +241,19 @@ module klt_parser_extract
   );
 
   // message loop: one message decided per cycle
-  logic first_q;
+  logic forced_first_q;
   logic [MsgIdxLocW-1:0] msg_idx_q;
   klt_widx_t pos_word;
-  klt_off_t limit;
-  klt_widx_t need_last;
+  logic limit_in;
+  logic first_in;
   klt_widx_t win_span;
   logic win_full;
   logic pkt_ok;
   logic ready;
   logic [2:0] s;
   klt_off_t avail;
-  logic [63:0] len_raw;
+  logic len_upper_zero;
+  klt_off_t len_value;
   logic len_known;
   logic len_valid;
   klt_off_t msg_len;
@@ -265,23 +263,24 @@ module klt_parser_extract
   logic ferr;
   logic chain_fail;
   logic cut;
-  klt_off_t pos_next;
   klt_ext_result_t result_d;
-  klt_off_t ts_pos;
+  logic [3:0] ts_pos;
   logic [8*WinBytes-1:0] msg_bytes;
 
-  assign pos_word = klt_widx_t'(pos_q >> 3);
-  assign limit = ((pos_q + klt_off_t'(CarryMax)) < payload_end) ? pos_q + klt_off_t'(CarryMax) : payload_end;
-  // the word of the first new byte must be in as well, since a carried message takes its time
-  assign need_last = (klt_widx_t'((limit - 1'b1) >> 3) < klt_widx_t'(ts_pos >> 3)) ?
-      klt_widx_t'(ts_pos >> 3) : klt_widx_t'((limit - 1'b1) >> 3);
+  assign pos_word = klt_widx_t'(pos >> 3);
+  // The window must reach the payload end or 32 bytes past the position, whichever comes first,
+  // and the word of the first new byte, since a carried message takes its time. The span compare
+  // holds only with the position's word in, which first_in requires.
+  assign limit_in = (win_span > ((s == '0) ? klt_widx_t'(3) : klt_widx_t'(4))) ||
+      (last_word < win_end_q);
+  assign first_in = (pos_word < win_end_q) && (ctx_q.first_word < win_end_q);
   assign win_span = win_end_q - pos_word;
   assign win_full = !win_span[FrameWordW-1] && (win_span >= klt_widx_t'(WinWords));
   assign pkt_ok = !ctx_q.profile.seq_per_packet || pkt_seq_done_q || win_full ||
       (win_end_q > last_word);
-  assign ready = (need_last < win_end_q) && pkt_ok;
-  assign s = pos_q[2:0];
-  assign avail = payload_end - pos_q;
+  assign ready = limit_in && first_in && pkt_ok;
+  assign s = pos[2:0];
+  assign avail = payload_end - pos;
 
   // Per-frame bounds are set at start so that the message decision compares the raw length
   // field against them and against the bytes left, with no adder before the compares.
@@ -310,30 +309,21 @@ module klt_parser_extract
   end
 
   // bytes left less the length adjustment
-  always_comb begin
-    logic signed [MsgLenW+1:0] frame_end_adjusted;
-    logic signed [MsgLenW+1:0] end_adjusted;
-    frame_end_adjusted = $signed({2'b00, frame_end_i}) - (MsgLenW + 2)'(ctx_q.profile.len_adjust);
-    end_adjusted = $signed({2'b00, end_q}) - (MsgLenW + 2)'(ctx_q.profile.len_adjust);
-    avail_adjusted = ((frame_complete_i && (frame_end_i < end_q)) ? frame_end_adjusted :
-        end_adjusted) - $signed({2'b00, pos_q});
-  end
+  assign avail_adjusted = $signed(
+      {2'b00, payload_end}
+  ) - (MsgLenW + 2)'(ctx_q.profile.len_adjust) - $signed(
+      {2'b00, pos}
+  );
 
   always_comb begin
-    len_raw = field_value(
-      win_bytes,
-      int'(s) + int'(ctx_q.profile.len_field.offset),
-      ctx_q.profile.len_field.width,
-      ctx_q.profile.len_field.big_endian
-    );
-    len_raw_signed = $signed({2'b00, len_raw[MsgLenW-1:0]});
+    len_raw_signed = $signed({2'b00, len_value});
     len_known = 1'b1;
     len_valid = 1'b1;
     msg_len = '0;
     fits = 1'b0;
     ends = 1'b0;
-    if (ctx_q.forced && first_q) begin
-      msg_len = ctx_q.forced_end - pos_q;
+    if (forced_first_q) begin
+      msg_len = ctx_q.forced_end - pos;
       fits = ctx_q.forced_end <= payload_end;
       ends = ctx_q.forced_end == payload_end;
     end else if (ctx_q.profile.len_field.width == '0) begin
@@ -344,15 +334,33 @@ module klt_parser_extract
     end else if (avail < len_end_q) begin
       len_known = 1'b0;
     end else begin
-      msg_len = klt_off_t'(len_raw[MsgLenW-1:0]) + klt_off_t'(ctx_q.profile.len_adjust);
-      len_valid = (len_raw[63:MsgLenW] == '0) && (len_raw_signed >= len_low_q) &&
-          (len_raw_signed < len_high_q);
+      msg_len = len_value + klt_off_t'(ctx_q.profile.len_adjust);
+      len_valid = len_upper_zero && (len_raw_signed >= len_low_q) && (len_raw_signed < len_high_q);
       fits = len_raw_signed <= avail_adjusted;
       ends = len_raw_signed == avail_adjusted;
     end
   end
 
-  assign pos_next = pos_q + msg_len;
+  // next position and the length field
+
+  klt_parser_position #(
+      .RingWords(RingWords)
+  ) u_position (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .start_i         (start_i),
+      .start_pos_i     (ctx_i.start_pos),
+      .forced_i        (ctx_i.forced),
+      .forced_end_i    (ctx_i.forced_end),
+      .len_field_i     (ctx_i.profile.len_field),
+      .len_adjust_i    (ctx_i.profile.len_adjust),
+      .min_len_i       (ctx_i.profile.min_len),
+      .advance_i       (emit),
+      .ring_i          (ring_data_q),
+      .pos_o           (pos),
+      .len_o           (len_value),
+      .len_upper_zero_o(len_upper_zero)
+  );
 
   always_comb begin
     emit = 1'b0;
@@ -361,11 +369,11 @@ module klt_parser_extract
     chain_fail = 1'b0;
     cut = 1'b0;
     if (active_q) begin
-      if (pos_q > payload_end) begin
+      if (pos > payload_end) begin
         finish = 1'b1;
         if (ctx_q.tcp && ctx_q.resync) chain_fail = 1'b1;
         else ferr = 1'b1;
-      end else if (pos_q == payload_end) begin
+      end else if (pos == payload_end) begin
         finish = 1'b1;
       end else if (ready) begin
         if (len_known && len_valid && fits) begin
@@ -394,7 +402,7 @@ module klt_parser_extract
   end
 
   // message view and the column of its first byte (first new byte for a carried message)
-  assign ts_pos = (pos_q < ctx_q.first_new) ? ctx_q.first_new : pos_q;
+  assign ts_pos = (pos < ctx_q.first_new) ? ctx_q.first_new[5:2] : pos[5:2];
 
   always_comb begin
     msg_bytes = '0;
@@ -402,7 +410,7 @@ module klt_parser_extract
   end
 
   // window refill
-  // A word is taken while the window holds fewer than six words from the word of pos_q on, so a
+  // A word is taken while the window holds fewer than six words from the word of pos on, so a
   // slot is never written while a message can still read it.
   logic [63:0] incoming;
   logic [RingWords-1:0][63:0] preload_data;
@@ -439,8 +447,7 @@ module klt_parser_extract
     if (!rst_ni) begin
       ctx_q <= '0;
       active_q <= 1'b0;
-      pos_q <= '0;
-      first_q <= 1'b0;
+      forced_first_q <= 1'b0;
       msg_idx_q <= '0;
       ring_data_q <= '0;
       ring_ts_q <= '0;
@@ -451,8 +458,7 @@ module klt_parser_extract
     end else if (start_i) begin
       ctx_q <= ctx_i;
       active_q <= 1'b1;
-      pos_q <= ctx_i.start_pos;
-      first_q <= 1'b1;
+      forced_first_q <= ctx_i.forced;
       msg_idx_q <= '0;
       win_end_q <= ctx_i.first_word;
       ring_data_q <= preload_data;
@@ -460,8 +466,7 @@ module klt_parser_extract
       pkt_seq_done_q <= ctx_i.profile.pkt_seq_width == '0;
     end else if (active_q) begin
       if (emit) begin
-        pos_q <= pos_next;
-        first_q <= 1'b0;
+        forced_first_q <= 1'b0;
         msg_idx_q <= msg_idx_q + 1'b1;
       end
       if (finish) active_q <= 1'b0;
@@ -502,8 +507,8 @@ module klt_parser_extract
       // taken every cycle and read only with s1_valid_q or s1_done_q, to keep the message
       // decision off the enables
       s1_q.bytes <= msg_bytes;
-      s1_q.ts <= ring_ts_q[ts_pos[RingW+2:3]];
-      s1_q.upper_lanes <= ts_pos[2];
+      s1_q.ts <= ring_ts_q[ts_pos[3:1]];
+      s1_q.upper_lanes <= ts_pos[0];
       s1_q.index <= msg_idx_q;
       s1_result_q <= result_d;
       s1_len_known_q <= len_known;
@@ -659,8 +664,10 @@ module klt_parser_extract
   a_read_start_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) read_start_i |-> !rd_active_q);
   a_start_while_reading :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> rd_active_q);
+  a_end_within_header :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      start_i |-> rd_active_q && (ctx_i.payload_end == end_q));
+      active_q |-> payload_end_i <= ctx_q.payload_end);
   a_no_start_while_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !busy_o);
   a_carry_fits :

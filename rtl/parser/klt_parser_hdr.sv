@@ -140,6 +140,33 @@ module klt_parser_hdr
     pos_d[FieldDoff] = field_pos(l4 + 12, 2);
   end
 
+  // Checksum lanes of the word are chosen here, from the header bounds as they stand once the
+  // word is taken, so the delayed stage only adds. Word 1 is folded in with word 2.
+  logic [3:0] sum_mask_d;
+  logic [3:0] fold_mask_d;
+
+  always_comb begin
+    int unsigned at;
+    int unsigned l3;
+    int unsigned ip_end;
+    logic sum_on;
+    if (raw_idx == FrameWordW'(2)) begin
+      l3 = 32'(l3_off);
+      ip_end = 32'(l3_off) + 4 * 32'(ver_ihl[3:0]);
+      sum_on = etype_final == EtherIpv4;
+    end else begin
+      l3 = 32'(l3_off_q);
+      ip_end = 32'(ip_end_q);
+      sum_on = l2_done_q && ipv4_q && (raw_idx > FrameWordW'(2));
+    end
+    for (int unsigned j = 0; j < 4; j++) begin
+      at = 8 * 32'(raw_idx) + 2 * j;
+      sum_mask_d[j] = sum_on && (at >= l3) && (at < ip_end);
+      at = 8 + 2 * j;
+      fold_mask_d[j] = sum_on && (raw_idx == FrameWordW'(2)) && (at >= l3) && (at < ip_end);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       raw_idx_q <= '0;
@@ -184,6 +211,8 @@ module klt_parser_hdr
   logic [63:0] d1_data_q;
   logic [63:0] d2_data_q;
   logic [FrameWordW-1:0] d1_idx_q;
+  logic [3:0] sum_mask_q;
+  logic [3:0] fold_mask_q;
   logic decided_q;
   hdr_acc_t acc_q;
   hdr_acc_t acc_base;
@@ -192,19 +221,23 @@ module klt_parser_hdr
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       d1_valid_q <= 1'b0;
-      d1_sof_q   <= 1'b0;
-      d1_eof_q   <= 1'b0;
-      d1_data_q  <= '0;
-      d2_data_q  <= '0;
-      d1_idx_q   <= '0;
+      d1_sof_q <= 1'b0;
+      d1_eof_q <= 1'b0;
+      d1_data_q <= '0;
+      d2_data_q <= '0;
+      d1_idx_q <= '0;
+      sum_mask_q <= '0;
+      fold_mask_q <= '0;
     end else begin
       d1_valid_q <= word_valid_i;
       if (word_valid_i) begin
-        d1_sof_q  <= word_i.sof;
-        d1_eof_q  <= word_i.eof;
+        d1_sof_q <= word_i.sof;
+        d1_eof_q <= word_i.eof;
         d1_data_q <= word_i.data;
         d2_data_q <= d1_data_q;
-        d1_idx_q  <= raw_idx;
+        d1_idx_q <= raw_idx;
+        sum_mask_q <= sum_mask_d;
+        fold_mask_q <= fold_mask_d;
       end
     end
   end
@@ -247,30 +280,14 @@ module klt_parser_hdr
   end
 
   always_comb begin
-    int unsigned at;
-    int unsigned l3;
-    int unsigned ip_end;
-    at = 0;
-    l3 = 32'(l3_off_q);
-    ip_end = 32'(ip_end_q);
     acc_base = d1_sof_q ? '0 : acc_q;
     acc_d = acc_base;
 
-    // checksum over the ipv4 header, word 1 folded in with word 2
+    // checksum over the ipv4 header
     lanes = '0;
-    if (l2_done_q && ipv4_q && (d1_idx_q >= FrameWordW'(2))) begin
-      for (int unsigned j = 0; j < 4; j++) begin
-        at = 8 * 32'(d1_idx_q) + 2 * j;
-        if ((at >= l3) && (at < ip_end)) begin
-          lanes = lanes + 21'(be16(d1_data_q, j));
-        end
-        if (d1_idx_q == FrameWordW'(2)) begin
-          at = 8 + 2 * j;
-          if ((at >= l3) && (at < ip_end)) begin
-            lanes = lanes + 21'(be16(d2_data_q, j));
-          end
-        end
-      end
+    for (int unsigned j = 0; j < 4; j++) begin
+      if (sum_mask_q[j]) lanes = lanes + 21'(be16(d1_data_q, j));
+      if (fold_mask_q[j]) lanes = lanes + 21'(be16(d2_data_q, j));
     end
 
     // ip fields

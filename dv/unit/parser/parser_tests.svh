@@ -405,8 +405,9 @@ task automatic test_perf();
       latency_n, real'(latency_sum) / real'(latency_n), latency_max);
 endtask
 
-// ten tcp rules in turn with an unmatched frame in the same descriptor slot every eighth frame;
-// that frame is answered but never started, so only its answer can release its forwarding pins
+// ten tcp rules in turn with an unmatched frame every eighth frame, which with sixteen descriptors
+// falls in one of two slots in turn; that frame is answered but never started, so only its answer
+// can release its forwarding pins
 task automatic test_fwd_pins();
   int tcp_rules[10];
   int sent_to[MaxRules];
@@ -446,6 +447,67 @@ task automatic test_long_burst();
   run_frames();
 endtask
 
+// length fields of every width from 1 to 8 bytes at random offsets, in both byte orders and with
+// a length adjustment, over udp and over tcp segments cut at random points
+function automatic bytes_t len_field_msgs(klt_profile_t p, int count, bit corrupt);
+  bytes_t q;
+  int o = int'(p.len_field.offset);
+  int w = int'(p.len_field.width);
+  int adj = int'(p.len_adjust);
+  for (int k = 0; k < count; k++) begin
+    int lowest = (int'(p.min_len) > adj) ? int'(p.min_len) : adj;
+    int len = $urandom_range(lowest, 48);
+    logic [63:0] value = 64'(len - adj);
+    bytes_t m;
+    for (int i = 0; i < len; i++) m.push_back(8'($urandom));
+    if (corrupt && ($urandom_range(0, 15) == 0)) begin
+      if (w > 2) value[8*$urandom_range(2, w-1)+:8] = 8'($urandom_range(1, 255));
+      else value = 64'(int'(p.min_len) - adj - 1);
+    end
+    for (int i = 0; i < w; i++) m[o+i] = p.len_field.big_endian ? value[8*(w-1-i)+:8] : value[8*i+:8];
+    model.append(q, m);
+  end
+  return q;
+endfunction
+
+task automatic test_len_fields();
+  klt_profile_t prof[10];
+  int sent_to[10];
+  for (int i = 0; i < 10; i++) begin
+    klt_profile_t p = '0;
+    int w = (i < 8) ? i + 1 : $urandom_range(3, 8);
+    int o = $urandom_range(0, 32 - w);
+    p.len_field = model.fld(o, w, $urandom_range(0, 1));
+    p.len_adjust = 8'($urandom_range(0, 16) - 8);
+    p.seq_field = model.fld(0, 4, 1);
+    p.min_len = 8'((o + w > 4) ? o + w : 4);
+    p.type_map[0] = '{valid: 1, value: 16'h0, kind: (i < 8) ? KindUpdate : KindOrder};
+    prof[i] = p;
+    if (i < 8) begin
+      model.set_rule(20 + i, 17, 5100 + i, model.act(RoleFeed, 1, 0, 0, 0, 0, 10), p);
+    end else begin
+      model.set_rule(20 + i, 6, 6100 + i, model.act(RoleOrder, 0, 0, 0, 30 + i, 0, 40), p);
+      model.tcp_open(20 + i, $urandom, 2);
+      sent_to[i] = 0;
+    end
+  end
+  for (int n = 0; n < 600; n++) begin
+    int i = $urandom_range(0, 9);
+    if (i < 8) begin
+      model.udp_frame(20 + i, len_field_msgs(prof[i], $urandom_range(1, 6), 1),
+                      $urandom_range(0, 9) != 0, $urandom_range(1, 8));
+    end else begin
+      int r = 20 + i;
+      int to;
+      model.append(model.tcp_stream[r], len_field_msgs(prof[i], $urandom_range(1, 3), 0));
+      to = sent_to[i] + $urandom_range(1, model.tcp_stream[r].size() - sent_to[i]);
+      model.tcp_seg(r, sent_to[i], to, 1, $urandom_range(1, 8));
+      sent_to[i] = to;
+    end
+  end
+  run_frames();
+endtask
+
 task automatic run_test(string name);
   case (name)
     "basic": test_basic();
@@ -460,6 +522,7 @@ task automatic run_test(string name);
     "short_frame": test_short_frame();
     "fwd_pins": test_fwd_pins();
     "long_burst": test_long_burst();
+    "len_fields": test_len_fields();
     default: begin
       model.check(0, {"unknown test ", name});
     end

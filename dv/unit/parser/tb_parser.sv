@@ -1157,7 +1157,7 @@ module tb_parser;
         model.check($signed(ev.key - wm_when_empty) >= 0, $sformatf(
                     "event key %0h visible after the watermark reached %0h", ev.key, wm_when_empty
                     ));
-      if (!ev_valid && dut.watermark_init_q) begin
+      if (!ev_valid && dut.u_watermark.watermark_init_q) begin
         wm_when_empty <= watermark;
         wm_when_empty_valid <= 1;
       end
@@ -1178,7 +1178,7 @@ module tb_parser;
   bit head_shown = 0;
 
   always @(negedge clk) begin
-    if (!rst_n || !dut.watermark_init_q) begin
+    if (!rst_n || !dut.u_watermark.watermark_init_q) begin
       wm_due.delete();
       head_shown = 0;
     end else begin
@@ -1201,11 +1201,11 @@ module tb_parser;
   klt_key_t wm_prev;
   bit wm_prev_valid = 0;
   always @(posedge clk) begin
-    if (rst_n && dut.watermark_init_q && wm_prev_valid) begin
+    if (rst_n && dut.u_watermark.watermark_init_q && wm_prev_valid) begin
       if ($signed(watermark - wm_prev) < 0) model.check(0, "watermark decreased");
     end
     wm_prev <= watermark;
-    wm_prev_valid <= rst_n && dut.watermark_init_q;
+    wm_prev_valid <= rst_n && dut.u_watermark.watermark_init_q;
   end
 
   task automatic wait_idle(int limit);

@@ -1,0 +1,97 @@
+module klt_parser_watermark
+  import klt_pkg::*;
+#(
+    parameter klt_cfg_t Cfg = KltCfgFull
+) (
+    input  logic     clk_i,
+    input  logic     rst_ni,
+    input  klt_key_t tap_i,
+    input  logic     frame_valid_i,
+    input  klt_key_t frame_key_i,
+    input  logic     commit_pending_i,
+    input  klt_key_t commit_key_i,
+    input  logic     transit_i,
+    input  klt_key_t transit_key_i,
+    output klt_key_t watermark_o,
+    output logic     valid_o
+);
+
+  // The oldest frame still to commit or still leaving the event ram bounds it, and so does the
+  // earliest key that the front end can still deliver.
+  klt_key_t wm_floor_q;
+  klt_key_t wm_frames_q;
+  klt_key_t wm_leaving_q;
+  logic wm_frames_valid_q;
+  logic wm_leaving_valid_q;
+  klt_key_t wm_candidate_q;
+  logic wm_frames_first;
+  logic wm_leaving_first;
+  klt_key_t watermark_q;
+  logic wm_primed_q;
+  logic watermark_init_q;
+  klt_key_t leaving_key;
+  logic leaving_valid;
+
+  assign leaving_valid = commit_pending_i || transit_i;
+  assign leaving_key = (commit_pending_i && (!transit_i || ($signed(
+      commit_key_i - transit_key_i
+  ) < 0))) ? commit_key_i : transit_key_i;
+
+  // Two cycles of lag are safe because a frame that arrives meanwhile has a key at or above the
+  // floor. The oldest key is registered before the watermark compare, and its three candidates
+  // are compared side by side.
+  assign wm_frames_first = wm_frames_valid_q && ($signed(wm_frames_q - wm_floor_q) < 0);
+  assign wm_leaving_first = wm_leaving_valid_q && (wm_frames_first ? ($signed(
+      wm_leaving_q - wm_frames_q
+  ) < 0) : ($signed(
+      wm_leaving_q - wm_floor_q
+  ) < 0));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wm_candidate_q <= '0;
+    end else if (wm_leaving_first) begin
+      wm_candidate_q <= wm_leaving_q;
+    end else if (wm_frames_first) begin
+      wm_candidate_q <= wm_frames_q;
+    end else begin
+      wm_candidate_q <= wm_floor_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wm_floor_q <= '0;
+      wm_frames_q <= '0;
+      wm_leaving_q <= '0;
+      wm_frames_valid_q <= 1'b0;
+      wm_leaving_valid_q <= 1'b0;
+      watermark_q <= '0 - KeyW'(2 * Cfg.FePipeDepth + 2);
+      wm_primed_q <= 1'b0;
+      watermark_init_q <= 1'b0;
+    end else begin
+      wm_floor_q <= tap_i - KeyW'(2 * Cfg.FePipeDepth + 2);
+      wm_frames_q <= frame_key_i;
+      wm_frames_valid_q <= frame_valid_i;
+      wm_leaving_q <= leaving_key;
+      wm_leaving_valid_q <= leaving_valid;
+      wm_primed_q <= 1'b1;
+      watermark_init_q <= wm_primed_q;
+      if (!watermark_init_q) watermark_q <= tap_i - KeyW'(2 * Cfg.FePipeDepth + 2);
+      else if ($signed(wm_candidate_q - watermark_q) > 0) watermark_q <= wm_candidate_q;
+    end
+  end
+
+  assign watermark_o = watermark_q;
+  assign valid_o = watermark_init_q;
+
+`ifndef SYNTHESIS
+  a_watermark_monotonic :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) watermark_init_q && $past(
+      watermark_init_q
+  ) |-> $signed(
+      watermark_q - $past(watermark_q)
+  ) >= 0);
+`endif
+
+endmodule
