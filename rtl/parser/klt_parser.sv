@@ -267,8 +267,6 @@ module klt_parser
   klt_hdr_t plan_hdr_q;
   klt_widx_t head_words_q;
   logic head_complete_q;
-  klt_off_t head_end_q;
-  klt_widx_t head_last_q;
   logic head_extract;
   klt_tcp_state_t state_q;
   klt_tcp_state_t post_q;
@@ -381,8 +379,8 @@ module klt_parser
       .ctx_i           (ctx_d),
       .frame_words_i   (head_words_q),
       .frame_complete_i(head_complete_q),
-      .payload_end_i   (head_end_q),
-      .last_word_i     (head_last_q),
+      .payload_end_i   (head_end),
+      .last_word_i     (head_last),
       .busy_o          (ext_busy),
       .rd_en_o         (ext_rd_en),
       .rd_addr_o       (ext_rd_addr),
@@ -397,28 +395,42 @@ module klt_parser
   );
 
   // The extractor sees the head frame's arrival one cycle late, which only delays it. The payload
-  // end is the header's until the frame ends short of it.
+  // end is the header's until the frame ends short of it. Both ends and their last words are
+  // registered apart and chosen after the register, to keep the compare off the extractor.
   klt_off_t head_fcs;
+  klt_off_t head_fcs_q;
+  klt_off_t head_pe_q;
+  logic head_fcs_first_q;
+  klt_widx_t head_fcs_last_q;
+  klt_widx_t head_pe_last_q;
   klt_off_t head_end;
+  klt_widx_t head_last;
 
   assign head_fcs = (desc_bytes_q[head] > klt_off_t'(FcsBytes)) ?
       desc_bytes_q[head] - klt_off_t'(FcsBytes) : '0;
-  assign head_end = (desc_complete_q[head] && (head_fcs < head_hdr.payload_end)) ? head_fcs :
-      head_hdr.payload_end;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       head_words_q <= '0;
       head_complete_q <= 1'b0;
-      head_end_q <= '0;
-      head_last_q <= '0;
+      head_fcs_q <= '0;
+      head_pe_q <= '0;
+      head_fcs_first_q <= 1'b0;
+      head_fcs_last_q <= '0;
+      head_pe_last_q <= '0;
     end else begin
       head_words_q <= desc_words_q[head];
       head_complete_q <= desc_complete_q[head];
-      head_end_q <= head_end;
-      head_last_q <= klt_widx_t'((head_end - 1'b1) >> 3);
+      head_fcs_q <= head_fcs;
+      head_pe_q <= head_hdr.payload_end;
+      head_fcs_first_q <= desc_complete_q[head] && (head_fcs < head_hdr.payload_end);
+      head_fcs_last_q <= klt_widx_t'((head_fcs - 1'b1) >> 3);
+      head_pe_last_q <= klt_widx_t'((head_hdr.payload_end - 1'b1) >> 3);
     end
   end
+
+  assign head_end  = head_fcs_first_q ? head_fcs_q : head_pe_q;
+  assign head_last = head_fcs_first_q ? head_fcs_last_q : head_pe_last_q;
 
   // event fifo with commit and rollback
   logic ev_commit;

@@ -11,7 +11,7 @@ module klt_parser_advance #(
     input  logic             advance_i,
     input  logic [Width-1:0] addend_i,
     output logic [Width-1:0] value_o,
-    output logic [Width-1:0] next_o
+    output logic [Width-1:0] advanced_o
 );
 
   // The value one step ahead is kept beside the value, so an advance adds only the addend to a
@@ -25,7 +25,7 @@ module klt_parser_advance #(
   logic forced_pending_q;
   logic [Width-1:0] ahead_next;
 
-  assign next_o = start_i ? start_value_i : (forced_pending_q ? forced_q : ahead_q + addend_i);
+  assign advanced_o = forced_pending_q ? forced_q : ahead_q + addend_i;
   assign ahead_next = forced_pending_q ? forced_ahead_q : ahead_q + addend_i + step_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -44,7 +44,7 @@ module klt_parser_advance #(
       forced_ahead_q <= forced_value_i + step_i;
       forced_pending_q <= forced_i;
     end else if (advance_i) begin
-      value_q <= next_o;
+      value_q <= advanced_o;
       ahead_q <= ahead_next;
       forced_pending_q <= 1'b0;
     end

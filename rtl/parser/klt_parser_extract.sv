@@ -288,7 +288,6 @@ module klt_parser_extract
   logic signed [MsgLenW+1:0] len_high_q;
   klt_off_t len_end_q;
   logic signed [MsgLenW+1:0] len_raw_signed;
-  logic signed [MsgLenW+1:0] avail_adjusted;
   logic ends;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -308,11 +307,32 @@ module klt_parser_extract
     end
   end
 
-  // bytes left less the length adjustment
-  assign avail_adjusted = $signed(
-      {2'b00, payload_end}
-  ) - (MsgLenW + 2)'(ctx_q.profile.len_adjust) - $signed(
-      {2'b00, pos}
+  // Bytes left past the length field, past a message of the field's length and past one of the
+  // minimum length. Each is one sum, so a compare follows a single carry chain.
+  logic signed [MsgLenW+2:0] known_room;
+  logic signed [MsgLenW+2:0] field_room;
+  logic signed [MsgLenW+2:0] fixed_room;
+
+  assign known_room = $signed(
+      {3'b000, payload_end}
+  ) - $signed(
+      {3'b000, pos}
+  ) - $signed(
+      {3'b000, len_end_q}
+  );
+  assign field_room = $signed(
+      {3'b000, payload_end}
+  ) - (MsgLenW + 3)'(ctx_q.profile.len_adjust) - $signed(
+      {3'b000, pos}
+  ) - $signed(
+      {3'b000, len_value}
+  );
+  assign fixed_room = $signed(
+      {3'b000, payload_end}
+  ) - $signed(
+      {3'b000, pos}
+  ) - $signed(
+      {11'b0, ctx_q.profile.min_len}
   );
 
   always_comb begin
@@ -329,15 +349,15 @@ module klt_parser_extract
     end else if (ctx_q.profile.len_field.width == '0) begin
       msg_len = klt_off_t'(ctx_q.profile.min_len);
       len_valid = ctx_q.profile.min_len != '0;
-      fits = msg_len <= avail;
-      ends = msg_len == avail;
-    end else if (avail < len_end_q) begin
+      fits = fixed_room >= 0;
+      ends = fixed_room == 0;
+    end else if (known_room < 0) begin
       len_known = 1'b0;
     end else begin
       msg_len = len_value + klt_off_t'(ctx_q.profile.len_adjust);
       len_valid = len_upper_zero && (len_raw_signed >= len_low_q) && (len_raw_signed < len_high_q);
-      fits = len_raw_signed <= avail_adjusted;
-      ends = len_raw_signed == avail_adjusted;
+      fits = field_room >= 0;
+      ends = field_room == 0;
     end
   end
 

@@ -23,7 +23,9 @@ module klt_parser_position
   // The position, and the ring bytes of the length field that its value takes, are each kept one
   // length step ahead (the adjustment, or the minimum length without a length field). A decision
   // then adds only the two low length bytes to a register. The bytes are picked by one-hot
-  // selects, one flop per ring byte, since a binary select would fan out to every byte.
+  // selects, one flop per ring byte, since a binary select would fan out to every byte. The
+  // selects are decoded from the advanced positions ahead of the message decision, which then
+  // only loads them.
   localparam int unsigned RingBytes = 8 * RingWords;
   localparam int unsigned RingPosW = $clog2(RingBytes);
   localparam int unsigned UpperBytes = 6;
@@ -39,10 +41,9 @@ module klt_parser_position
   ring_pos_t upper_offset;
   logic [UpperBytes-1:0] upper_mask_d;
   logic [UpperBytes-1:0] upper_mask_q;
-  logic [UpperBytes-1:0] upper_mask;
-  ring_pos_t low_next;
-  ring_pos_t high_next;
-  ring_pos_t upper_next;
+  ring_pos_t low_advanced;
+  ring_pos_t high_advanced;
+  ring_pos_t upper_advanced;
   logic len_low_en_q;
   logic len_high_en_q;
   logic [RingBytes-1:0] low_sel_q;
@@ -87,7 +88,7 @@ module klt_parser_position
       .advance_i     (advance_i),
       .addend_i      (addend),
       .value_o       (pos_o),
-      .next_o        ()
+      .advanced_o    ()
   );
 
   klt_parser_advance #(
@@ -103,7 +104,7 @@ module klt_parser_position
       .advance_i     (advance_i),
       .addend_i      (addend[RingPosW-1:0]),
       .value_o       (),
-      .next_o        (low_next)
+      .advanced_o    (low_advanced)
   );
 
   klt_parser_advance #(
@@ -119,7 +120,7 @@ module klt_parser_position
       .advance_i     (advance_i),
       .addend_i      (addend[RingPosW-1:0]),
       .value_o       (),
-      .next_o        (high_next)
+      .advanced_o    (high_advanced)
   );
 
   klt_parser_advance #(
@@ -135,10 +136,24 @@ module klt_parser_position
       .advance_i     (advance_i),
       .addend_i      (addend[RingPosW-1:0]),
       .value_o       (),
-      .next_o        (upper_next)
+      .advanced_o    (upper_advanced)
   );
 
-  assign upper_mask = start_i ? upper_mask_d : upper_mask_q;
+  // The upper bytes are fixed rotations of the decoded first one. They are built from the start
+  // and the advanced positions ahead of the message decision, which only picks one.
+  function automatic logic [RingBytes-1:0] upper_span(ring_pos_t first_pos,
+                                                      logic [UpperBytes-1:0] mask);
+    logic [RingBytes-1:0] first;
+    logic [RingBytes-1:0] span;
+    first = RingBytes'(1) << first_pos;
+    span  = '0;
+    for (int unsigned p = 0; p < RingBytes; p++) begin
+      for (int unsigned k = 0; k < UpperBytes; k++) begin
+        if (mask[k] && first[ring_pos_t'(p+RingBytes-k)]) span[p] = 1'b1;
+      end
+    end
+    return span;
+  endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -154,12 +169,15 @@ module klt_parser_position
         len_high_en_q <= len_width >= 4'd2;
         upper_mask_q  <= upper_mask_d;
       end
-      if (start_i || advance_i) begin
-        low_sel_q <= RingBytes'(1) << low_next;
-        high_sel_q <= RingBytes'(1) << high_next;
-        upper_sel_q <= RingBytes'({RingBytes'(upper_mask), RingBytes'(upper_mask)} >>
-            (RingBytes - 32'(upper_next)));
+      if (start_i) begin
+        low_sel_q  <= RingBytes'(1) << (field_start + low_offset);
+        high_sel_q <= RingBytes'(1) << (field_start + high_offset);
+      end else if (advance_i) begin
+        low_sel_q  <= RingBytes'(1) << low_advanced;
+        high_sel_q <= RingBytes'(1) << high_advanced;
       end
+      if (start_i) upper_sel_q <= upper_span(field_start + upper_offset, upper_mask_d);
+      else if (advance_i) upper_sel_q <= upper_span(upper_advanced, upper_mask_q);
     end
   end
 
