@@ -267,6 +267,8 @@ module klt_parser
   klt_hdr_t plan_hdr_q;
   klt_widx_t head_words_q;
   logic head_complete_q;
+  klt_off_t head_end;
+  klt_widx_t head_last;
   logic head_extract;
   klt_tcp_state_t state_q;
   klt_tcp_state_t post_q;
@@ -403,8 +405,6 @@ module klt_parser
   logic head_fcs_first_q;
   klt_widx_t head_fcs_last_q;
   klt_widx_t head_pe_last_q;
-  klt_off_t head_end;
-  klt_widx_t head_last;
 
   assign head_fcs = (desc_bytes_q[head] > klt_off_t'(FcsBytes)) ?
       desc_bytes_q[head] - klt_off_t'(FcsBytes) : '0;
