@@ -267,8 +267,12 @@ module klt_parser
   klt_hdr_t plan_hdr_q;
   klt_widx_t head_words_q;
   logic head_complete_q;
-  klt_off_t head_end;
-  klt_widx_t head_last;
+  klt_off_t head_fcs;
+  klt_off_t head_fcs_q;
+  klt_off_t head_pe_q;
+  logic head_fcs_first_q;
+  klt_widx_t head_fcs_last_q;
+  klt_widx_t head_pe_last_q;
   logic head_extract;
   klt_tcp_state_t state_q;
   klt_tcp_state_t post_q;
@@ -381,8 +385,11 @@ module klt_parser
       .ctx_i           (ctx_d),
       .frame_words_i   (head_words_q),
       .frame_complete_i(head_complete_q),
-      .payload_end_i   (head_end),
-      .last_word_i     (head_last),
+      .fcs_first_i     (head_fcs_first_q),
+      .fcs_end_i       (head_fcs_q),
+      .header_end_i    (head_pe_q),
+      .fcs_last_i      (head_fcs_last_q),
+      .header_last_i   (head_pe_last_q),
       .busy_o          (ext_busy),
       .rd_en_o         (ext_rd_en),
       .rd_addr_o       (ext_rd_addr),
@@ -398,14 +405,7 @@ module klt_parser
 
   // The extractor sees the head frame's arrival one cycle late, which only delays it. The payload
   // end is the header's until the frame ends short of it. Both ends and their last words are
-  // registered apart and chosen after the register, to keep the compare off the extractor.
-  klt_off_t head_fcs;
-  klt_off_t head_fcs_q;
-  klt_off_t head_pe_q;
-  logic head_fcs_first_q;
-  klt_widx_t head_fcs_last_q;
-  klt_widx_t head_pe_last_q;
-
+  // registered apart, and the extractor compares against each before it picks one.
   assign head_fcs = (desc_bytes_q[head] > klt_off_t'(FcsBytes)) ?
       desc_bytes_q[head] - klt_off_t'(FcsBytes) : '0;
 
@@ -428,9 +428,6 @@ module klt_parser
       head_pe_last_q <= klt_widx_t'((head_hdr.payload_end - 1'b1) >> 3);
     end
   end
-
-  assign head_end  = head_fcs_first_q ? head_fcs_q : head_pe_q;
-  assign head_last = head_fcs_first_q ? head_fcs_last_q : head_pe_last_q;
 
   // event fifo with commit and rollback
   logic ev_commit;

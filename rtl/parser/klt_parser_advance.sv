@@ -11,6 +11,7 @@ module klt_parser_advance #(
     input  logic             advance_i,
     input  logic [Width-1:0] addend_i,
     output logic [Width-1:0] value_o,
+    output logic [Width-1:0] ahead_o,
     output logic [Width-1:0] advanced_o
 );
 
@@ -51,6 +52,7 @@ module klt_parser_advance #(
   end
 
   assign value_o = value_q;
+  assign ahead_o = ahead_q;
 
 `ifndef SYNTHESIS
   a_ahead_by_step :

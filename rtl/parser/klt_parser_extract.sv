@@ -17,8 +17,11 @@ module klt_parser_extract
     input  klt_ext_ctx_t                   ctx_i,
     input  klt_widx_t                      frame_words_i,
     input  logic                           frame_complete_i,
-    input  klt_off_t                       payload_end_i,
-    input  klt_widx_t                      last_word_i,
+    input  logic                           fcs_first_i,
+    input  klt_off_t                       fcs_end_i,
+    input  klt_off_t                       header_end_i,
+    input  klt_widx_t                      fcs_last_i,
+    input  klt_widx_t                      header_last_i,
     output logic                           busy_o,
     output logic                           rd_en_o,
     output logic            [BufAddrW-1:0] rd_addr_o,
@@ -65,7 +68,7 @@ module klt_parser_extract
   logic active_q;
   klt_off_t payload_end;
 
-  assign payload_end = payload_end_i;
+  assign payload_end = fcs_first_i ? fcs_end_i : header_end_i;
 
   // buffer reader
   // The reader starts with the frame, ahead of the message loop, and fills the prefetch fifo
@@ -93,7 +96,7 @@ module klt_parser_extract
   logic in_valid;
   fetched_t in_word;
 
-  assign last_word = last_word_i;
+  assign last_word = fcs_first_i ? fcs_last_i : header_last_i;
 
   always_comb begin
     inflight = '0;
@@ -267,26 +270,72 @@ module klt_parser_extract
   logic [3:0] ts_pos;
   logic [8*WinBytes-1:0] msg_bytes;
 
+  // room checks
+  // Each check compares registers against both payload end candidates, and the candidate is
+  // picked after the compare, to keep the late select off the carry chains. The position one
+  // step ahead is the position plus the adjustment, or plus the minimum length without a
+  // length field.
+  typedef struct packed {
+    logic past;
+    logic at;
+    logic field_in;
+    logic len_fits;
+    logic len_ends;
+    logic step_fits;
+    logic step_ends;
+    logic forced_fits;
+    logic forced_ends;
+    logic words_in;
+  } room_t;
+
+  logic signed [OffW+1:0] pos_ahead;
+  logic [OffW:0] field_end;
+  logic signed [OffW+2:0] len_end_pos;
+  room_t room_fcs;
+  room_t room_header;
+  room_t room;
+
+  assign len_end_pos = $signed({pos_ahead[OffW+1], pos_ahead}) + $signed({3'b000, len_value});
+
+  function automatic room_t room_check(klt_off_t end_pos, klt_widx_t end_word);
+    room_t check;
+    check.past = pos > end_pos;
+    check.at = pos == end_pos;
+    check.field_in = field_end <= {1'b0, end_pos};
+    check.len_fits = len_end_pos <= $signed({3'b000, end_pos});
+    check.len_ends = len_end_pos == $signed({3'b000, end_pos});
+    check.step_fits = pos_ahead <= $signed({2'b00, end_pos});
+    check.step_ends = pos_ahead == $signed({2'b00, end_pos});
+    check.forced_fits = ctx_q.forced_end <= end_pos;
+    check.forced_ends = ctx_q.forced_end == end_pos;
+    check.words_in = end_word < win_end_q;
+    return check;
+  endfunction
+
+  always_comb begin
+    room_fcs = room_check(fcs_end_i, fcs_last_i);
+    room_header = room_check(header_end_i, header_last_i);
+  end
+
+  assign room = fcs_first_i ? room_fcs : room_header;
+
   assign pos_word = klt_widx_t'(pos >> 3);
   // The window must reach the payload end or 32 bytes past the position, whichever comes first,
   // and the word of the first new byte, since a carried message takes its time. The span compare
   // holds only with the position's word in, which first_in requires.
-  assign limit_in = (win_span > ((s == '0) ? klt_widx_t'(3) : klt_widx_t'(4))) ||
-      (last_word < win_end_q);
+  assign limit_in = (win_span > ((s == '0) ? klt_widx_t'(3) : klt_widx_t'(4))) || room.words_in;
   assign first_in = (pos_word < win_end_q) && (ctx_q.first_word < win_end_q);
   assign win_span = win_end_q - pos_word;
   assign win_full = !win_span[FrameWordW-1] && (win_span >= klt_widx_t'(WinWords));
-  assign pkt_ok = !ctx_q.profile.seq_per_packet || pkt_seq_done_q || win_full ||
-      (win_end_q > last_word);
+  assign pkt_ok = !ctx_q.profile.seq_per_packet || pkt_seq_done_q || win_full || room.words_in;
   assign ready = limit_in && first_in && pkt_ok;
   assign s = pos[2:0];
   assign avail = payload_end - pos;
 
   // Per-frame bounds are set at start so that the message decision compares the raw length
-  // field against them and against the bytes left, with no adder before the compares.
+  // field against them, with no adder before the compares.
   logic signed [MsgLenW+1:0] len_low_q;
   logic signed [MsgLenW+1:0] len_high_q;
-  klt_off_t len_end_q;
   logic signed [MsgLenW+1:0] len_raw_signed;
   logic ends;
 
@@ -294,7 +343,6 @@ module klt_parser_extract
     if (!rst_ni) begin
       len_low_q  <= '0;
       len_high_q <= '0;
-      len_end_q  <= '0;
     end else if (start_i) begin
       len_low_q <= $signed(
           {2'b00, 16'((ctx_i.profile.min_len == '0) ? 8'd1 : ctx_i.profile.min_len)}
@@ -302,38 +350,8 @@ module klt_parser_extract
       len_high_q <= $signed(
           (MsgLenW + 2)'(1 << MsgLenW)
       ) - (MsgLenW + 2)'(ctx_i.profile.len_adjust);
-      len_end_q <= klt_off_t'(ctx_i.profile.len_field.offset) +
-          klt_off_t'(ctx_i.profile.len_field.width);
     end
   end
-
-  // Bytes left past the length field, past a message of the field's length and past one of the
-  // minimum length. Each is one sum, so a compare follows a single carry chain.
-  logic signed [MsgLenW+2:0] known_room;
-  logic signed [MsgLenW+2:0] field_room;
-  logic signed [MsgLenW+2:0] fixed_room;
-
-  assign known_room = $signed(
-      {3'b000, payload_end}
-  ) - $signed(
-      {3'b000, pos}
-  ) - $signed(
-      {3'b000, len_end_q}
-  );
-  assign field_room = $signed(
-      {3'b000, payload_end}
-  ) - (MsgLenW + 3)'(ctx_q.profile.len_adjust) - $signed(
-      {3'b000, pos}
-  ) - $signed(
-      {3'b000, len_value}
-  );
-  assign fixed_room = $signed(
-      {3'b000, payload_end}
-  ) - $signed(
-      {3'b000, pos}
-  ) - $signed(
-      {11'b0, ctx_q.profile.min_len}
-  );
 
   always_comb begin
     len_raw_signed = $signed({2'b00, len_value});
@@ -344,20 +362,20 @@ module klt_parser_extract
     ends = 1'b0;
     if (forced_first_q) begin
       msg_len = ctx_q.forced_end - pos;
-      fits = ctx_q.forced_end <= payload_end;
-      ends = ctx_q.forced_end == payload_end;
+      fits = room.forced_fits;
+      ends = room.forced_ends;
     end else if (ctx_q.profile.len_field.width == '0) begin
       msg_len = klt_off_t'(ctx_q.profile.min_len);
       len_valid = ctx_q.profile.min_len != '0;
-      fits = fixed_room >= 0;
-      ends = fixed_room == 0;
-    end else if (known_room < 0) begin
+      fits = room.step_fits;
+      ends = room.step_ends;
+    end else if (!room.field_in) begin
       len_known = 1'b0;
     end else begin
       msg_len = len_value + klt_off_t'(ctx_q.profile.len_adjust);
       len_valid = len_upper_zero && (len_raw_signed >= len_low_q) && (len_raw_signed < len_high_q);
-      fits = field_room >= 0;
-      ends = field_room == 0;
+      fits = room.len_fits;
+      ends = room.len_ends;
     end
   end
 
@@ -378,6 +396,8 @@ module klt_parser_extract
       .advance_i       (emit),
       .ring_i          (ring_data_q),
       .pos_o           (pos),
+      .pos_ahead_o     (pos_ahead),
+      .field_end_o     (field_end),
       .len_o           (len_value),
       .len_upper_zero_o(len_upper_zero)
   );
@@ -389,11 +409,11 @@ module klt_parser_extract
     chain_fail = 1'b0;
     cut = 1'b0;
     if (active_q) begin
-      if (pos > payload_end) begin
+      if (room.past) begin
         finish = 1'b1;
         if (ctx_q.tcp && ctx_q.resync) chain_fail = 1'b1;
         else ferr = 1'b1;
-      end else if (pos == payload_end) begin
+      end else if (room.at) begin
         finish = 1'b1;
       end else if (ready) begin
         if (len_known && len_valid && fits) begin
@@ -687,7 +707,7 @@ module klt_parser_extract
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> rd_active_q);
   a_end_within_header :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      active_q |-> payload_end_i <= ctx_q.payload_end);
+      active_q |-> payload_end <= ctx_q.payload_end);
   a_no_start_while_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !busy_o);
   a_carry_fits :

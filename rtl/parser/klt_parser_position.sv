@@ -16,6 +16,8 @@ module klt_parser_position
     input  logic                              advance_i,
     input  logic        [RingWords-1:0][63:0] ring_i,
     output klt_off_t                          pos_o,
+    output logic        [     OffW+1:0]       pos_ahead_o,
+    output logic        [       OffW:0]       field_end_o,
     output klt_off_t                          len_o,
     output logic                              len_upper_zero_o
 );
@@ -26,6 +28,10 @@ module klt_parser_position
   // selects, one flop per ring byte, since a binary select would fan out to every byte. The
   // selects are decoded from the advanced positions ahead of the message decision, which then
   // only loads them.
+  //
+  // The position is held two bits wider, so the position one step ahead is exact even with a
+  // negative adjustment. The room checks then compare it, and the end of the length field
+  // kept beside it, straight against the payload end.
   localparam int unsigned RingBytes = 8 * RingWords;
   localparam int unsigned RingPosW = $clog2(RingBytes);
   localparam int unsigned UpperBytes = 6;
@@ -34,6 +40,8 @@ module klt_parser_position
 
   logic [3:0] len_width;
   klt_off_t step_d;
+  logic [OffW+1:0] pos_wide;
+  klt_off_t len_end;
   ring_pos_t field_start;
   ring_pos_t field_forced;
   ring_pos_t low_offset;
@@ -58,6 +66,7 @@ module klt_parser_position
 
   assign len_width = (len_field_i.width > 4'd8) ? 4'd8 : len_field_i.width;
   assign step_d = (len_field_i.width != '0) ? klt_off_t'(len_adjust_i) : klt_off_t'(min_len_i);
+  assign len_end = klt_off_t'(len_field_i.offset) + klt_off_t'(len_field_i.width);
   assign field_start = start_pos_i[RingPosW-1:0] + RingPosW'(len_field_i.offset);
   assign field_forced = forced_end_i[RingPosW-1:0] + RingPosW'(len_field_i.offset);
 
@@ -76,18 +85,38 @@ module klt_parser_position
   end
 
   klt_parser_advance #(
-      .Width(OffW)
+      .Width(OffW + 2)
   ) u_pos (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .start_i       (start_i),
-      .start_value_i (start_pos_i),
-      .forced_value_i(forced_end_i),
+      .start_value_i ((OffW + 2)'(start_pos_i)),
+      .forced_value_i((OffW + 2)'(forced_end_i)),
       .forced_i      (forced_i),
-      .step_i        (step_d),
+      .step_i        ((OffW + 2)'($signed(step_d))),
       .advance_i     (advance_i),
-      .addend_i      (addend),
-      .value_o       (pos_o),
+      .addend_i      ((OffW + 2)'(addend)),
+      .value_o       (pos_wide),
+      .ahead_o       (pos_ahead_o),
+      .advanced_o    ()
+  );
+
+  assign pos_o = pos_wide[OffW-1:0];
+
+  klt_parser_advance #(
+      .Width(OffW + 1)
+  ) u_field_end (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_i       (start_i),
+      .start_value_i ((OffW + 1)'(start_pos_i) + (OffW + 1)'(len_end)),
+      .forced_value_i((OffW + 1)'(forced_end_i) + (OffW + 1)'(len_end)),
+      .forced_i      (forced_i),
+      .step_i        ((OffW + 1)'($signed(step_d))),
+      .advance_i     (advance_i),
+      .addend_i      ((OffW + 1)'(addend)),
+      .value_o       (field_end_o),
+      .ahead_o       (),
       .advanced_o    ()
   );
 
@@ -104,6 +133,7 @@ module klt_parser_position
       .advance_i     (advance_i),
       .addend_i      (addend[RingPosW-1:0]),
       .value_o       (),
+      .ahead_o       (),
       .advanced_o    (low_advanced)
   );
 
@@ -120,6 +150,7 @@ module klt_parser_position
       .advance_i     (advance_i),
       .addend_i      (addend[RingPosW-1:0]),
       .value_o       (),
+      .ahead_o       (),
       .advanced_o    (high_advanced)
   );
 
@@ -136,6 +167,7 @@ module klt_parser_position
       .advance_i     (advance_i),
       .addend_i      (addend[RingPosW-1:0]),
       .value_o       (),
+      .ahead_o       (),
       .advanced_o    (upper_advanced)
   );
 
@@ -201,5 +233,10 @@ module klt_parser_position
   assign len_o = addend;
 
   assign len_upper_zero_o = upper_zero;
+
+`ifndef SYNTHESIS
+  a_position_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pos_wide[OffW+1:OffW] == '0);
+`endif
 
 endmodule
