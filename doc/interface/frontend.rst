@@ -97,10 +97,15 @@ accepted frame.
 Acceptance
 ----------
 
+The front end registers ``cfg_i`` at its input every cycle, also during reset,
+and acts on the registered copy, which holds ``cfg_i`` of the previous cycle.
+The rules of this section and of `Static correction`_ therefore apply to the
+value of ``cfg_i`` one cycle earlier than the cycle they name.
+
 The front end decides on each frame in cycle S + 4. The frame is accepted when,
-in that cycle, ``cfg_i.enable`` = 1, ``init_done_i`` = 1 and no conversion of
-the static correction is running. ``cfg_i.max_len`` is sampled in the same
-cycle and holds for the whole frame. Changes of ``enable`` and ``max_len``
+in that cycle, ``enable`` = 1, ``init_done_i`` = 1 and no conversion of the
+static correction is running. ``max_len`` is sampled in the same cycle and
+holds for the whole frame. Changes of ``enable`` and ``max_len``
 therefore never affect a frame that has already started. A frame that is not
 accepted delivers no word, no start record and no verdict, and is counted as a
 discard.
@@ -135,12 +140,12 @@ within a port unless the time base steps backwards, which ``step_cnt`` shows.
 Static correction
 -----------------
 
-``cfg_i.corr_ps`` is converted once to C = round(corr_ps * 65.536) in units of
+``corr_ps`` is converted once to C = round(corr_ps * 65.536) in units of
 2^-16 ns. The conversion is exact for every 32-bit value, and the product is
 never exactly halfway between two units, so no tie rule is needed. For example,
 1 ps gives 66, 7 ps gives 459 and -1,000 ps gives -65,536.
 
-A conversion starts in the first cycle w in which ``cfg_i.enable`` = 0 and
+A conversion starts in the first cycle w in which ``enable`` = 0 and
 ``corr_ps`` differs from the value last converted (zero after reset). It keeps
 the port closed in cycles w + 1 to w + 50, and frames accepted from cycle w + 51
 on use the new C. A change of ``corr_ps`` during a conversion restarts it. A

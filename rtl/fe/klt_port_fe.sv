@@ -240,6 +240,12 @@ module klt_port_fe
     b_step_q <= a_step_q;
   end
 
+  // Port settings are registered at the input. The copy follows the register block through
+  // reset, so the first cycle after reset sees its reset values.
+  klt_port_cfg_t cfg_q;
+
+  always_ff @(posedge clk_i) cfg_q <= cfg_i;
+
   logic in_frame_q;
   logic first_q;
   logic err_q;
@@ -263,7 +269,7 @@ module klt_port_fe
   logic end_trunc;
   logic end_other;
 
-  assign enable = cfg_i.enable && !corr_busy;
+  assign enable = cfg_q.enable && !corr_busy;
   assign frame_start = !in_frame_q && b_pre_q;
   assign empty_frame = frame_start && a_term[0];
   assign accept_start = frame_start && !a_term[0] && enable && init_done_i;
@@ -292,7 +298,7 @@ module klt_port_fe
       first_q <= 1'b1;
       err_q <= 1'b0;
       byte_count_q <= '0;
-      max_len_q <= cfg_i.max_len;
+      max_len_q <= cfg_q.max_len;
     end else if (in_frame_q) begin
       first_q <= 1'b0;
       err_q <= err_q || b_err_before_q;
@@ -306,8 +312,8 @@ module klt_port_fe
   ) u_corr (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .enable_i (cfg_i.enable),
-      .corr_ps_i(cfg_i.corr_ps),
+      .enable_i (cfg_q.enable),
+      .corr_ps_i(cfg_q.corr_ps),
       .idle_i   (!in_frame_q),
       .busy_o   (corr_busy),
       .corr_o   (corr)

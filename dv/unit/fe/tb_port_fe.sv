@@ -51,6 +51,7 @@ module tb_port_fe;
   logic [7:0] rxc;
   klt_tb_out_t tb_in;
   klt_port_cfg_t cfg;
+  klt_port_cfg_t cfg_seen;
   logic init_done;
   logic word_valid;
   klt_fword_t word;
@@ -60,6 +61,10 @@ module tb_port_fe;
   klt_fe_cnt_t cnt;
 
   always #5 clk = !clk;
+
+  // the front end registers its configuration, so the model decides with the value taken at
+  // the last edge
+  always @(posedge clk) cfg_seen <= cfg;
 
   klt_port_fe #(
       .Cfg (Cfg),
@@ -175,7 +180,7 @@ module tb_port_fe;
     byte unsigned seen[$];
 
     busy = cycle < corr_ready;
-    accepted = cfg.enable && !busy && init_done;
+    accepted = cfg_seen.enable && !busy && init_done;
     total = f.bytes.size() - f.lost_tail;
     if (total == 0) begin
       if (accepted) exp_runt++;
@@ -187,7 +192,7 @@ module tb_port_fe;
       return;
     end
 
-    limit = (int'(cfg.max_len) / 8) * 8 + 8;
+    limit = (int'(cfg_seen.max_len) / 8) * 8 + 8;
     cut = total > limit;
     emitted = cut ? limit : total;
     for (int i = 0; i < emitted; i++) seen.push_back(f.bytes[i]);
@@ -203,7 +208,7 @@ module tb_port_fe;
         + TimeW'(corr_active);
     e.step_cnt = step_hist[slot(f.start_cycle)];
     e.verdict.length = (emitted > 16383) ? 14'h3fff : 14'(emitted);
-    e.verdict.oversize = total > int'(cfg.max_len);
+    e.verdict.oversize = total > int'(cfg_seen.max_len);
     e.verdict.runt = emitted < 64;
     e.verdict.truncated = !cut && f.end_kind == EndStart;
     e.verdict.err_char = (f.err_pos >= 0 && f.err_pos < emitted) || (!cut && f.end_kind == EndIdle);
@@ -263,9 +268,9 @@ module tb_port_fe;
 
     // correction conversion, restarted by a new value while disabled
     if (cycle >= corr_ready) corr_active = corr_next;
-    if (!cfg.enable && cfg.corr_ps != corr_source) begin
-      corr_source = cfg.corr_ps;
-      corr_next = corr_value(cfg.corr_ps);
+    if (!cfg_seen.enable && cfg_seen.corr_ps != corr_source) begin
+      corr_source = cfg_seen.corr_ps;
+      corr_next = corr_value(cfg_seen.corr_ps);
       corr_ready = cycle + ConversionCycles;
     end
 
