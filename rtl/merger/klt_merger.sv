@@ -27,17 +27,29 @@ module klt_merger
   // cycles without an event.
   localparam int unsigned QuietCycles = 4;
 
-  // modulo 2^32 order of keys
+  // Key a is before key b when a - b is negative. The borrow into the sign is found in byte
+  // groups side by side, so that no borrow chain in the release choice spans more than a byte.
   function automatic logic key_lt(klt_key_t a, klt_key_t b);
-    klt_key_t diff;
-    diff = a - b;
-    return diff[KeyW-1];
+    logic borrow;
+    borrow = 1'b0;
+    for (int g = 0; g < KeyW / 8; g++) begin
+      logic [7:0] group_a;
+      logic [7:0] group_b;
+      group_a = a[8*g+:8];
+      group_b = b[8*g+:8];
+      if (g == KeyW / 8 - 1) begin
+        group_a[7] = 1'b0;
+        group_b[7] = 1'b0;
+      end
+      borrow = (group_a < group_b) || ((group_a == group_b) && borrow);
+    end
+    return a[KeyW-1] ^ b[KeyW-1] ^ borrow;
   endfunction
 
-  function automatic logic key_lags(klt_key_t tap, klt_key_t wm);
-    klt_key_t diff;
-    diff = tap - wm;
-    return !diff[KeyW-1] && (diff > KeyW'(SkewColumns));
+  // tap - wm lies in (SkewColumns, 2^31) exactly when neither tap nor tap - SkewColumns - 1 is
+  // before wm, which keeps a subtract and a compare out of one cycle
+  function automatic logic key_lags(klt_key_t tap, klt_key_t tap_skew, klt_key_t wm);
+    return !key_lt(tap, wm) && !key_lt(tap_skew, wm);
   endfunction
 
   logic active_q;
@@ -52,6 +64,7 @@ module klt_merger
   // watermarks, one cycle old, and their lag one cycle later
   klt_key_t wm_q[NumPorts];
   klt_key_t tap_q;
+  klt_key_t tap_skew_q;
   logic [NumPorts-1:0] lag_q;
   logic [NumPorts-1:0] held_q[QuietCycles-1];
   logic [NumPorts-1:0] quiet;
@@ -104,9 +117,11 @@ module klt_merger
     if (!rst_ni) begin
       active_q <= 1'b0;
       tap_q <= '0;
+      tap_skew_q <= '0;
     end else begin
       active_q <= 1'b1;
       tap_q <= tb_i.tap;
+      tap_skew_q <= tb_i.tap - KeyW'(SkewColumns + 1);
     end
   end
 
@@ -145,7 +160,7 @@ module klt_merger
         lag_q[p] <= 1'b0;
       end else begin
         wm_q[p]  <= watermark_i[p];
-        lag_q[p] <= active_q && key_lags(tap_q, wm_q[p]);
+        lag_q[p] <= active_q && key_lags(tap_q, tap_skew_q, wm_q[p]);
       end
     end
 
