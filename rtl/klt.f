@@ -31,6 +31,7 @@ rtl/hist/klt_hist_engine.sv
 rtl/tracker/klt_pct_window.sv
 rtl/tracker/klt_pct_probe.sv
 rtl/tracker/klt_pct_tracker.sv
+rtl/convert/klt_convert_results.sv
 rtl/convert/klt_convert.sv
 rtl/export/klt_export_queue.sv
 rtl/export/klt_export.sv

@@ -23,7 +23,6 @@ module klt_convert
     output logic          [       31:0] res_rd_data_o
 );
 
-  localparam int unsigned NumStreams = Cfg.NumStreams;
   localparam int unsigned NumPct = NumPctFmt;
   localparam int unsigned JobsPerScan = NumPct + 1;
   localparam int unsigned JobIdxW = $clog2(JobsPerScan);
@@ -32,7 +31,6 @@ module klt_convert
   // divider widths
   localparam int unsigned QuotW = 24;
   localparam int unsigned RemW = CountW + 1;
-  localparam int unsigned LowW = RemW / 2;
   localparam int unsigned DividendW = 64;
 
   // rotation widths and schedule
@@ -90,11 +88,6 @@ module klt_convert
   // product of 1 / sqrt(1 - 2^-2i) over the schedule, in units of 2^-22
   localparam logic [XyW-1:0] RotGain = 25'd5064610;
 
-  localparam int unsigned RowWords = 16;
-  localparam int unsigned RowW = RowWords * 32;
-  localparam int unsigned IndexW = (NumStreams > 1) ? $clog2(NumStreams) : 1;
-  localparam int unsigned RamLatency = klt_ram_latency(NumStreams, RowW);
-  localparam int unsigned ReadLatency = 3;
 
   typedef struct packed {
     logic host;
@@ -292,20 +285,27 @@ module klt_convert
     end
   end
 
-  // a remainder lies in [-divisor, divisor), so a divider stage adds modulo 2^RemW and drops the
-  // bit shifted out, and its upper half is summed for both carries and picked by the lower half's
-  // carry out to keep the one add or subtract well inside the clock
+  // A remainder lies in [-divisor, divisor), so a divider stage adds modulo 2^RemW and drops the
+  // bit shifted out. Its carries come from a parallel prefix, because the sign of each remainder
+  // decides the next stage and a ripple through all its bits does not fit in the cycle.
   function automatic logic [RemW-1:0] div_step(logic [RemW-1:0] shifted, logic [CountW-1:0] divisor,
                                                logic subtract);
     logic [RemW-1:0] operand;
-    logic [LowW:0] low;
-    logic [RemW-LowW-1:0] high_plain;
-    logic [RemW-LowW-1:0] high_carry;
+    logic [RemW-1:0] propagate;
+    logic [RemW-1:0] group_generate;
+    logic [RemW-1:0] group_propagate;
     operand = {1'b0, divisor} ^ {RemW{subtract}};
-    low = {1'b0, shifted[LowW-1:0]} + {1'b0, operand[LowW-1:0]} + (LowW + 1)'(subtract);
-    high_plain = shifted[RemW-1:LowW] + operand[RemW-1:LowW];
-    high_carry = shifted[RemW-1:LowW] + operand[RemW-1:LowW] + 1'b1;
-    return {low[LowW] ? high_carry : high_plain, low[LowW-1:0]};
+    propagate = shifted ^ operand;
+    group_generate = shifted & operand;
+    group_propagate = propagate;
+    group_generate[0] = group_generate[0] | (propagate[0] & subtract);
+    for (int span = 1; span < RemW; span = 2 * span) begin
+      for (int i = RemW - 1; i >= span; i--) begin
+        group_generate[i]  = group_generate[i] | (group_propagate[i] & group_generate[i-span]);
+        group_propagate[i] = group_propagate[i] & group_propagate[i-span];
+      end
+    end
+    return propagate ^ {group_generate[RemW-2:0], subtract};
   endfunction
 
   // linear vectoring divider, one quotient bit per stage
@@ -499,127 +499,21 @@ module klt_convert
     end
   end
 
-  // results ram, one row of sixteen words per stream
-  logic [RowW-1:0] row;
-  logic row_we;
-  logic [IndexW-1:0] row_index;
-  logic [NumStreams-1:0] row_written_q;
-
-  function automatic logic [63:0] value_words(klt_conv_val_t val);
-    return {val.overflow, val.underflow, val.empty, 15'd0, val.value};
-  endfunction
-
-  always_comb begin
-    row = '0;
-    row[0*32+:32] = res_o.scan.interval;
-    row[1*32+:32] = res_o.scan.stats.count;
-    row[2*32+:64] = value_words(res_o.gmean);
-    for (int p = 0; p < NumPct; p++) begin
-      row[(4+2*p)*32+:64] = value_words(res_o.pct_value[p]);
-      row[(10+p)*32+:32] = {
-        res_o.scan.pct[p].miss, 5'd0, res_o.scan.pct[p].marker, 6'd0, res_o.scan.pct[p].bin
-      };
-    end
-    row[13*32+:32] = {1'b1, 25'd0, res_o.scan.stream};
-  end
-
-  assign row_we = res_valid_o && (32'(res_o.scan.stream) < NumStreams);
-  assign row_index = res_o.scan.stream[IndexW-1:0];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) row_written_q <= '0;
-    else if (row_we) row_written_q[row_index] <= 1'b1;
-  end
-
-  logic [RowW-1:0] ram_rdata;
-  logic rd_hit;
-  logic [IndexW-1:0] rd_index;
-
-  assign rd_index = res_rd_addr_i[IndexW+3:4];
-  assign rd_hit = res_rd_valid_i && (32'(res_rd_addr_i[11:4]) < NumStreams) &&
-      row_written_q[rd_index];
-
-  klt_ram_1r1w #(
-      .Depth(NumStreams),
-      .Width(RowW)
+  // results ram, read by the host
+  klt_convert_results #(
+      .Cfg(Cfg)
   ) u_results (
-      .clk_i  (clk_i),
-      .we_i   (row_we),
-      .waddr_i(row_index),
-      .wdata_i(row),
-      .re_i   (res_rd_valid_i),
-      .raddr_i(rd_index),
-      .rdata_o(ram_rdata)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .res_valid_i(res_valid_o),
+      .res_i      (res_o),
+      .rd_valid_i (res_rd_valid_i),
+      .rd_addr_i  (res_rd_addr_i),
+      .rd_tag_i   (res_rd_tag_i),
+      .rd_rvalid_o(res_rd_rvalid_o),
+      .rd_rtag_o  (res_rd_rtag_o),
+      .rd_data_o  (res_rd_data_o)
   );
-
-  // a read that meets the write of its row takes the new row
-  logic [RamLatency:1] rd_valid_q;
-  logic [RamLatency:1] rd_hit_q;
-  logic [RamLatency:1] rd_bypass_q;
-  logic [RamLatency:1][3:0] rd_word_q;
-  logic [RamLatency:1][ResTagW-1:0] rd_tag_q;
-  logic [RowW-1:0] bypass_row_q;
-  logic [31:0] rd_data;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rd_valid_q <= '0;
-      rd_hit_q <= '0;
-      rd_bypass_q <= '0;
-    end else begin
-      rd_valid_q[1] <= res_rd_valid_i;
-      rd_hit_q[1] <= rd_hit || (res_rd_valid_i && row_we && rd_index == row_index &&
-                                32'(res_rd_addr_i[11:4]) < NumStreams);
-      rd_bypass_q[1] <= res_rd_valid_i && row_we && rd_index == row_index;
-      for (int k = 2; k <= RamLatency; k++) begin
-        rd_valid_q[k]  <= rd_valid_q[k-1];
-        rd_hit_q[k]    <= rd_hit_q[k-1];
-        rd_bypass_q[k] <= rd_bypass_q[k-1];
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    rd_word_q[1] <= res_rd_addr_i[3:0];
-    rd_tag_q[1]  <= res_rd_tag_i;
-    for (int k = 2; k <= RamLatency; k++) begin
-      rd_word_q[k] <= rd_word_q[k-1];
-      rd_tag_q[k]  <= rd_tag_q[k-1];
-    end
-    if (res_rd_valid_i && row_we && rd_index == row_index) bypass_row_q <= row;
-  end
-
-  always_comb begin
-    logic [RowW-1:0] source;
-    source  = rd_bypass_q[RamLatency] ? bypass_row_q : ram_rdata;
-    rd_data = rd_hit_q[RamLatency] ? source[rd_word_q[RamLatency]*32+:32] : '0;
-  end
-
-  // pad to a fixed read latency whatever the ram takes
-  logic [ReadLatency-RamLatency:1] out_rvalid_q;
-  logic [ReadLatency-RamLatency:1][31:0] out_rdata_q;
-  logic [ReadLatency-RamLatency:1][ResTagW-1:0] out_rtag_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      out_rvalid_q <= '0;
-      out_rdata_q  <= '0;
-      out_rtag_q   <= '0;
-    end else begin
-      out_rvalid_q[1] <= rd_valid_q[RamLatency];
-      out_rdata_q[1]  <= rd_data;
-      out_rtag_q[1]   <= rd_tag_q[RamLatency];
-      for (int k = 2; k <= ReadLatency - RamLatency; k++) begin
-        out_rvalid_q[k] <= out_rvalid_q[k-1];
-        out_rdata_q[k]  <= out_rdata_q[k-1];
-        out_rtag_q[k]   <= out_rtag_q[k-1];
-      end
-    end
-  end
-
-  assign res_rd_rvalid_o = out_rvalid_q[ReadLatency-RamLatency];
-  assign res_rd_rtag_o   = out_rtag_q[ReadLatency-RamLatency];
-  assign res_rd_data_o   = out_rdata_q[ReadLatency-RamLatency];
 
 `ifndef SYNTHESIS
   // handshakes and ordering
