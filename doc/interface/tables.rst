@@ -52,6 +52,13 @@ measurements around it, and produces no record.
      - in
      - applied ``FEED_AGE_LIMIT``, ``ORDER_AGE_LIMIT`` and ``ORDER_SALT``
 
+Both units register ``cfg_i`` at their input every cycle, also during reset.
+After an apply in cycle A the new settings appear on ``cfg_i`` in cycle A + 1.
+The order table hashes with the new salt and ages with the new limit in every
+cycle from A + 2 on. The feed store takes the age limit one cycle ahead of a
+decision, so its decisions use the new limit from cycle A + 3 on. This holds
+for every event, including events already in the pipeline.
+
 A cycle without an input event is an idle slot, in which the unit scrubs one
 entry. The merger leaves at least one idle slot in every 256 cycles, and the
 tables rely on that bound (see `Aging`_).
@@ -304,7 +311,9 @@ K >= T - 32,768, so its own age of a marked entry is also above the limit, and
 no outcome depends on the scrub. The delay is bounded by the longest frame
 (16,383 bytes, about 4,100 columns), full event FIFOs on all eight ports (2,048
 events, about 4,100 columns) and the merger's skew (768 columns), which add up
-to under 10,000 columns.
+to under 10,000 columns. The tests aging, wrap and overflow of the tables
+testbench check this window for every event, and move the tap time ahead only
+while no event is in the units.
 
 The feed store walks index by index and, within an index, channel 0 to 3. The
 order table walks set by set and, within a set, way 0 to 3. Both walks start at

@@ -20,7 +20,6 @@ module klt_feed_store
   localparam int unsigned IndexW = $clog2(Depth);
   localparam int unsigned TrackW = 32;
   localparam int unsigned TagW = TrackW - IndexW;
-  localparam int unsigned HalfW = StoredTimeW / 2;
   localparam int unsigned EntryW = 6 + AgeStampW + StoredTimeW + TagW;
   localparam int unsigned ReadLatency = klt_ram_latency(Depth, EntryW);
   localparam int unsigned Decide = ReadLatency;
@@ -89,6 +88,12 @@ module klt_feed_store
     logic aged;
     logic earlier;
   } assess_t;
+
+  // applied age limit, registered at the unit's input; the copy follows the register block
+  // through reset
+  klt_age_t age_limit_q;
+
+  always_ff @(posedge clk_i) age_limit_q <= cfg_i.feed_age_limit;
 
   // init sweep and scrub walk, one entry per idle slot
   logic init_done;
@@ -193,18 +198,24 @@ module klt_feed_store
   logic [NumChannels-1:0] tracking_q;
   logic raised_q;
   logic [ChannelW-1:0] raised_channel_q;
+  logic [TrackW-1:0] raised_seq_q;
+  logic raised_before_q;
+  logic [ChannelW-1:0] raised_before_channel_q;
+  logic [TrackW-1:0] delta_raised_q;
   logic [NumChannels-1:0][TrackW-1:0] delta_highest_q;
   logic [TrackW-1:0] delta_previous_q;
   logic [TrackW-1:0] early_seq;
 
-  // The subtract is taken one cycle early, against both the stored highest and the event ahead,
-  // to keep it out of the decision loop. Every channel has its own register, so that synthesis
-  // cannot share one subtractor behind the channel select.
+  // The subtract is taken one cycle early, against the stored highest, the event ahead and the
+  // raise before it, to keep it out of the decision loop. Every channel has its own register, so
+  // that synthesis cannot share one subtractor behind the channel select. A raise reaches the
+  // stored highest two cycles after its decision, which the last two subtracts cover.
   assign early_seq = slot[Decide-1].merged.event_data.seq[TrackW-1:0];
 
   always_ff @(posedge clk_i) begin
     for (int c = 0; c < NumChannels; c++) delta_highest_q[c] <= early_seq - highest_q[c];
     delta_previous_q <= early_seq - slot[Decide].merged.event_data.seq[TrackW-1:0];
+    delta_raised_q   <= early_seq - raised_seq_q;
   end
 
   // forwarding of pending writes, nearest first
@@ -219,9 +230,29 @@ module klt_feed_store
     end
   end
 
-  // ages are signed, so an event keyed before the stamp finds the entry live
+  // Age stamp a is before age stamp b when a - b is negative, found like time_before.
+  function automatic logic stamp_before(klt_age_t a, klt_age_t b);
+    logic borrow;
+    logic [AgeStampW-1:0] low_a;
+    logic [AgeStampW-1:0] low_b;
+    low_a  = {1'b0, a[AgeStampW-2:0]};
+    low_b  = {1'b0, b[AgeStampW-2:0]};
+    borrow = 1'b0;
+    for (int g = 0; g < AgeStampW; g += 8) begin
+      logic [7:0] group_a;
+      logic [7:0] group_b;
+      group_a = 8'(low_a >> g);
+      group_b = 8'(low_b >> g);
+      borrow  = (group_a < group_b) || ((group_a == group_b) && borrow);
+    end
+    return a[AgeStampW-1] ^ b[AgeStampW-1] ^ borrow;
+  endfunction
+
+  // An age, base - stamp read as signed, is over the limit when neither the base nor the
+  // threshold (base - limit - 1, taken a cycle ahead) is before the stamp. Ages are signed, so
+  // an event keyed before the stamp finds the entry live.
   function automatic assess_t assess(entry_t stored, logic [TagW-1:0] tag, klt_age_t age_base,
-                                     klt_stime_t arrival, klt_age_t limit);
+                                     klt_stime_t arrival, klt_age_t threshold);
     assess_t result;
     logic [TagW-1:0] tag_delta;
     klt_stime_t time_delta;
@@ -229,11 +260,19 @@ module klt_feed_store
     time_delta = arrival - stored.time_stored;
     result.eq = (tag_delta == '0);
     result.newer = !tag_delta[TagW-1] && (tag_delta != '0);
-    result.aged = stored.valid && !stored.expired && klt_age_over(age_base, stored.stamp, limit);
+    result.aged = stored.valid && !stored.expired && !stamp_before(age_base, stored.stamp) &&
+        !stamp_before(threshold, stored.stamp);
     result.live = stored.valid && !stored.expired && !result.aged;
     result.earlier = time_delta[StoredTimeW-1];
     return result;
   endfunction
+
+  // the age threshold of the next slot
+  klt_age_t threshold_q;
+
+  always_ff @(posedge clk_i) begin
+    threshold_q <= slot[Decide-1].age_base - age_limit_q - 1'b1;
+  end
 
   // every candidate is assessed in parallel, then the nearest match is taken
   slot_t current;
@@ -308,7 +347,7 @@ module klt_feed_store
     end
     for (int k = 0; k <= NumForward; k++) begin
       candidate_assess[k] =
-          assess(candidate[k], current.tag, current.age_base, this_time, cfg_i.feed_age_limit);
+          assess(candidate[k], current.tag, current.age_base, this_time, threshold_q);
       if (k < NumForward) begin
         candidate_assess[k].earlier = earlier_q[k];
         candidate_assess[k].eq = tag_eq_q[k];
@@ -331,8 +370,12 @@ module klt_feed_store
   logic line;
   logic raise;
 
-  assign seq_delta = (raised_q && (raised_channel_q == current.channel)) ?
-      delta_previous_q : delta_highest_q[current.channel];
+  always_comb begin
+    if (raised_q && (raised_channel_q == current.channel)) seq_delta = delta_previous_q;
+    else if (raised_before_q && (raised_before_channel_q == current.channel))
+      seq_delta = delta_raised_q;
+    else seq_delta = delta_highest_q[current.channel];
+  end
   assign line = current.merged.event_data.line_b;
 
   always_comb begin
@@ -423,18 +466,22 @@ module klt_feed_store
     if (!rst_ni) begin
       write_q <= '0;
       raised_q <= 1'b0;
+      raised_before_q <= 1'b0;
       tracking_q <= '0;
     end else begin
       write_q <= write_d;
       write_q.write <= write_d.write && init_done;
       raised_q <= raise && init_done;
+      raised_before_q <= raised_q;
       if (raise && init_done) tracking_q[current.channel] <= 1'b1;
     end
   end
 
   always_ff @(posedge clk_i) begin
     raised_channel_q <= current.channel;
-    if (raise) highest_q[current.channel] <= current.merged.event_data.seq[TrackW-1:0];
+    raised_seq_q <= current.merged.event_data.seq[TrackW-1:0];
+    raised_before_channel_q <= raised_channel_q;
+    if (raised_q) highest_q[raised_channel_q] <= raised_seq_q;
   end
 
   // latency and outcome, a cycle after the decision
@@ -450,21 +497,30 @@ module klt_feed_store
     missing_q <= seq_delta - 1'b1;
   end
 
-  logic [HalfW:0] low_diff;
-  logic [StoredTimeW-HalfW-1:0] high_diff;
-  logic [StoredTimeW-HalfW-1:0] high_diff_borrow;
+  // The latency is subtracted in byte groups, each taking its borrow from a chain of group
+  // compares, so that the borrow does not ripple through every bit of the stored time.
+  function automatic klt_stime_t time_difference(klt_stime_t a, klt_stime_t b);
+    logic borrow;
+    klt_stime_t result;
+    borrow = 1'b0;
+    for (int g = 0; g < StoredTimeW / 8; g++) begin
+      logic [7:0] group_a;
+      logic [7:0] group_b;
+      group_a = a[8*g+:8];
+      group_b = b[8*g+:8];
+      result[8*g+:8] = group_a - group_b - 8'(borrow);
+      borrow = (group_a < group_b) || ((group_a == group_b) && borrow);
+    end
+    return result;
+  endfunction
+
   klt_stime_t difference;
   logic negative;
   logic zero;
   logic [15:0] missing_sat;
   klt_outcome_e outcome;
 
-  // both halves at once, the upper one chosen by the borrow of the lower
-  assign low_diff = {1'b0, low_q.minuend[HalfW-1:0]} - {1'b0, low_q.subtrahend[HalfW-1:0]};
-  assign high_diff = low_q.minuend[StoredTimeW-1:HalfW] - low_q.subtrahend[StoredTimeW-1:HalfW];
-  assign high_diff_borrow =
-      low_q.minuend[StoredTimeW-1:HalfW] + ~low_q.subtrahend[StoredTimeW-1:HalfW];
-  assign difference = {low_diff[HalfW] ? high_diff_borrow : high_diff, low_diff[HalfW-1:0]};
+  assign difference = time_difference(low_q.minuend, low_q.subtrahend);
   assign negative = difference[StoredTimeW-1];
   assign zero = (low_q.minuend == low_q.subtrahend);
   assign missing_sat = (missing_q[TrackW-1:16] != '0) ? 16'hffff : missing_q[15:0];

@@ -119,6 +119,16 @@ module klt_order_table
 
   assign init_done_o = init_done;
 
+  // applied age limit and salt, registered at the unit's input; the copies follow the register
+  // block through reset
+  klt_age_t age_limit_q;
+  logic [31:0] salt_q;
+
+  always_ff @(posedge clk_i) begin
+    age_limit_q <= cfg_i.order_age_limit;
+    salt_q <= cfg_i.order_salt;
+  end
+
   // classify the incoming slot
   slot_t slot_in;
   klt_age_t scrub_age_base;
@@ -130,8 +140,7 @@ module klt_order_table
     slot_in.valid = in_valid_i;
     slot_in.feed = in_i;
     slot_in.age_base = in_i.merged.event_data.key[KeyW-1:AgeStampLsb];
-    slot_in.set =
-        set_hash(in_i.merged.event_data.session, in_i.merged.event_data.order_id, cfg_i.order_salt);
+    slot_in.set = set_hash(in_i.merged.event_data.session, in_i.merged.event_data.order_id, salt_q);
     slot_in.op = OpPass;
     if (in_valid_i && !in_i.merged.token) begin
       case (in_i.merged.event_data.kind)
@@ -255,12 +264,11 @@ module klt_order_table
 
   always_comb begin
     for (int k = 0; k < NumForward; k++) begin
-      forward_view[k] =
-          assess(forward[k].entry, session, order_id, current.age_base, cfg_i.order_age_limit);
+      forward_view[k] = assess(forward[k].entry, session, order_id, current.age_base, age_limit_q);
     end
     for (int w = 0; w < Ways; w++) begin
       entry[w] = entry_t'(way_rdata[w]);
-      view[w]  = assess(entry[w], session, order_id, current.age_base, cfg_i.order_age_limit);
+      view[w]  = assess(entry[w], session, order_id, current.age_base, age_limit_q);
       for (int k = 0; k < NumForward; k++) begin
         if (take[k][w]) begin
           entry[w] = forward[k].entry;

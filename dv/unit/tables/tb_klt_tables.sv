@@ -94,6 +94,23 @@ module tb_klt_tables;
     end
   endfunction
 
+  // Every event must reach the order table within KeyWindow columns of its key, which the scrub
+  // margin covers. The tests that set check_window hold their stimulus inside it.
+  localparam int KeyWindow = 32768;
+  bit check_window = 0;
+
+  always @(posedge clk) begin
+    int lag;
+    lag = $signed(tb.tap - feed_out.merged.event_data.key);
+    if (check_window && rst_n && feed_valid && !feed_out.merged.token && lag > KeyWindow) begin
+      check(1'b0, $sformatf(
+            "event %0d reaches the order table %0d columns after its key",
+            feed_out.merged.msg_idx,
+            lag
+            ));
+    end
+  end
+
   // stimulus slots, one per cycle
   typedef struct {
     bit idle;
@@ -894,7 +911,9 @@ module tb_klt_tables;
     push_event(order_event(3, base + Depth, 1, 64'h7a, 600 << 16));
     push_event(update_event(3, base + Depth, 1, 10 << 16));
     push_event(order_event(3, base + 2 * Depth, 1, 64'h7b, 600 << 16));
-    // once the newer entry has aged, the old copy is a first arrival again
+    // once the newer entry has aged, the old copy is a first arrival again; the tap time moves
+    // on only after the last event has left the tables
+    push_idle(TableLatency);
     push_idle(1, 32'(cfg.feed_age_limit + ScrubMargin + 2) << 10);
     push_idle(urand(4 * Depth));
     push_event(update_event(3, base, 1));
@@ -996,6 +1015,7 @@ module tb_klt_tables;
         push_event(order_event(i % 4, 3000 + r * 100 + i, 7, 64'(r * 1000 + i), 100 << 16));
         if (urand(3) == 0) push_idle(urand(8));
       end
+      push_idle(TableLatency);
       push_idle(1 + urand(2 * Depth), 32'(cfg.feed_age_limit - 2 + urand(5) + (urand(2
                 ) ? ScrubMargin : 0)) << 10);
       for (int i = 0; i < count; i++) begin
@@ -1414,11 +1434,20 @@ module tb_klt_tables;
     case (test_name)
       "basic": case_basic();
       "hazard": case_hazard();
-      "wrap": case_wrap();
+      "wrap": begin
+        check_window = 1;
+        case_wrap();
+      end
       "ab_mixed": case_ab_mixed();
       "negative": case_negative();
-      "overflow": case_overflow();
-      "aging": case_aging(8);
+      "overflow": begin
+        check_window = 1;
+        case_overflow();
+      end
+      "aging": begin
+        check_window = 1;
+        case_aging(8);
+      end
       "seq_only": case_seq_only();
       "fills": case_fills();
       "age_limit": case_age_limit();
