@@ -52,21 +52,28 @@ Ring registers
      - host consumer index, modulo 2^32
    * - ``producer`` (status)
      - number of entries written with an OKAY response since reset, modulo 2^32
-   * - ``stopped`` (status)
+   * - ``stopped`` (status, ``RING_STATUS`` bit 0)
      - set by an error response while the ring is enabled, reads 0 while the
        ring is disabled
-   * - ``error_resp`` (status)
-     - the last error response of the ring, kept until reset
+   * - ``error_resp`` (status, ``RING_STATUS`` bits 5..4)
+     - the last error response that the ring acted on (see `Write errors`_),
+       kept until reset
 
 Entry i of a ring lies at ``base + (i mod 2^size_log2) x 32``. The producer
 index advances by the length of a burst in the cycle after its OKAY response is
 accepted, in the order in which the ring's bursts were issued, so every entry
-below the producer index is in memory. The ring is full when ``producer - consumer`` equals the
-ring size, and the DMA never writes an entry at or beyond ``consumer + size``.
-The consumer index must lie between ``producer - size`` and ``producer``.
+below the producer index is in memory. The ring is full when ``producer -
+consumer`` equals the ring size, and the DMA never writes an entry at or beyond
+``consumer + size``. The consumer index must lie between ``producer - size``
+and ``producer``.
+
+The DMA registers ``cfg_i`` at its input every cycle, also during reset, and
+acts on the registered copy. A change of ``enable``, ``kind_en`` or
+``outcome_en`` therefore takes effect one cycle after it appears on ``cfg_i``.
 Base and size may change only while the ring is disabled and has no burst
-outstanding, and not in the cycle in which ``enable`` is set. A new consumer index reaches the full test one cycle after it is
-written and the burst lengths two cycles after.
+outstanding, and not in the cycle in which ``enable`` is set. A new consumer
+index reaches the full test two cycles after it appears on ``cfg_i`` and the
+burst lengths three cycles after.
 
 Taking entries
 --------------
@@ -98,12 +105,13 @@ Taking entries
      - queued
 
 A record is offered when ``rec_valid_i`` is high and bits ``kind_en[kind]``
-and ``outcome_en[outcome]`` of the export configuration are both set. The ring
-full condition uses the producer and consumer indices of the previous cycle.
+and ``outcome_en[outcome]`` of the registered export configuration are both
+set. The ring full condition uses the producer index of the previous cycle.
 Entries leave each queue in the order they came, so each ring holds a
 subsequence of the entries offered to it, in order. ``snap_ready_o`` is low in
-reset and in the first cycle after it, and a record or alarm offered in the
-first cycle after reset is taken.
+reset and in the first cycle after it. A record or alarm offered in the first
+cycle after reset is taken when its ring was enabled on ``cfg_i`` in the last
+cycle of reset.
 
 Write bursts
 ------------
@@ -176,10 +184,13 @@ register slice. Write responses are registered at the edge and take effect one
 cycle after they are accepted. The data beats of a burst may be presented
 before its address is accepted.
 Write responses of different rings may come in any order. Responses of one
-ring must come in issue order, as AXI requires for one ID. Record throughput
-at full load (0.76 beats per cycle) is sustained, also while a snapshot is
-written, when write responses return within 250 cycles of the last data beat.
-This bound is an integration requirement.
+ring must come in issue order, as AXI requires for one ID.
+
+The interconnect and memory must return every write response within 250
+cycles of the burst's last data beat. Record throughput at full load (0.76
+beats per cycle) is sustained under that bound, also while a snapshot is
+written. Slower responses use up the outstanding bursts, and records are then
+dropped and counted.
 
 Write errors
 ------------

@@ -69,6 +69,12 @@ module klt_export
 
   logic active_q;
 
+  // ring and export settings, registered at the unit's input
+  logic [NumRings-1:0] enable_q;
+  logic [NumRings-1:0][31:0] consumer_q;
+  logic [7:0] kind_en_q;
+  logic [15:0] outcome_en_q;
+
   // ring inputs
   logic [NumRings-1:0] enable;
   logic [NumRings-1:0][EntryW-1:0] push_data;
@@ -82,6 +88,23 @@ module klt_export
   logic [NumRings-1:0][EntryW-1:0] fifo_data;
   logic [NumRings-1:0][FillW-1:0] fifo_fill;
   alarm_entry_t alarm_entry;
+
+  // Index differences are taken in byte groups, each with its borrow from a chain of group
+  // compares, because a ripple through all 32 bits ahead of the limit compares misses the cycle.
+  function automatic logic [31:0] index_difference(logic [31:0] a, logic [31:0] b);
+    logic borrow;
+    logic [31:0] result;
+    borrow = 1'b0;
+    for (int g = 0; g < 4; g++) begin
+      logic [7:0] group_a;
+      logic [7:0] group_b;
+      group_a = a[8*g+:8];
+      group_b = b[8*g+:8];
+      result[8*g+:8] = group_a - group_b - 8'(borrow);
+      borrow = (group_a < group_b) || ((group_a == group_b) && borrow);
+    end
+    return result;
+  endfunction
 
   // ring indices and state
   logic [NumRings-1:0][31:0] issue_q;
@@ -102,7 +125,7 @@ module klt_export
   logic [NumRings-1:0] full_q;
 
   // burst choice
-  logic [NumRings-1:0][FillW-1:0] avail;
+  logic [NumRings-1:0][FillW-1:0] avail_q;
   logic [NumRings-1:0] want;
   logic snap_gate;
   logic [NumRings-1:0] issue;
@@ -157,6 +180,17 @@ module klt_export
     else active_q <= 1'b1;
   end
 
+  // The copies follow the register block through reset, so the first cycle after reset sees
+  // its reset values.
+  always_ff @(posedge clk_i) begin
+    for (int r = 0; r < NumRings; r++) begin
+      enable_q[r]   <= cfg_i.ring[r].enable;
+      consumer_q[r] <= cfg_i.ring[r].consumer;
+    end
+    kind_en_q <= cfg_i.kind_en;
+    outcome_en_q <= cfg_i.outcome_en;
+  end
+
   // entries offered to each ring
   always_comb begin
     alarm_entry = '0;
@@ -170,13 +204,13 @@ module klt_export
     alarm_entry.pct = alarm_i.pct;
     alarm_entry.stream = alarm_i.stream;
 
-    for (int r = 0; r < NumRings; r++) enable[r] = cfg_i.ring[r].enable;
+    enable = enable_q;
 
     push_data[RingRecord] = rec_i;
     push_data[RingSnap] = snap_i.data;
     push_data[RingAlarm] = alarm_entry;
 
-    offer[RingRecord] = rec_valid_i && cfg_i.kind_en[rec_i.kind] && cfg_i.outcome_en[rec_i.outcome];
+    offer[RingRecord] = rec_valid_i && kind_en_q[rec_i.kind] && outcome_en_q[rec_i.outcome];
     offer[RingSnap] = snap_valid_i;
     offer[RingAlarm] = alarm_valid_i;
   end
@@ -262,11 +296,9 @@ module klt_export
     end
 
     // burst limit at the issue index: ring end, 4 KB page, free space, longest burst
-    logic [31:0] size;
     logic [31:0] index;
     logic [31:0] to_end;
     logic [31:0] space;
-    logic [31:0] used;
     logic [16:0] low_sum;
     logic [16:0] mid_plain;
     logic [16:0] mid_carry;
@@ -278,11 +310,9 @@ module klt_export
     logic [BurstW-1:0] limit;
 
     always_comb begin
-      size = 32'd1 << cfg_i.ring[r].size_log2;
       index = issue_q[r] & mask_q;
-      to_end = size_q - index;
-      space = space_base_q[r] - issue_q[r];
-      used = producer_q[r] - cfg_i.ring[r].consumer;
+      to_end = index_difference(size_q, index);
+      space = index_difference(space_base_q[r], issue_q[r]);
 
       // address bits 36:5 as two carry-select halves, and the upper bits picked by the carry
       low_sum = {1'b0, base_q[20:5]} + {1'b0, index[15:0]};
@@ -314,8 +344,9 @@ module klt_export
         limit_valid_q[r] <= active_q && enable[r] && !issue[r] && !issued_q[r] &&
             !(flushing_q[r] && len_fill[r] == '0);
         limit_q[r] <= limit;
-        full_q[r] <= (used == size);
-        space_base_q[r] <= cfg_i.ring[r].consumer + size;
+        // consumer + size, with the size's two's complement taken from the mask
+        full_q[r] <= (index_difference(producer_q[r], consumer_q[r]) == size_q);
+        space_base_q[r] <= index_difference(consumer_q[r], ~mask_q);
       end
     end
 
@@ -330,6 +361,7 @@ module klt_export
         flushing_q[r] <= 1'b0;
         error_resp_q[r] <= RespOkay;
         reserved_q[r] <= '0;
+        avail_q[r] <= '0;
         wait_q[r] <= '0;
       end else begin
         if (issued_q[r]) issue_q[r] <= issue_q[r] + 32'(issued_len_q);
@@ -351,7 +383,12 @@ module klt_export
         reserved_q[r] <= reserved_q[r] + (issued_q[r] ? FillW'(issued_len_q) : '0) -
             FillW'(fifo_pop[r]);
 
-        if (issue[r] || avail[r] == '0) wait_q[r] <= '0;
+        // queued entries not yet in a burst, kept as a count of its own to keep the queue's
+        // occupancy sum off the burst choice
+        if (fifo_flush[r]) avail_q[r] <= '0;
+        else avail_q[r] <= avail_q[r] + FillW'(push[r]) - (issued_q[r] ? FillW'(issued_len_q) : '0);
+
+        if (issue[r] || avail_q[r] == '0) wait_q[r] <= '0;
         else if (wait_q[r] != WaitW'(LongWait)) wait_q[r] <= wait_q[r] + 1'b1;
       end
     end
@@ -372,11 +409,10 @@ module klt_export
   always_comb begin
     for (int r = 0; r < NumRings; r++) begin
       logic timed;
-      avail[r] = fifo_fill[r] - reserved_q[r];
       timed = (wait_q[r] >= WaitW'(GatherWait) && outstanding_q < OutstandingW'(MaxOutstanding / 2))
           || wait_q[r] == WaitW'(LongWait);
       want[r] = enable[r] && !stopped_q[r] && !flushing_q[r] && limit_valid_q[r] &&
-          limit_q[r] != '0 && avail[r] != '0 && (avail[r] >= FillW'(limit_q[r]) || timed);
+          limit_q[r] != '0 && avail_q[r] != '0 && (avail_q[r] >= FillW'(limit_q[r]) || timed);
     end
 
     issue = '0;
@@ -394,7 +430,7 @@ module klt_export
       if (issue[r]) begin
         issue_ring = RingW'(r);
         issue_addr = addr_q[r];
-        issue_len  = (avail[r] < FillW'(limit_q[r])) ? BurstW'(avail[r]) : limit_q[r];
+        issue_len  = (avail_q[r] < FillW'(limit_q[r])) ? BurstW'(avail_q[r]) : limit_q[r];
       end
     end
   end
@@ -628,6 +664,9 @@ module klt_export
     a_inflight :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         !flushing_q[r] |-> issue_q[r] - producer_q[r] == inflight_q);
+    a_avail :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        avail_q[r] == fifo_fill[r] - reserved_q[r]);
     a_reserved_queued :
     assert property (@(posedge clk_i) disable iff (!rst_ni) reserved_q[r] <= fifo_fill[r]);
     a_no_issue_disabled :
