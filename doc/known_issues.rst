@@ -96,10 +96,6 @@ Missed targets and steps not passed
        top-level harness and model assume the full configuration (64 streams),
        so live-statistics reads of streams 4 and 5 land on streams 0 and 1.
        The reduced RTL fails the same checks in the same way.
-   * - write response bound 250 cycles
-     - Records are sustained at full load, also during a snapshot, while write
-       responses come within 250 cycles. The plan's figure of about 300 cycles
-       was not met (``export_snap_load_slow``).
    * - area
      - ``make synth`` reports about 453,000 flops at full size, with nearly
        as many hold multiplexers (AO32 cells), because the library's flops
@@ -130,14 +126,18 @@ Weaknesses and limits
        entry, so the entry leaves out the key and bits 79 to 64 of the time.
        The message index links it to its record.
    * - table configuration at apply
-     - The feed and order tables take new age limits and the hash salt from
-       the cycle after an apply, also for events already in the pipeline. The
-       salt should only be changed with apply-now on an idle block.
+     - The order table takes a new age limit and hash salt from the second
+       cycle after an apply and the feed store a new age limit from the third,
+       also for events already in the pipeline. The salt should only be changed
+       with apply-now on an idle block.
    * - table key window
      - Aging by key assumes that every event reaches the order table within
-       32,768 columns of its key, which the scrub margin covers. The unit
-       tests tables_aging, tables_wrap and tables_overflow jump the tap time
-       right after events and so step outside that window, although they pass.
+       32,768 columns of its key, which the scrub margin covers. The unit tests
+       tables_scrub_hazard, tables_order_scrub_hazard, tables_age_limit,
+       tables_scrub_margin, tables_random and tables_reset, with their reduced
+       and tile-model variants, present events up to about 444,000 columns
+       after their keys, although they pass. Only tables_aging, tables_wrap and
+       tables_overflow check the window.
    * - markers with few samples
      - A moving marker that is placed at a stream's first sample of an
        interval can end the interval far from the exact scan when many samples
