@@ -24,8 +24,8 @@ module klt_order_table
   localparam int unsigned OrderIdW = 64;
   localparam int unsigned KeyBitsW = SessionW + OrderIdW;
   localparam int unsigned HashChunks = (KeyBitsW + SetW - 1) / SetW;
-  localparam int unsigned PartW = 19;
-  localparam int unsigned TopW = StoredTimeW - 2 * PartW;
+  localparam int unsigned PartW = 14;
+  localparam int unsigned NumParts = StoredTimeW / PartW;
   localparam int unsigned LatHalfW = LatW / 2;
   localparam int unsigned RecLatW = 48;
   localparam int unsigned EntryW = 4 + AgeStampW + StoredTimeW + KeyBitsW;
@@ -397,31 +397,27 @@ module klt_order_table
     else low_q <= decision;
   end
 
-  // The latency is taken for every way in the decision cycle, in three parts whose upper two
-  // are taken with and without a borrow, and the hit way and the borrows are chosen a cycle
-  // later. Separate registers keep synthesis from folding the ways into one subtractor behind
-  // the way select.
-  logic [Ways-1:0][PartW:0] way_low_q;
-  logic [Ways-1:0][PartW:0] way_mid_q;
-  logic [Ways-1:0][PartW:0] way_mid_borrow_q;
-  logic [Ways-1:0][TopW-1:0] way_top_q;
-  logic [Ways-1:0][TopW-1:0] way_top_borrow_q;
+  // The latency is taken for every way in the decision cycle, in parts that are each taken with
+  // and without a borrow, and the hit way and the borrows are chosen a cycle later. The parts
+  // are short because the way's entry is picked from the forwarded writes in the same cycle.
+  // Separate registers keep synthesis from folding the ways into one subtractor behind the way
+  // select.
+  logic [Ways-1:0][NumParts-1:0][PartW:0] way_part_q;
+  logic [Ways-1:0][NumParts-1:0][PartW:0] way_part_borrow_q;
   logic [Ways-1:0] hit_q;
 
   always_ff @(posedge clk_i) begin
     for (int w = 0; w < Ways; w++) begin
-      logic [PartW-1:0] this_mid;
-      logic [PartW-1:0] stored_mid;
-      logic [  PartW:0] mid_sum;
-      this_mid   = this_time[2*PartW-1:PartW];
-      stored_mid = entry[w].time_stored[2*PartW-1:PartW];
-      way_low_q[w] <= {1'b0, this_time[PartW-1:0]} - {1'b0, entry[w].time_stored[PartW-1:0]};
-      way_mid_q[w] <= {1'b0, this_mid} - {1'b0, stored_mid};
-      mid_sum = {1'b0, this_mid} + {1'b0, ~stored_mid};
-      way_mid_borrow_q[w] <= {!mid_sum[PartW], mid_sum[PartW-1:0]};
-      way_top_q[w] <= this_time[StoredTimeW-1:2*PartW] - entry[w].time_stored[StoredTimeW-1:2*PartW];
-      way_top_borrow_q[w] <=
-          this_time[StoredTimeW-1:2*PartW] + ~entry[w].time_stored[StoredTimeW-1:2*PartW];
+      for (int p = 0; p < NumParts; p++) begin
+        logic [PartW-1:0] this_part;
+        logic [PartW-1:0] stored_part;
+        logic [  PartW:0] part_sum;
+        this_part   = this_time[p*PartW+:PartW];
+        stored_part = entry[w].time_stored[p*PartW+:PartW];
+        way_part_q[w][p] <= {1'b0, this_part} - {1'b0, stored_part};
+        part_sum = {1'b0, this_part} + {1'b0, ~stored_part};
+        way_part_borrow_q[w][p] <= {!part_sum[PartW], part_sum[PartW-1:0]};
+      end
     end
     hit_q <= hit_live;
   end
@@ -447,11 +443,16 @@ module klt_order_table
   always_comb begin
     difference = '0;
     for (int w = 0; w < Ways; w++) begin
-      logic [ PartW:0] mid;
-      logic [TopW-1:0] top;
-      mid = way_low_q[w][PartW] ? way_mid_borrow_q[w] : way_mid_q[w];
-      top = mid[PartW] ? way_top_borrow_q[w] : way_top_q[w];
-      if (hit_q[w]) difference = difference | {top, mid[PartW-1:0], way_low_q[w][PartW-1:0]};
+      klt_stime_t value;
+      logic borrow;
+      borrow = 1'b0;
+      for (int p = 0; p < NumParts; p++) begin
+        logic [PartW:0] part;
+        part = borrow ? way_part_borrow_q[w][p] : way_part_q[w][p];
+        value[p*PartW+:PartW] = part[PartW-1:0];
+        borrow = part[PartW];
+      end
+      if (hit_q[w]) difference = difference | value;
     end
   end
 
@@ -558,6 +559,10 @@ module klt_order_table
   end
 
 `ifndef SYNTHESIS
+  initial begin
+    if (NumParts * PartW != StoredTimeW) $error("latency parts must cover the stored time");
+  end
+
   // traffic only after the init sweep, fixed latency, tokens in order without a record
   a_no_event_in_init :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
