@@ -34,6 +34,7 @@ module klt_export
   localparam int unsigned MaxBurst = Cfg.AxiMaxBurst;
   localparam int unsigned MaxOutstanding = Cfg.AxiMaxOutstanding;
   localparam int unsigned BurstW = $clog2(MaxBurst + 1);
+  localparam int unsigned CapW = $clog2(MaxBurst);
   localparam int unsigned OutstandingW = $clog2(MaxOutstanding + 1);
   localparam int unsigned SnapFifoDepth = 2 * MaxBurst;
   localparam int unsigned SegDepth = 4096 / EntryW;
@@ -106,10 +107,29 @@ module klt_export
     return result;
   endfunction
 
+  // a before b when a - b is negative, with the borrow found in byte groups side by side
+  function automatic logic index_before(logic [31:0] a, logic [31:0] b);
+    logic borrow;
+    borrow = 1'b0;
+    for (int g = 0; g < 4; g++) begin
+      logic [7:0] group_a;
+      logic [7:0] group_b;
+      group_a = a[8*g+:8];
+      group_b = b[8*g+:8];
+      if (g == 3) begin
+        group_a[7] = 1'b0;
+        group_b[7] = 1'b0;
+      end
+      borrow = (group_a < group_b) || ((group_a == group_b) && borrow);
+    end
+    return a[31] ^ b[31] ^ borrow;
+  endfunction
+
   // ring indices and state
   logic [NumRings-1:0][31:0] issue_q;
   logic [NumRings-1:0][31:0] producer_q;
   logic [NumRings-1:0][31:0] space_base_q;
+  logic [NumRings-1:0][31:0] space_short_q;
   logic [NumRings-1:0] stopped_q;
   logic [NumRings-1:0] flushing_q;
   logic [NumRings-1:0][1:0] error_resp_q;
@@ -297,8 +317,8 @@ module klt_export
 
     // burst limit at the issue index: ring end, 4 KB page, free space, longest burst
     logic [31:0] index;
-    logic [31:0] to_end;
-    logic [31:0] space;
+    logic end_near;
+    logic space_near;
     logic [16:0] low_sum;
     logic [16:0] mid_plain;
     logic [16:0] mid_carry;
@@ -307,12 +327,18 @@ module klt_export
     logic [AxiAddrW-1:0] addr;
     logic [6:0] page_beat;
     logic [7:0] to_page;
+    logic [BurstW-1:0] end_cap;
+    logic [BurstW-1:0] page_cap;
+    logic [BurstW-1:0] space_cap;
     logic [BurstW-1:0] limit;
 
     always_comb begin
       index = issue_q[r] & mask_q;
-      to_end = index_difference(size_q, index);
-      space = index_difference(space_base_q[r], issue_q[r]);
+      // The ring's end is closer than a burst when the index bits from CapW up to the size are
+      // all ones, and free space is short when the issue index is past consumer + size less a
+      // burst. Either distance is then below 2^CapW and comes from the low bits alone.
+      end_near = &(index[31:CapW] | ~mask_q[31:CapW]);
+      space_near = index_before(space_short_q[r], issue_q[r]);
 
       // address bits 36:5 as two carry-select halves, and the upper bits picked by the carry
       low_sum = {1'b0, base_q[20:5]} + {1'b0, index[15:0]};
@@ -327,10 +353,12 @@ module klt_export
       page_beat = base_q[11:5] + index[6:0];
       to_page = 8'(PageBeats) - {1'b0, page_beat};
 
-      limit = BurstW'(MaxBurst);
-      if (to_end < 32'(limit)) limit = BurstW'(to_end);
-      if (to_page < 8'(limit)) limit = BurstW'(to_page);
-      if (space < 32'(limit)) limit = BurstW'(space);
+      // every bound capped at the longest burst on its own, then the smallest of the three
+      end_cap = end_near ? size_q[CapW:0] - index[CapW:0] : BurstW'(MaxBurst);
+      page_cap = (to_page < 8'(MaxBurst)) ? BurstW'(to_page) : BurstW'(MaxBurst);
+      space_cap = space_near ? space_base_q[r][CapW:0] - issue_q[r][CapW:0] : BurstW'(MaxBurst);
+      limit = (end_cap < page_cap) ? end_cap : page_cap;
+      if (space_cap < limit) limit = space_cap;
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -339,6 +367,7 @@ module klt_export
         limit_q[r] <= '0;
         full_q[r] <= 1'b0;
         space_base_q[r] <= '0;
+        space_short_q[r] <= '0;
       end else begin
         // a flush rewinds the issue index, so the limit computed from the old index is dropped
         limit_valid_q[r] <= active_q && enable[r] && !issue[r] && !issued_q[r] &&
@@ -347,6 +376,7 @@ module klt_export
         // consumer + size, with the size's two's complement taken from the mask
         full_q[r] <= (index_difference(producer_q[r], consumer_q[r]) == size_q);
         space_base_q[r] <= index_difference(consumer_q[r], ~mask_q);
+        space_short_q[r] <= index_difference(consumer_q[r], ~mask_q + 32'(MaxBurst));
       end
     end
 
@@ -613,6 +643,7 @@ module klt_export
   initial begin
     if ($bits(klt_record_t) != EntryW) $error("record must be one bus beat");
     if ($bits(alarm_entry_t) != EntryW) $error("alarm entry must be one bus beat");
+    if (MaxBurst != 2 ** CapW) $error("the longest burst must be a power of two");
   end
 
   // axi handshakes hold their payload
