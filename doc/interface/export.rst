@@ -412,7 +412,7 @@ Results of ``make test`` with seed 1 over 40,000 cycles:
    * - bandwidth
      - 0
      - none offered
-     - 30
+     - 23
    * - snap_load
      - 0
      - 0.24
