@@ -44,6 +44,7 @@ rtl/tracker/klt_pct_host.sv
 rtl/tracker/klt_pct_snapshot.sv
 rtl/tracker/klt_pct_records.sv
 rtl/tracker/klt_pct_tracker.sv
+rtl/convert/klt_convert_results.sv
 rtl/convert/klt_convert.sv
 rtl/export/klt_export_queue.sv
 rtl/export/klt_export.sv

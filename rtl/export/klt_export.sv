@@ -34,6 +34,7 @@ module klt_export
   localparam int unsigned MaxBurst = Cfg.AxiMaxBurst;
   localparam int unsigned MaxOutstanding = Cfg.AxiMaxOutstanding;
   localparam int unsigned BurstW = $clog2(MaxBurst + 1);
+  localparam int unsigned CapW = $clog2(MaxBurst);
   localparam int unsigned OutstandingW = $clog2(MaxOutstanding + 1);
   localparam int unsigned SnapFifoDepth = 2 * MaxBurst;
   localparam int unsigned SegDepth = 4096 / EntryW;
@@ -69,6 +70,12 @@ module klt_export
 
   logic active_q;
 
+  // ring and export settings, registered at the unit's input
+  logic [NumRings-1:0] enable_q;
+  logic [NumRings-1:0][31:0] consumer_q;
+  logic [7:0] kind_en_q;
+  logic [15:0] outcome_en_q;
+
   // ring inputs
   logic [NumRings-1:0] enable;
   logic [NumRings-1:0][EntryW-1:0] push_data;
@@ -83,10 +90,46 @@ module klt_export
   logic [NumRings-1:0][FillW-1:0] fifo_fill;
   alarm_entry_t alarm_entry;
 
+  // Index differences are taken in byte groups, each with its borrow from a chain of group
+  // compares, because a ripple through all 32 bits ahead of the limit compares misses the cycle.
+  function automatic logic [31:0] index_difference(logic [31:0] a, logic [31:0] b);
+    logic borrow;
+    logic [31:0] result;
+    borrow = 1'b0;
+    for (int g = 0; g < 4; g++) begin
+      logic [7:0] group_a;
+      logic [7:0] group_b;
+      group_a = a[8*g+:8];
+      group_b = b[8*g+:8];
+      result[8*g+:8] = group_a - group_b - 8'(borrow);
+      borrow = (group_a < group_b) || ((group_a == group_b) && borrow);
+    end
+    return result;
+  endfunction
+
+  // a before b when a - b is negative, with the borrow found in byte groups side by side
+  function automatic logic index_before(logic [31:0] a, logic [31:0] b);
+    logic borrow;
+    borrow = 1'b0;
+    for (int g = 0; g < 4; g++) begin
+      logic [7:0] group_a;
+      logic [7:0] group_b;
+      group_a = a[8*g+:8];
+      group_b = b[8*g+:8];
+      if (g == 3) begin
+        group_a[7] = 1'b0;
+        group_b[7] = 1'b0;
+      end
+      borrow = (group_a < group_b) || ((group_a == group_b) && borrow);
+    end
+    return a[31] ^ b[31] ^ borrow;
+  endfunction
+
   // ring indices and state
   logic [NumRings-1:0][31:0] issue_q;
   logic [NumRings-1:0][31:0] producer_q;
   logic [NumRings-1:0][31:0] space_base_q;
+  logic [NumRings-1:0][31:0] space_short_q;
   logic [NumRings-1:0] stopped_q;
   logic [NumRings-1:0] flushing_q;
   logic [NumRings-1:0][1:0] error_resp_q;
@@ -102,7 +145,7 @@ module klt_export
   logic [NumRings-1:0] full_q;
 
   // burst choice
-  logic [NumRings-1:0][FillW-1:0] avail;
+  logic [NumRings-1:0][FillW-1:0] avail_q;
   logic [NumRings-1:0] want;
   logic snap_gate;
   logic [NumRings-1:0] issue;
@@ -157,6 +200,17 @@ module klt_export
     else active_q <= 1'b1;
   end
 
+  // The copies follow the register block through reset, so the first cycle after reset sees
+  // its reset values.
+  always_ff @(posedge clk_i) begin
+    for (int r = 0; r < NumRings; r++) begin
+      enable_q[r]   <= cfg_i.ring[r].enable;
+      consumer_q[r] <= cfg_i.ring[r].consumer;
+    end
+    kind_en_q <= cfg_i.kind_en;
+    outcome_en_q <= cfg_i.outcome_en;
+  end
+
   // entries offered to each ring
   always_comb begin
     alarm_entry = '0;
@@ -170,13 +224,13 @@ module klt_export
     alarm_entry.pct = alarm_i.pct;
     alarm_entry.stream = alarm_i.stream;
 
-    for (int r = 0; r < NumRings; r++) enable[r] = cfg_i.ring[r].enable;
+    enable = enable_q;
 
     push_data[RingRecord] = rec_i;
     push_data[RingSnap] = snap_i.data;
     push_data[RingAlarm] = alarm_entry;
 
-    offer[RingRecord] = rec_valid_i && cfg_i.kind_en[rec_i.kind] && cfg_i.outcome_en[rec_i.outcome];
+    offer[RingRecord] = rec_valid_i && kind_en_q[rec_i.kind] && outcome_en_q[rec_i.outcome];
     offer[RingSnap] = snap_valid_i;
     offer[RingAlarm] = alarm_valid_i;
   end
@@ -262,11 +316,9 @@ module klt_export
     end
 
     // burst limit at the issue index: ring end, 4 KB page, free space, longest burst
-    logic [31:0] size;
     logic [31:0] index;
-    logic [31:0] to_end;
-    logic [31:0] space;
-    logic [31:0] used;
+    logic end_near;
+    logic space_near;
     logic [16:0] low_sum;
     logic [16:0] mid_plain;
     logic [16:0] mid_carry;
@@ -275,14 +327,18 @@ module klt_export
     logic [AxiAddrW-1:0] addr;
     logic [6:0] page_beat;
     logic [7:0] to_page;
+    logic [BurstW-1:0] end_cap;
+    logic [BurstW-1:0] page_cap;
+    logic [BurstW-1:0] space_cap;
     logic [BurstW-1:0] limit;
 
     always_comb begin
-      size = 32'd1 << cfg_i.ring[r].size_log2;
       index = issue_q[r] & mask_q;
-      to_end = size_q - index;
-      space = space_base_q[r] - issue_q[r];
-      used = producer_q[r] - cfg_i.ring[r].consumer;
+      // The ring's end is closer than a burst when the index bits from CapW up to the size are
+      // all ones, and free space is short when the issue index is past consumer + size less a
+      // burst. Either distance is then below 2^CapW and comes from the low bits alone.
+      end_near = &(index[31:CapW] | ~mask_q[31:CapW]);
+      space_near = index_before(space_short_q[r], issue_q[r]);
 
       // address bits 36:5 as two carry-select halves, and the upper bits picked by the carry
       low_sum = {1'b0, base_q[20:5]} + {1'b0, index[15:0]};
@@ -297,10 +353,12 @@ module klt_export
       page_beat = base_q[11:5] + index[6:0];
       to_page = 8'(PageBeats) - {1'b0, page_beat};
 
-      limit = BurstW'(MaxBurst);
-      if (to_end < 32'(limit)) limit = BurstW'(to_end);
-      if (to_page < 8'(limit)) limit = BurstW'(to_page);
-      if (space < 32'(limit)) limit = BurstW'(space);
+      // every bound capped at the longest burst on its own, then the smallest of the three
+      end_cap = end_near ? size_q[CapW:0] - index[CapW:0] : BurstW'(MaxBurst);
+      page_cap = (to_page < 8'(MaxBurst)) ? BurstW'(to_page) : BurstW'(MaxBurst);
+      space_cap = space_near ? space_base_q[r][CapW:0] - issue_q[r][CapW:0] : BurstW'(MaxBurst);
+      limit = (end_cap < page_cap) ? end_cap : page_cap;
+      if (space_cap < limit) limit = space_cap;
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -309,13 +367,16 @@ module klt_export
         limit_q[r] <= '0;
         full_q[r] <= 1'b0;
         space_base_q[r] <= '0;
+        space_short_q[r] <= '0;
       end else begin
         // a flush rewinds the issue index, so the limit computed from the old index is dropped
         limit_valid_q[r] <= active_q && enable[r] && !issue[r] && !issued_q[r] &&
             !(flushing_q[r] && len_fill[r] == '0);
         limit_q[r] <= limit;
-        full_q[r] <= (used == size);
-        space_base_q[r] <= cfg_i.ring[r].consumer + size;
+        // consumer + size, with the size's two's complement taken from the mask
+        full_q[r] <= (index_difference(producer_q[r], consumer_q[r]) == size_q);
+        space_base_q[r] <= index_difference(consumer_q[r], ~mask_q);
+        space_short_q[r] <= index_difference(consumer_q[r], ~mask_q + 32'(MaxBurst));
       end
     end
 
@@ -330,6 +391,7 @@ module klt_export
         flushing_q[r] <= 1'b0;
         error_resp_q[r] <= RespOkay;
         reserved_q[r] <= '0;
+        avail_q[r] <= '0;
         wait_q[r] <= '0;
       end else begin
         if (issued_q[r]) issue_q[r] <= issue_q[r] + 32'(issued_len_q);
@@ -351,7 +413,12 @@ module klt_export
         reserved_q[r] <= reserved_q[r] + (issued_q[r] ? FillW'(issued_len_q) : '0) -
             FillW'(fifo_pop[r]);
 
-        if (issue[r] || avail[r] == '0) wait_q[r] <= '0;
+        // queued entries not yet in a burst, kept as a count of its own to keep the queue's
+        // occupancy sum off the burst choice
+        if (fifo_flush[r]) avail_q[r] <= '0;
+        else avail_q[r] <= avail_q[r] + FillW'(push[r]) - (issued_q[r] ? FillW'(issued_len_q) : '0);
+
+        if (issue[r] || avail_q[r] == '0) wait_q[r] <= '0;
         else if (wait_q[r] != WaitW'(LongWait)) wait_q[r] <= wait_q[r] + 1'b1;
       end
     end
@@ -372,11 +439,10 @@ module klt_export
   always_comb begin
     for (int r = 0; r < NumRings; r++) begin
       logic timed;
-      avail[r] = fifo_fill[r] - reserved_q[r];
       timed = (wait_q[r] >= WaitW'(GatherWait) && outstanding_q < OutstandingW'(MaxOutstanding / 2))
           || wait_q[r] == WaitW'(LongWait);
       want[r] = enable[r] && !stopped_q[r] && !flushing_q[r] && limit_valid_q[r] &&
-          limit_q[r] != '0 && avail[r] != '0 && (avail[r] >= FillW'(limit_q[r]) || timed);
+          limit_q[r] != '0 && avail_q[r] != '0 && (avail_q[r] >= FillW'(limit_q[r]) || timed);
     end
 
     issue = '0;
@@ -394,7 +460,7 @@ module klt_export
       if (issue[r]) begin
         issue_ring = RingW'(r);
         issue_addr = addr_q[r];
-        issue_len  = (avail[r] < FillW'(limit_q[r])) ? BurstW'(avail[r]) : limit_q[r];
+        issue_len  = (avail_q[r] < FillW'(limit_q[r])) ? BurstW'(avail_q[r]) : limit_q[r];
       end
     end
   end
@@ -577,6 +643,7 @@ module klt_export
   initial begin
     if ($bits(klt_record_t) != EntryW) $error("record must be one bus beat");
     if ($bits(alarm_entry_t) != EntryW) $error("alarm entry must be one bus beat");
+    if (MaxBurst != 2 ** CapW) $error("the longest burst must be a power of two");
   end
 
   // axi handshakes hold their payload
@@ -628,6 +695,9 @@ module klt_export
     a_inflight :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         !flushing_q[r] |-> issue_q[r] - producer_q[r] == inflight_q);
+    a_avail :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        avail_q[r] == fifo_fill[r] - reserved_q[r]);
     a_reserved_queued :
     assert property (@(posedge clk_i) disable iff (!rst_ni) reserved_q[r] <= fifo_fill[r]);
     a_no_issue_disabled :
