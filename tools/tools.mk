@@ -48,10 +48,11 @@ PNR_CMD = timeout $(PNR_TIMEOUT) env -u MAKEFLAGS -u MFLAGS make --no-print-dire
   OPENROAD_EXE=$$(command -v $(LAYPNR)) NUM_CORES=$(LAYOUT_THREADS) \
   finish > build/layout/$(UNIT)/flow.log 2>&1
 
-# eqcheck: the netlist of one unit of the reduced configuration against its
-# reference, with the macros compared at their pins
+# eqcheck: the synthesized and the routed netlist of one unit of the reduced
+# configuration against its reference, with the macros compared at their pins
 EQCHECK_BUDGET ?= 1800
-EQCHECK_CMD = EQCHECK_THREADS=$(LAYOUT_THREADS) tools/eqcheck_unit.sh build/layout/$(UNIT)/synth $(UNIT) $(EQCHECK_BUDGET)
+EQCHECK_CMD = EQCHECK_THREADS=$(LAYOUT_THREADS) tools/eqcheck_unit.sh build/layout/$(UNIT) $(UNIT) $(EQCHECK_BUDGET) synth
+EQCHECK_ROUTED_CMD = EQCHECK_THREADS=$(LAYOUT_THREADS) tools/eqcheck_unit.sh build/layout/$(UNIT) $(UNIT) $(EQCHECK_BUDGET) routed
 
 # netsim: the reduced netlist with the kit's cell models and the macro models;
 # a reset check from unknown state, then top-level tests through the C++ harness
