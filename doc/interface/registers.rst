@@ -290,7 +290,8 @@ Register map
      - ``RING_STATUS(k)``
      - RO
      - 0
-     - bit 0 stopped, bits 5..4 the error response that stopped the ring
+     - bit 0 stopped, bits 5..4 the last error response that the ring acted
+       on, kept until reset
    * - 0x50C0
      - ``EXPORT_KIND_EN``
      - RW
@@ -388,9 +389,10 @@ port is enabled the command is ignored. Writing both bits at once acts as
 The shadowed settings are the flow rules and extractor profiles, which the flow
 table holds, the percentiles and thresholds, which the tracker holds, and the
 table settings (``FEED_AGE_LIMIT``, ``ORDER_AGE_LIMIT``, ``ORDER_SALT``), which
-stay in the register block. The feed store and the order table use the applied
-table settings from the cycle after the apply, for every event they handle from
-then on, including events still in the pipeline with earlier keys. A changed
+stay in the register block. The order table uses the applied table settings
+from the second cycle after the apply, and the feed store uses the age limit
+for its decisions from the third, for every event they handle from then on,
+including events still in the pipeline with earlier keys. A changed
 salt loses the orders in the table, so it should only be changed with apply-now
 on an idle block.
 
