@@ -113,7 +113,8 @@ pnr-unit-%:
 
 .PHONY: eqcheck eqcheck-unit
 
-# every laid-out unit proven equal to its RTL, synthesized first where needed
+# the synthesized and the routed netlist of every unit proven equal to its RTL;
+# a unit is synthesized first where needed, and one not laid out fails
 eqcheck:
 	@status=0; \
 	for unit in $(LAYOUT_UNITS); do \
@@ -124,7 +125,10 @@ eqcheck:
 eqcheck-unit:
 	@test -n "$(UNIT)" || { echo "UNIT is not set"; exit 1; }
 	test -f build/layout/$(UNIT)/synth/net/$(UNIT).v || { $(LAYOUT_SYNTH_CMD); }
-	$(EQCHECK_CMD)
+	@status=0; \
+	$(EQCHECK_CMD) || status=1; \
+	$(EQCHECK_ROUTED_CMD) || status=1; \
+	exit $$status
 
 .PHONY: netsim
 
