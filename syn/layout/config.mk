@@ -35,6 +35,25 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY_LB_ADDON = 0.15
 
+# Units with register files. The macros have all their pins on M4 along one
+# long edge, so that edge is kept 5 um clear for the pins to escape, and the
+# ports go on M6 and M7 to leave M4 free around macros at the die edge.
+ifneq ($(filter $(LAYOUT_TOP),klt_feed_store klt_parser klt_hist_engine),)
+export MACRO_PLACE_HALO = 5 2
+export IO_PLACER_H = M6
+export IO_PLACER_V = M7
+endif
+
+# the feed store is mostly macros
+ifeq ($(LAYOUT_TOP),klt_feed_store)
+export CORE_UTILIZATION = 30
+endif
+
+ifeq ($(LAYOUT_TOP),klt_hist_engine)
+export CORE_UTILIZATION = 40
+endif
+
+export POST_MACRO_PLACE_TCL = $(LAYOUT_HOME)/align_macros.tcl
 export PRE_CTS_TCL = $(LAYOUT_HOME)/time_reset.tcl
 export POST_CTS_TCL = $(LAYOUT_HOME)/repair_hold.tcl
 export POST_FINAL_REPORT_TCL = $(LAYOUT_HOME)/signoff.tcl
