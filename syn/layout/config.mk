@@ -54,6 +54,7 @@ export CORE_UTILIZATION = 40
 endif
 
 export POST_MACRO_PLACE_TCL = $(LAYOUT_HOME)/align_macros.tcl
+export PRE_DETAIL_ROUTE_TCL = $(LAYOUT_HOME)/pin_via_keepout.tcl
 export PRE_CTS_TCL = $(LAYOUT_HOME)/time_reset.tcl
 export POST_CTS_TCL = $(LAYOUT_HOME)/repair_hold.tcl
 export POST_FINAL_REPORT_TCL = $(LAYOUT_HOME)/signoff.tcl
