@@ -46,7 +46,13 @@ PNR_CMD = timeout $(PNR_TIMEOUT) env -u MAKEFLAGS -u MFLAGS make --no-print-dire
   LAYOUT_TOP=$(UNIT) LAYOUT_NETLIST=$(CURDIR)/build/layout/$(UNIT)/synth/net/$(UNIT).v \
   WORK_HOME=$(CURDIR)/build/layout/$(UNIT)/flow \
   OPENROAD_EXE=$$(command -v $(LAYPNR)) NUM_CORES=$(LAYOUT_THREADS) \
-  finish > build/layout/$(UNIT)/flow.log 2>&1
+  $(PNR_GOALS) > build/layout/$(UNIT)/flow.log 2>&1
+# the stock flow's finish without the GDS merge, which no check reads;
+# PNR_GDS=1 adds it
+PNR_GDS ?= 0
+PNR_BASE = $(CURDIR)/build/layout/$(UNIT)/flow/%/asap7/$(UNIT)/base
+PNR_GOALS = $(subst %,logs,$(PNR_BASE))/6_report.log $(subst %,results,$(PNR_BASE))/6_final.v \
+  $(if $(filter 1,$(PNR_GDS)),$(subst %,results,$(PNR_BASE))/6_final.gds) elapsed
 
 # eqcheck: the synthesized and the routed netlist of one unit of the reduced
 # configuration against its reference, with the macros compared at their pins
