@@ -67,26 +67,27 @@ Missed targets and steps not passed
        paths between units and the whole design's wire estimate. No timing
        exception beyond the PPS and reset false paths was added. Hold is not
        timed at full size.
-   * - layout of five units
-     - ``make pnr`` lays out the units of the reduced configuration one by one.
-       The time base, front end, merger, order table, binner, conversion unit,
-       tracker and export meet setup at WC and hold at BC with no router DRC.
-       The feed store (2,135 violations), parser (1,155) and histogram engine
-       (3,480 and unrouted nets) end with router DRC violations, mostly on M4
-       and around their register-file macros. The flow table (18,402 pins)
-       fails pin placement, and the register block was stopped in placement.
-       These runs are of an earlier revision of the RTL, and no unit was laid
-       out again after the timing, area and function changes of the parser,
-       flow table, merger, tables, histogram engine, tracker, conversion unit,
-       export, register block and time base.
+   * - layout of the reduced units
+     - At revision 99b6541 the feed store and export meet setup at WC and hold
+       at BC with no router DRC. The parser and histogram engine route with no
+       DRC and meet setup, but miss hold at BC by 1.7 ps (one macro
+       write-data pin, a path that met after global routing) and 6.2 ps
+       (``u_scan.scan_q``, where the rows are too full for the hold repair
+       after global routing). The flow table fails pin placement (18,402 pins
+       for 17,792 places). The register block, time base, front end, merger,
+       order table, binner, conversion unit and tracker were laid out on an
+       earlier revision only, where the register block was stopped in
+       placement and the others met every check.
    * - whole block not laid out
      - The reduced block synthesizes to about 1.19 million cells with 203
        register-file macros, so layout, equivalence and netlist simulation are
        done unit by unit or on the synthesized netlist only.
    * - equivalence of routed netlists
-     - ``make eqcheck`` proves each unit's synthesized netlist of the reduced
-       configuration equal to its RTL, on the final revision. Routed
-       netlists were not proven, and the whole block was not proven in one
+     - ``make eqcheck`` proves the synthesized and the routed netlist of each
+       unit of the reduced configuration equal to its RTL. At revision 99b6541
+       the routed netlists of the feed store, parser, histogram engine and
+       export were proven. A unit that has not been laid out fails its routed
+       proof, as the flow table does. The whole block was not proven in one
        piece.
    * - netlist simulation
      - ``make netsim`` starts the synthesized reduced block from unknown state
