@@ -68,16 +68,14 @@ Missed targets and steps not passed
        exception beyond the PPS and reset false paths was added. Hold is not
        timed at full size.
    * - layout of the reduced units
-     - At revision 99b6541 the feed store and export meet setup at WC and hold
-       at BC with no router DRC. The parser and histogram engine route with no
-       DRC and meet setup, but miss hold at BC by 1.7 ps (one macro
-       write-data pin, a path that met after global routing) and 6.2 ps
-       (``u_scan.scan_q``, where the rows are too full for the hold repair
-       after global routing). The flow table fails pin placement (18,402 pins
-       for 17,792 places). The register block, time base, front end, merger,
-       order table, binner, conversion unit and tracker were laid out on an
-       earlier revision only, where the register block was stopped in
-       placement and the others met every check.
+     - At revision 99b6541 ten units meet setup at WC and hold at BC with no
+       router DRC. The parser and histogram engine route with no DRC and meet
+       setup, but miss hold at BC by 1.7 ps (one macro write-data pin, a path
+       that met after global routing) and 2.3 ps (``u_scan.lanes_q``, where
+       the rows are too full for the hold repair after global routing). The
+       flow table fails pin placement (18,402 pins for 17,792 places). The
+       register block was laid out on an earlier revision only, where it was
+       stopped in placement.
    * - whole block not laid out
      - The reduced block synthesizes to about 1.19 million cells with 203
        register-file macros, so layout, equivalence and netlist simulation are
@@ -85,10 +83,9 @@ Missed targets and steps not passed
    * - equivalence of routed netlists
      - ``make eqcheck`` proves the synthesized and the routed netlist of each
        unit of the reduced configuration equal to its RTL. At revision 99b6541
-       the routed netlists of the feed store, parser, histogram engine and
-       export were proven. A unit that has not been laid out fails its routed
-       proof, as the flow table does. The whole block was not proven in one
-       piece.
+       the routed netlists of all units but the flow table and register block
+       were proven. A unit that has not been laid out fails its routed proof,
+       as the flow table does. The whole block was not proven in one piece.
    * - netlist simulation
      - ``make netsim`` starts the synthesized reduced block from unknown state
        and every control output is known after reset. It was run on the same
