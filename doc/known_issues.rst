@@ -73,9 +73,7 @@ Missed targets and steps not passed
        setup, but miss hold at BC by 1.7 ps (one macro write-data pin, a path
        that met after global routing) and 2.3 ps (``u_scan.lanes_q``, where
        the rows are too full for the hold repair after global routing). The
-       flow table fails pin placement (18,402 pins for 17,792 places). The
-       register block was laid out on an earlier revision only, where it was
-       stopped in placement.
+       flow table fails pin placement (18,402 pins for 17,792 places).
    * - whole block not laid out
      - The reduced block synthesizes to about 1.19 million cells with 203
        register-file macros, so layout, equivalence and netlist simulation are
@@ -83,8 +81,7 @@ Missed targets and steps not passed
    * - equivalence of routed netlists
      - ``make eqcheck`` proves the synthesized and the routed netlist of each
        unit of the reduced configuration equal to its RTL. At revision 99b6541
-       the routed netlists of all units but the flow table and register block
-       were proven. A unit that has not been laid out fails its routed proof,
+       the routed netlists of all units but the flow table were proven. A unit that has not been laid out fails its routed proof,
        as the flow table does. The whole block was not proven in one piece.
    * - netlist simulation
      - ``make netsim`` starts the synthesized reduced block from unknown state
