@@ -50,7 +50,7 @@ export CORE_UTILIZATION = 30
 endif
 
 ifeq ($(LAYOUT_TOP),klt_hist_engine)
-export CORE_UTILIZATION = 40
+export CORE_UTILIZATION = 33
 endif
 
 export POST_MACRO_PLACE_TCL = $(LAYOUT_HOME)/align_macros.tcl
