@@ -147,6 +147,7 @@ module tb_klt_pct_tracker;
   } probe_t;
   probe_t probes[$];
   int probe_count = 0;
+  bit probe_hold = 1'b0;
 
   // traffic plan (kind 0 update, 1 swap, 2 idle cycle)
   typedef struct {
@@ -639,6 +640,7 @@ module tb_klt_pct_tracker;
 
     // probes enter only in a slot that carries no update, or the other bank
     probe_ready = !updating || ($urandom % 2 == 0);
+    if (probe_hold) probe_ready = 1'b0;
     if (probe_valid && probe_ready) begin
       probe_t pr;
       pr.p   = probe;
@@ -1269,6 +1271,31 @@ module tb_klt_pct_tracker;
       "alarm_flood": begin
         // the whole stream range, so losses outrun the one-a-cycle drop count
         alarm_burst(NumStreams, 120);
+      end
+      "probe_hold": begin
+        // the engine takes no probe while the markers spread, so the probe queue stays full
+        for (int s = 0; s < NumStreams; s++) begin
+          centre[s] = 40 + int'($urandom % 860);
+          spread[s] = 20 + int'($urandom % 20);
+        end
+        for (int k = 0; k < 2000; k++) add_random_update();
+        add_gap(400);
+        run_plan();
+        probe_hold = 1'b1;
+        for (int s = 0; s < NumStreams; s++) centre[s] = 40 + int'($urandom % 860);
+        for (int k = 0; k < 3000; k++) begin
+          add_random_update();
+          add_gap(1);
+        end
+        run_plan();
+        idle(200);
+
+        probe_hold = 1'b0;
+        add_gap(2000);
+        run_plan();
+        for (int k = 0; k < 8; k++) begin
+          host_check(int'($urandom % NumStreams), int'($urandom % NumPct), -1);
+        end
       end
       default: begin
         $display("unknown test %s", test_name);
