@@ -162,6 +162,18 @@ Weaknesses and limits
    * - planted fault m04
      - Waived as unobservable at the register block, but its equivalence proof
        covers only the conversion unit, where the fault is visible.
+   * - planted fault m39
+     - The fault sets ``cnt_rd_region_q`` in the register block to 1 at reset.
+       It survives every register block test and cannot be caught, because
+       every read loads the flag in ``RdSample`` before ``RdMux`` uses it, and
+       ``rd_in_range_q`` is low until then. No formal proof was run. It is
+       listed here because both waivers are taken.
+   * - planted fault m40
+     - The fault narrows the cast of the length step of the parser's field end
+       from 17 to 15 bits. The step is sign-extended from 8 bits, so the value
+       is unchanged, and a Yosys equivalence check of ``klt_parser_position``
+       proved the faulty unit equal to the original. It is listed here
+       because both waivers are taken.
    * - proofs
      - The merger and export proofs are bounded at 13 and 11 cycles. The
        merger proof keeps keys within 16 columns of the tap time, so the quiet
