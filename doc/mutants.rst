@@ -1,7 +1,7 @@
 Planted faults
 ==============
 
-The unit tests are measured against 31 planted faults (mutants). Each one is a
+The unit tests are measured against 30 planted faults (mutants). Each one is a
 one-line change to the RTL on a line drawn with ``shuf`` from the unit
 sources, half in control logic and half in the datapath, using the first
 operator of a fixed list that applies to the line. These are deliberate test
@@ -55,9 +55,10 @@ watchdog. A build error, a wall-clock time-out, an unknown test name and a
 Results
 -------
 
-Every row was run with ``make mutants`` against the test in its column, each
-fault built on its own copy by the team's simulator, which builds a unit
-testbench in seconds. Rows drawn later were first run with ``--find`` against
+Every row was run once against the test in its column by the command of
+``make mutants``, two rows at a time with two jobs each, every fault built on
+its own copy by the team's simulator. Each killing test was also run on an
+unchanged copy and passed there. Rows drawn later were first run with ``--find`` against
 every test of their unit, and the test column holds the first test in
 ``tests.txt`` order that fails on the fault.
 
@@ -70,11 +71,6 @@ every test of their unit, and the test column holds the first test in
      - Kind
      - Operator
      - Result
-   * - m02
-     - regs
-     - control
-     - lt-to-le
-     - killed by ``regs_basic``
    * - m03
      - parser
      - control
@@ -145,11 +141,6 @@ every test of their unit, and the test column holds the first test in
      - data
      - eq-to-ne
      - killed by ``flow_random``
-   * - m19
-     - hist
-     - data
-     - one-to-zero
-     - killed by ``klt_hist_engine_basic``
    * - m20
      - convert
      - data
@@ -175,11 +166,6 @@ every test of their unit, and the test column holds the first test in
      - data
      - plus-to-minus
      - killed by ``klt_hist_engine_basic``
-   * - m26
-     - tracker
-     - data
-     - or-to-and
-     - killed by ``klt_pct_tracker_basic``
    * - m28
      - flow
      - data
@@ -190,21 +176,11 @@ every test of their unit, and the test column holds the first test in
      - data
      - and-to-or
      - killed by ``klt_hist_engine_basic``
-   * - m30
-     - tracker
-     - data
-     - one-to-zero
-     - killed by ``klt_pct_tracker_basic``
    * - m31
      - tracker
      - control
      - eq-to-ne
      - killed by ``klt_pct_tracker_basic``
-   * - m32
-     - regs
-     - control
-     - eq-to-ne
-     - killed by ``regs_basic``
    * - m33
      - convert
      - control
@@ -225,13 +201,42 @@ every test of their unit, and the test column holds the first test in
      - data
      - zero-to-one
      - killed by ``parser_basic``
+   * - m37
+     - tracker
+     - control
+     - lt-to-le
+     - killed by ``klt_pct_tracker_probe_hold``
+   * - m38
+     - merger
+     - control
+     - ne-to-eq
+     - killed by ``merger_basic``
+   * - m39
+     - regs
+     - data
+     - zero-to-one
+     - survived, a known issue
+   * - m40
+     - parser
+     - data
+     - plus-to-minus
+     - survived, a known issue
 
-Of the 31 rows, 29 are killed and 2 are waived. Rows m01, m16, m17, m23
-and m27 left the table because the statistics RAM and the tagged results
-window removed their lines, and rows m31 to m36 were drawn to replace them.
-Before they left, m17 was killed by ``klt_hist_engine_reset_pulse`` and m22,
-which stays, gained ``parser_fwd_pins``. Row m19 points at the line its text
-moved to.
+Of the 30 rows, 26 are killed, 2 are waived and 2 survive as known issues.
+Rows m01, m02, m16, m17, m19, m23, m26, m27, m30 and m32 left the table
+because reworked RTL removed their lines or left their text on more than one
+line. Rows m31 to m40 were drawn to replace them. The other rows point at the
+lines their text moved to.
+
+Rows m39 and m40 are equivalent faults. The reset value of
+``cnt_rd_region_q`` in m39 is never read, because every read loads the flag
+in ``RdSample`` before ``RdMux`` uses it. For m40 a Yosys equivalence check
+(``equiv_make``, ``equiv_simple`` and ``equiv_status``) proved the faulty
+``klt_parser_position`` equal to the original, because the length step is
+sign-extended from 8 bits and fits the narrower cast. The same check reports a
+difference when the cast is cut to 7 bits. No proof was run for m39. Both
+rows are listed as known issues because the two waivers are taken by m04 and
+m15.
 
 Waived rows
 -----------
