@@ -3,7 +3,8 @@ module klt_pct_alarm
 #(
     parameter  int unsigned NumStreams = 64,
     localparam int unsigned NumPct     = NumPctFmt,
-    localparam int unsigned IndexW     = (NumStreams > 1) ? $clog2(NumStreams) : 1
+    localparam int unsigned IndexW     = (NumStreams > 1) ? $clog2(NumStreams) : 1,
+    localparam int unsigned NumSources = klt_pct_pkg::klt_pct_thresh_sources(NumStreams)
 ) (
     input  logic                                     clk_i,
     input  logic                                     rst_ni,
@@ -20,7 +21,8 @@ module klt_pct_alarm
     input  logic        [    IndexW-1:0]             s2_stream_i,
     input  klt_bin_t                                 s2_bin_i,
     input  logic        [    CountW-1:0]             s2_count_i,
-    input  klt_thresh_t [    NumPct-1:0]             thresh_i,
+    input  klt_thresh_t [NumSources-1:0][NumPct-1:0] thresh_src_i,
+    input  logic        [NumSources-1:0]             thresh_pick_i,
     output klt_rank_t   [    NumPct-1:0]             rank_o,
     output logic        [    NumPct-1:0]             fire_o,
     output logic        [MaxStreams-1:0][NumPct-1:0] alarm_set_o,
@@ -114,6 +116,9 @@ module klt_pct_alarm
   below_t [NumPct-1:0] s2_below;
   logic [NumStreams-1:0][NumPct-1:0] armed_q;
   logic [NumPct-1:0] s2_rearm;
+  logic [NumPct-1:0] s2_under_thr;
+  logic [NumPct-1:0] s2_under_hys;
+  logic [NumPct-1:0] s2_armable;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) apply_now_q <= 1'b0;
@@ -134,6 +139,22 @@ module klt_pct_alarm
     s2_whole_less_q <= s1_whole_less;
   end
 
+  // every threshold source is compared with the update, and the pick takes one result
+  always_comb begin
+    s2_under_thr = '0;
+    s2_under_hys = '0;
+    s2_armable   = '0;
+    for (int k = 0; k < NumSources; k++) begin
+      for (int p = 0; p < NumPct; p++) begin
+        klt_thresh_t thresh;
+        thresh = thresh_src_i[k][p];
+        s2_under_thr[p] |= thresh_pick_i[k] && (s2_bin_i < thresh.threshold);
+        s2_under_hys[p] |= thresh_pick_i[k] && (s2_bin_i < thresh.hysteresis);
+        s2_armable[p] |= thresh_pick_i[k] && thresh.enable && (s2_count_i >= thresh.min_count);
+      end
+    end
+  end
+
   // reached and re-armed are decided against the whole part and the whole part less one,
   // for a count that did or did not take this update
   always_comb begin
@@ -151,6 +172,8 @@ module klt_pct_alarm
       logic hys_eq;
       logic hys_eq_less;
       logic reached;
+      count_t thr_next;
+      count_t hys_next;
       rank_t rank;
       logic [RankIntW-1:0] less;
       rank = s2_rank_q[p];
@@ -158,8 +181,8 @@ module klt_pct_alarm
       base = below_look_fresh_q ? '0 : (below_same_q ? prev_below_q[p] : look_below_q[p]);
       frac_nz = (rank.frac != '0);
       whole_nz = (rank.whole != '0);
-      under_thr = s2_update_i && (s2_bin_i < thresh_i[p].threshold);
-      under_hys = s2_update_i && (s2_bin_i < thresh_i[p].hysteresis);
+      under_thr = s2_update_i && s2_under_thr[p];
+      under_hys = s2_update_i && s2_under_hys[p];
       thr_lt = base.thr_below < rank.whole;
       thr_eq = base.thr_below == rank.whole;
       thr_lt_less = base.thr_below < less;
@@ -171,10 +194,11 @@ module klt_pct_alarm
       else reached = thr_lt || (thr_eq && frac_nz);
       if (under_hys) s2_rearm[p] = !hys_lt || (whole_nz && hys_eq_less && !frac_nz);
       else s2_rearm[p] = !hys_lt && !(hys_eq && frac_nz);
-      s2_below[p].thr_below = base.thr_below + CountW'(under_thr);
-      s2_below[p].hys_below = base.hys_below + CountW'(under_hys);
-      fire_o[p] = s2_update_i && armed_q[s2_stream_i][p] && thresh_i[p].enable &&
-          (s2_count_i >= thresh_i[p].min_count) && reached;
+      thr_next = base.thr_below + 1'b1;
+      hys_next = base.hys_below + 1'b1;
+      s2_below[p].thr_below = under_thr ? thr_next : base.thr_below;
+      s2_below[p].hys_below = under_hys ? hys_next : base.hys_below;
+      fire_o[p] = s2_update_i && armed_q[s2_stream_i][p] && s2_armable[p] && reached;
       rank_o[p] = rank;
     end
   end

@@ -1,28 +1,32 @@
 module klt_pct_cfg
   import klt_pkg::*;
+  import klt_pct_pkg::*;
 #(
     parameter klt_cfg_t Cfg = KltCfgFull,
     parameter logic [NumPctFmt-1:0][QFracW-1:0] QReset = '0,
-    localparam int unsigned IndexW = (Cfg.NumStreams > 1) ? $clog2(Cfg.NumStreams) : 1
+    localparam int unsigned IndexW = (Cfg.NumStreams > 1) ? $clog2(Cfg.NumStreams) : 1,
+    localparam int unsigned NumSources = klt_pct_thresh_sources(Cfg.NumStreams)
 ) (
-    input  logic                                      clk_i,
-    input  logic                                      rst_ni,
-    input  klt_tb_out_t                               tb_i,
-    input  logic                                      apply_now_i,
-    input  logic                                      cfg_wr_valid_i,
-    output logic                                      cfg_wr_ready_o,
-    input  klt_cfg_wr_t                               cfg_wr_i,
-    input  logic                                      cfg_rd_valid_i,
-    output logic                                      cfg_rd_ready_o,
-    input  klt_cfg_addr_t                             cfg_rd_addr_i,
-    output logic                                      cfg_rd_rvalid_o,
-    output logic          [         31:0]             cfg_rd_rdata_o,
-    input  logic                                      lookup_valid_i,
-    input  logic          [   IndexW-1:0]             lookup_stream_i,
-    input  logic                                      swap_apply_i,
-    output klt_thresh_t   [NumPctFmt-1:0]             thresh_o,
-    output logic          [NumPctFmt-1:0][QFracW-1:0] q_o,
-    output logic          [NumPctFmt-1:0]             q_change_o
+    input  logic                                          clk_i,
+    input  logic                                          rst_ni,
+    input  klt_tb_out_t                                   tb_i,
+    input  logic                                          apply_now_i,
+    input  logic                                          cfg_wr_valid_i,
+    output logic                                          cfg_wr_ready_o,
+    input  klt_cfg_wr_t                                   cfg_wr_i,
+    input  logic                                          cfg_rd_valid_i,
+    output logic                                          cfg_rd_ready_o,
+    input  klt_cfg_addr_t                                 cfg_rd_addr_i,
+    output logic                                          cfg_rd_rvalid_o,
+    output logic          [          31:0]                cfg_rd_rdata_o,
+    input  logic                                          lookup_valid_i,
+    input  logic          [    IndexW-1:0]                lookup_stream_i,
+    input  logic                                          swap_apply_i,
+    output klt_thresh_t   [ NumPctFmt-1:0]                thresh_o,
+    output klt_thresh_t   [NumSources-1:0][NumPctFmt-1:0] thresh_src_o,
+    output logic          [NumSources-1:0]                thresh_pick_o,
+    output logic          [ NumPctFmt-1:0][   QFracW-1:0] q_o,
+    output logic          [ NumPctFmt-1:0]                q_change_o
 );
 
   localparam int unsigned NumStreams = Cfg.NumStreams;
@@ -32,6 +36,8 @@ module klt_pct_cfg
   localparam int unsigned LookupDelay = 2;
 
   typedef klt_thresh_t [NumPct-1:0] row_t;
+  typedef logic [RamLatency+1:0] pick_t;
+  typedef row_t [RamLatency:1] hist_rows_t;
 
   typedef struct packed {
     logic host_read;
@@ -87,6 +93,29 @@ module klt_pct_cfg
 
   function automatic logic pct_mapped(logic [5:0] entry, logic [4:0] word);
     return entry == '0 && 32'(word) < NumPct;
+  endfunction
+
+  // where a returned row comes from: the write register (bit 0), a write issued since the
+  // read (bit k, the newest lowest), or the ram word itself (top bit)
+  function automatic pick_t row_pick(
+      logic we, logic [IndexW-1:0] waddr, logic [RamLatency:1] hist_valid,
+      logic [RamLatency:1][IndexW-1:0] hist_addr, logic word_valid, logic [IndexW-1:0] stream);
+    pick_t pick;
+    pick = '0;
+    pick[RamLatency+1] = word_valid;
+    for (int k = RamLatency; k >= 1; k--) begin
+      if (hist_valid[k] && hist_addr[k] == stream) pick = pick_t'(1) << k;
+    end
+    if (we && waddr == stream) pick = pick_t'(1);
+    return pick;
+  endfunction
+
+  function automatic row_t picked_row(pick_t pick, row_t wdata, hist_rows_t hist, row_t word);
+    row_t row;
+    row = pick[0] ? wdata : '0;
+    for (int k = 1; k <= RamLatency; k++) row |= pick[k] ? hist[k] : '0;
+    row |= pick[RamLatency+1] ? word : '0;
+    return row;
   endfunction
 
   // hold from the applying pulse until the applying swap has started the copy
@@ -239,23 +268,52 @@ module klt_pct_cfg
   end
 
   // the returned row, with the writes issued since its read laid over it, oldest first
+  // the forwarding pick is registered in the cycle before the row returns, from the addresses
+  // in flight then, to keep the address compare out of the threshold decision
   shadow_read_t shadow_ret;
+  logic ahead_lookup;
+  logic ahead_word_valid;
+  logic [IndexW-1:0] ahead_stream;
+  pick_t shadow_pick_next;
+  pick_t shadow_pick_q;
   row_t shadow_row;
+  logic ret_write;
 
   assign shadow_ret = shadow_pipe_q[RamLatency];
 
-  always_comb begin
-    shadow_row = shadow_ret.word_valid ? row_t'(shadow_rdata) : '0;
-    for (int k = RamLatency; k >= 1; k--) begin
-      if (shadow_hist_valid_q[k] && shadow_hist_addr_q[k] == shadow_ret.stream) begin
-        shadow_row = shadow_hist_data_q[k];
-      end
-    end
-    if (shadow_we_q && shadow_waddr_q == shadow_ret.stream) shadow_row = shadow_wdata_q;
+  if (RamLatency > 1) begin : g_shadow_next_pipe
+    assign ahead_lookup = shadow_pipe_q[RamLatency-1].lookup;
+    assign ahead_word_valid = shadow_pipe_q[RamLatency-1].word_valid;
+    assign ahead_stream = shadow_pipe_q[RamLatency-1].stream;
+  end else begin : g_shadow_next_req
+    assign ahead_lookup = shadow_req.lookup;
+    assign ahead_word_valid = shadow_req.word_valid;
+    assign ahead_stream = shadow_req.stream;
   end
 
+  assign shadow_pick_next = row_pick(
+      ret_write,
+      shadow_ret.stream,
+      RamLatency'({
+        shadow_hist_valid_q, shadow_we_q
+      }),
+      (RamLatency * IndexW)'({
+        shadow_hist_addr_q, shadow_waddr_q
+      }),
+      ahead_word_valid,
+      ahead_stream
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) shadow_pick_q <= '0;
+    else shadow_pick_q <= shadow_pick_next;
+  end
+
+  assign shadow_row = picked_row(
+      shadow_pick_q, shadow_wdata_q, shadow_hist_data_q, row_t'(shadow_rdata)
+  );
+
   // host write: merge the strobed bytes into its field and write the row a cycle later
-  logic ret_write;
   logic [PctIdxW-1:0] ret_pct;
   logic ret_min_word;
   row_t merged_row;
@@ -378,7 +436,11 @@ module klt_pct_cfg
   logic [RamLatency:1] lookup_valid_q;
   logic [RamLatency:1] lookup_word_valid_q;
   logic [RamLatency:1][IndexW-1:0] lookup_stream_q;
-  row_t lookup_row;
+  logic lookup_word_valid_next;
+  logic [IndexW-1:0] lookup_stream_next;
+  pick_t active_pick_next;
+  logic [1:0][RamLatency+1:0] lookup_pick_q;
+  row_t [1:0][RamLatency+1:0] lookup_src;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -397,29 +459,81 @@ module klt_pct_cfg
     end
   end
 
-  always_comb begin
-    logic [IndexW-1:0] stream;
-    stream = lookup_stream_q[RamLatency];
-    lookup_row = lookup_word_valid_q[RamLatency] ? row_t'(active_rdata) : '0;
-    for (int k = RamLatency; k >= 1; k--) begin
-      if (active_hist_valid_q[k] && active_hist_addr_q[k] == stream) begin
-        lookup_row = active_hist_data_q[k];
-      end
-    end
-    if (active_we_q && active_waddr_q == stream) lookup_row = active_wdata_q;
-    if (shadow_ret.lookup) lookup_row = shadow_row;
+  if (RamLatency > 1) begin : g_lookup_next_pipe
+    assign lookup_word_valid_next = lookup_word_valid_q[RamLatency-1];
+    assign lookup_stream_next = lookup_stream_q[RamLatency-1];
+  end else begin : g_lookup_next_req
+    assign lookup_word_valid_next = active_valid_q[lookup_stream_i];
+    assign lookup_stream_next = lookup_stream_i;
   end
 
-  // thresholds reach the pipeline two cycles after the lookup, at either ram latency
+  assign active_pick_next = row_pick(
+      shadow_ret.copy,
+      shadow_ret.stream,
+      RamLatency'({
+        active_hist_valid_q, active_we_q
+      }),
+      (RamLatency * IndexW)'({
+        active_hist_addr_q, active_waddr_q
+      }),
+      lookup_word_valid_next,
+      lookup_stream_next
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lookup_pick_q <= '0;
+    end else if (ahead_lookup) begin
+      lookup_pick_q <= {pick_t'(0), shadow_pick_next};
+    end else begin
+      lookup_pick_q <= {active_pick_next, pick_t'(0)};
+    end
+  end
+
+  always_comb begin
+    lookup_src[0][0] = shadow_wdata_q;
+    lookup_src[1][0] = active_wdata_q;
+    for (int k = 1; k <= RamLatency; k++) begin
+      lookup_src[0][k] = shadow_hist_data_q[k];
+      lookup_src[1][k] = active_hist_data_q[k];
+    end
+    lookup_src[0][RamLatency+1] = row_t'(shadow_rdata);
+    lookup_src[1][RamLatency+1] = row_t'(active_rdata);
+  end
+
+  // thresholds reach the pipeline two cycles after the lookup, at either ram latency. The
+  // sources go out unselected with their pick, so the decision compares each in parallel.
   if (RamLatency >= LookupDelay) begin : g_direct
-    assign thresh_o = lookup_row;
+    assign thresh_src_o  = lookup_src;
+    assign thresh_pick_o = lookup_pick_q;
   end else begin : g_delayed
     row_t [LookupDelay-RamLatency:1] delay_q;
+    row_t lookup_row;
+
+    always_comb begin
+      lookup_row = '0;
+      for (int b = 0; b < 2; b++) begin
+        for (int k = 0; k <= RamLatency + 1; k++) begin
+          lookup_row |= lookup_pick_q[b][k] ? lookup_src[b][k] : '0;
+        end
+      end
+    end
+
     always_ff @(posedge clk_i) begin
       delay_q[1] <= lookup_row;
       for (int k = 2; k <= LookupDelay - RamLatency; k++) delay_q[k] <= delay_q[k-1];
     end
-    assign thresh_o = delay_q[LookupDelay-RamLatency];
+
+    always_comb begin
+      thresh_src_o = '0;
+      thresh_src_o[0] = delay_q[LookupDelay-RamLatency];
+    end
+    assign thresh_pick_o = NumSources'(1);
+  end
+
+  always_comb begin
+    thresh_o = '0;
+    for (int k = 0; k < NumSources; k++) thresh_o |= thresh_pick_o[k] ? thresh_src_o[k] : '0;
   end
 
 `ifndef SYNTHESIS
@@ -434,6 +548,28 @@ module klt_pct_cfg
   a_lookup_one_source :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(lookup_valid_q[RamLatency] && shadow_ret.lookup));
+  // the picks registered a cycle early give what a decision on the returned row would
+  a_shadow_pick :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) shadow_pick_q == row_pick(
+      shadow_we_q,
+      shadow_waddr_q,
+      shadow_hist_valid_q,
+      shadow_hist_addr_q,
+      shadow_ret.word_valid,
+      shadow_ret.stream
+  ));
+  a_active_pick :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !shadow_ret.lookup |-> lookup_pick_q[1] == row_pick(
+      active_we_q,
+      active_waddr_q,
+      active_hist_valid_q,
+      active_hist_addr_q,
+      lookup_word_valid_q[RamLatency],
+      lookup_stream_q[RamLatency]
+  ));
+  a_pick_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(thresh_pick_o));
   a_copy_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       copying_q |-> ##[0:NumStreams] !copying_q);

@@ -23,4 +23,10 @@ package klt_pct_pkg;
 
   typedef klt_pct_window_t [NumPctFmt-1:0] klt_pct_row_t;
 
+  // threshold rows offered to the decision: per ram copy, its read word, the writes in
+  // flight behind the read and the write register
+  function automatic int unsigned klt_pct_thresh_sources(int unsigned num_streams);
+    return 2 * (klt_ram_latency(num_streams, NumPctFmt * $bits(klt_thresh_t)) + 2);
+  endfunction
+
 endpackage

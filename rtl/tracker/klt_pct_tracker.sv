@@ -42,6 +42,7 @@ module klt_pct_tracker
   localparam int unsigned IndexW = (NumStreams > 1) ? $clog2(NumStreams) : 1;
   localparam int unsigned LastWord = WordsPerStream - 1;
   localparam int unsigned AlarmFifoDepth = 4;
+  localparam int unsigned NumThreshSources = klt_pct_thresh_sources(NumStreams);
   localparam int unsigned ProbesInFlight = 4;
   localparam logic [NumPct-1:0][QFracW-1:0] PctQReset = {24'hffbe77, 24'hfd70a4, 24'h800000};
 
@@ -78,6 +79,8 @@ module klt_pct_tracker
 
   // stage 0, classify
   klt_thresh_t [NumPct-1:0] s2_thresh;
+  klt_thresh_t [NumThreshSources-1:0][NumPct-1:0] s2_thresh_src;
+  logic [NumThreshSources-1:0] s2_thresh_pick;
   logic [NumPct-1:0][QFracW-1:0] q_active;
   logic [NumPct-1:0] q_change;
   logic in_lookup;
@@ -143,6 +146,8 @@ module klt_pct_tracker
       .lookup_stream_i(in_stream),
       .swap_apply_i   (in_swap_apply),
       .thresh_o       (s2_thresh),
+      .thresh_src_o   (s2_thresh_src),
+      .thresh_pick_o  (s2_thresh_pick),
       .q_o            (q_active),
       .q_change_o     (q_change)
   );
@@ -217,7 +222,8 @@ module klt_pct_tracker
       .s2_stream_i  (item_q[2].stream[IndexW-1:0]),
       .s2_bin_i     (item_q[2].bin),
       .s2_count_i   (item_q[2].count),
-      .thresh_i     (s2_thresh),
+      .thresh_src_i (s2_thresh_src),
+      .thresh_pick_i(s2_thresh_pick),
       .rank_o       (s2_rank),
       .fire_o       (s2_fire),
       .alarm_set_o  (alarm_set_o),
