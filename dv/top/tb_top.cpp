@@ -1119,6 +1119,7 @@ void test_interval_edge(Env &env) {
   auto requested = std::make_shared<kltm::i64>(-1);
   TrafficOptions options;
   options.absolute = true;
+  options.settle = 40000;
   options.during = [=](Env &e) {
     kltm::i64 cycle = plain_reaching(e, 60000) - kltm::LengthLead - 1;
     if (write_for_cycle(e, KLT_TB_INTERVAL_LO, 60000, cycle)) *requested = cycle;
