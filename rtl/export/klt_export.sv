@@ -295,24 +295,19 @@ module klt_export
 
     // The address and the burst limit take base and size through a register of their own.
     // They change only while the ring is disabled, and a limit is valid only if the ring was
-    // enabled in the cycle it was computed, so no burst uses a stale copy.
+    // enabled in the cycle it was computed, so no burst uses a stale copy. Like the consumer
+    // copy they have no reset, because the free space and the full test after reset pair them
+    // with the consumer of the last reset cycle.
     logic [AxiAddrW-1:0] base_q;
     logic [AxiAddrW-1:37] base_next_q;
     logic [31:0] size_q;
     logic [31:0] mask_q;
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        base_q <= '0;
-        base_next_q <= '0;
-        size_q <= 32'd1;
-        mask_q <= '0;
-      end else begin
-        base_q <= cfg_i.ring[r].base;
-        base_next_q <= cfg_i.ring[r].base[AxiAddrW-1:37] + 1'b1;
-        size_q <= 32'd1 << cfg_i.ring[r].size_log2;
-        mask_q <= (32'd1 << cfg_i.ring[r].size_log2) - 32'd1;
-      end
+    always_ff @(posedge clk_i) begin
+      base_q <= cfg_i.ring[r].base;
+      base_next_q <= cfg_i.ring[r].base[AxiAddrW-1:37] + 1'b1;
+      size_q <= 32'd1 << cfg_i.ring[r].size_log2;
+      mask_q <= (32'd1 << cfg_i.ring[r].size_log2) - 32'd1;
     end
 
     // burst limit at the issue index: ring end, 4 KB page, free space, longest burst
