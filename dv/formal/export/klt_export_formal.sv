@@ -358,10 +358,13 @@ module klt_export_formal
       logic [31:0] size;
       size = 32'd1 << size_log2_i[r];
       if (base_i[r][4:0] != '0 || size_log2_i[r] > 5'(MaxSizeLog2)) env_settings = 1'b0;
-      if (started_q && (base_i[r] != base_q[r] || size_log2_i[r] != size_q[r])) env_settings = 1'b0;
       if (status_o[r].producer - consumer_i[r] > size) env_consumer = 1'b0;
-      if (started_q && consumer_i[r] - consumer_q[r] > status_o[r].producer - consumer_q[r])
-        env_consumer = 1'b0;
+
+      // The block registers cfg_i also in reset and acts on the last reset cycle's copy, so
+      // that cycle is held to the host's rules as well.
+      if (base_i[r] != base_q[r] || size_log2_i[r] != size_q[r]) env_settings = 1'b0;
+      if (!started_q && 32'd0 - consumer_q[r] > size) env_consumer = 1'b0;
+      if (consumer_i[r] - consumer_q[r] > status_o[r].producer - consumer_q[r]) env_consumer = 1'b0;
     end
     env_restart = !SlowRestart || !started_q || ((enable_i & ~enable_q & (flushing_q | flushed_q)) == '0);
     env_response = !b_valid_i || (axi_req_o.b_ready && b_ring_i < 2'd3 && b_allowed_o[b_ring_i]);
