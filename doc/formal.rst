@@ -56,7 +56,7 @@ Results
        queue 2, snapshot queue 8, rings of 1 to 8 entries
      - smtbmc bitwuzla
      - 11 cycles
-     - fails at cycle 9, see `Open faults`_
+     - no failure
    * - export (slow_restart)
      - as any_restart, with a ring enabled again no earlier than two cycles
        after its error flush ends
@@ -157,9 +157,11 @@ Export DMA
 
 The export proof has three rings whose base is a multiple of 32 bytes and
 whose size is 1 to 8 entries, so both the 4 KB boundary and the ring end fall
-within a few bursts. Base and size stay fixed between resets, and ring enables
-change freely. The host keeps its consumer index between ``producer - size``
-and ``producer`` and only advances it. The interconnect raises AW and W ready
+within a few bursts. Ring enables change freely. The host keeps its consumer
+index between ``producer - size`` and ``producer`` and only advances it, and
+base and size stay fixed until the next reset. The block registers its settings
+also in reset and acts on the copy of the last reset cycle, so these rules
+apply from that cycle on. The interconnect raises AW and W ready
 at will and answers a burst of a ring only after its address and last data
 beat have been accepted, in order per ring, with OKAY or an error.
 
@@ -327,15 +329,11 @@ Simulation twins
 Open faults
 -----------
 
-The any_restart task of the export proof fails. A ring receives an error
-response while it is disabled, so it is not stopped, and it is enabled again
-before its flush ends. In the cycle after the flush, the issue index is rewound
-to the producer index, but the registered burst address and burst limit still
-hold the values computed from the old index. A burst issued in that cycle
-starts one or more entries past the producer index, leaves a hole in the ring
-and may cross the ring end or a 4 KB boundary. The slow_restart task shows that
-no other assertion fails when the ring is enabled no earlier than two cycles
-after the flush ends. The random twin has not reproduced the fault.
+No proof fails. Both tasks of the export proof show no failure within 11
+cycles. The any_restart task covers a ring that receives an error response
+while it is disabled and is enabled again before its flush ends. The burst
+limit computed in the cycle in which the flush ends is dropped, so no burst
+starts from the old issue index.
 
 Not proved
 ----------

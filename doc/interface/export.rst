@@ -73,7 +73,9 @@ acts on the registered copy. A change of ``enable``, ``kind_en`` or
 Base and size may change only while the ring is disabled and has no burst
 outstanding, and not in the cycle in which ``enable`` is set. A new consumer
 index reaches the full test two cycles after it appears on ``cfg_i`` and the
-burst lengths three cycles after.
+burst lengths three cycles after. The rules on base, size and the consumer index
+also hold for ``cfg_i`` in the last cycle of reset, because the DMA acts on the
+copy taken in that cycle.
 
 Taking entries
 --------------
