@@ -60,6 +60,12 @@ export PRE_DETAIL_ROUTE_TCL = $(LAYOUT_HOME)/pin_via_keepout.tcl
 # routing, so every hold repair keeps 5 ps in hand.
 export HOLD_SLACK_MARGIN = 5
 
+# the parser and the histogram engine lost 3.5 ps of hold in detailed routing
+# with 5 ps in hand
+ifneq ($(filter $(LAYOUT_TOP),klt_parser klt_hist_engine),)
+export HOLD_SLACK_MARGIN = 15
+endif
+
 # no static IR drop analysis in the final report, which no check reads
 export PWR_NETS_VOLTAGES =
 export GND_NETS_VOLTAGES =
