@@ -53,9 +53,12 @@ the findings CR-1 to CR-10.
        reset state.
      - major
      - The boundary key is a token released in key order. Rules are selected
-       by frame key. Rule generations drop stale write-backs. Each histogram
-       copy keeps its own percentiles.
-     - top_swap_inflight, top_apply, flow_boundary, klt_hist_engine_swap
+       by frame key. Rule generations drop stale write-backs. Each interval's
+       scan uses the percentiles of its own interval.
+     - top_swap_inflight, top_apply, flow_boundary, klt_hist_engine_swap, and
+       the histogram proof (every accepted update counted exactly once in its
+       interval, with same-bin updates in flight across a swap, probes and
+       live reads, bounded at 12 and 20 cycles) with its twin formal_hist
    * - DR-5
      - A leads by 300 ns on 90% of messages and B by 40 ns on 10%. Binning the
        loser's lag gave +40 ns for the B-leads samples, and a correction on A

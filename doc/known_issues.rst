@@ -10,27 +10,11 @@ reported by ``make mutants`` without failing it.
 Failing tests
 -------------
 
+No test of ``make test`` fails under Verilator at revision b867988.
 Under the team's simulator (``make test SIM=poppy``), which draws other random
-initial states and stimulus from the same seed, the test below fails:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 28 72
-
-   * - Item
-     - Reason
-   * - ``timebase_random``
-     - The random draw puts the time within about 300,000 ns of the 2^64 ns
-       wrap, where the next multiple of the interval length wraps too, and the
-       assertion ``a_first_above_base`` of the length prediction fires. The
-       time base does not define its behaviour across the 64-bit wrap.
-
-``make test SIM=poppy`` was run once on every test at an earlier revision.
-Eight top-level tests failed there only because the harness wrote the
-percentile check inputs into the Verilator build folder, and one because it
-expected no status change for a refused conversion request. Both were fixed,
-and those tests, the one above and every test added after that run passed or
-failed as stated here on the final revision.
+initial states from the same seed, all 230 tests passed at revision d12e261,
+whose RTL is that of b867988 except that four export settings registers there
+still had a reset.
 
 Missed targets and steps not passed
 -----------------------------------
@@ -42,68 +26,74 @@ Missed targets and steps not passed
    * - Item
      - Reason
    * - 2.56 ns not met at full size
-     - ``make synth`` after two rounds of pipelining: worst slack -391 ps,
-       total negative slack -47.8 ns, 1,827,111 cells (down from 2,001,137)
-       and 2,149 register-file tiles. Worst slack per unit: parser -391
-       (extractor context to the segment position, ``u_extract.ctx_q`` to
-       ``pos_q``, and the header stage ``u_hdr.pos_q`` to ``lanes_q``), time
-       base -175 (interval length from the register block into the length
-       prediction remainder), merger -134 (last released key), export -84
-       (ring configuration from the register block into the free-space base),
-       conversion unit -62 (one divider stage), feed store -40 (counter
-       outputs), register block -7 (counter sum). The flow table, front end,
-       order table, binner, histogram engine and tracker meet the clock. The
-       best figure of the parser was -235 ps, before it took sixteen frame
-       descriptors for the long-frame envelope. Every unit meets the clock
-       when synthesized alone (``make synth-unit``), so the misses are mostly
-       paths between units and the whole design's wire estimate. No timing
-       exception beyond the PPS and reset false paths was added. Hold is not
-       timed at full size.
-   * - layout of the reduced units
-     - At revision 99b6541 the feed store and export meet setup at WC and hold
-       at BC with no router DRC. The parser and histogram engine route with no
-       DRC and meet setup, but miss hold at BC by 1.7 ps (one macro
-       write-data pin, a path that met after global routing) and 6.2 ps
-       (``u_scan.scan_q``, where the rows are too full for the hold repair
-       after global routing). The flow table fails pin placement (18,402 pins
-       for 17,792 places). The register block, time base, front end, merger,
-       order table, binner, conversion unit and tracker were laid out on an
-       earlier revision only, where the register block was stopped in
-       placement and the others met every check.
+     - ``make synth`` at the revision named in the README: worst slack -290 ps
+       and total negative slack -46.0 ns by the path report, and a miss of
+       87 ps by the synthesis tool's layout estimate, with 1,733,087 cells and
+       2,155 register-file tiles. Worst slack per unit: time base -290 (the
+       slew choice into the low slice of the increment, ``u_clock.slew_late_q``
+       to ``low_incr_q``, and by the layout estimate the registered
+       configuration into ``idle_incr_q``), parser -207 (the answer pointer
+       through the length-byte select into ``u_extract.u_position.low_sel_q``),
+       tracker -183 (the probe arbiter, ``u_probe.rr_q`` to ``sel_last_q``),
+       register block -131 (the saturating counter's add and clamp loop, which
+       synthesis builds as a ripple chain although the RTL selects the carry in
+       three blocks) and histogram engine -81 (``u_stats.forward_new_q`` to
+       ``w_word_q``). The front end, flow table, merger, feed store, order
+       table, binner, conversion unit and export meet the clock. The named
+       paths of the last round were closed in the RTL (merger +208, export
+       +260, conversion unit +172, feed store +178, the parser's extractor
+       position and header stage, and the time base's length prediction), and
+       the time base, parser and tracker paths that remain each had two or
+       more redesigns at the unit level, where the time base reached -39 ps,
+       the parser +207 ps and the tracker +30 ps, so most of what remains is
+       the whole design's wire load and the synthesis tool's trade of spare
+       time for area. No timing exception beyond the PPS and reset false paths
+       was added. Hold is not timed at full size.
+   * - CI time on two cores
+     - .ci/run on a clean clone with an empty HOME, pinned to two cores of an
+       eight-core machine whose other cores were busy, spent about 26 minutes
+       on lint, elaboration and the testbench builds (21 minutes of builds, the
+       top-level harness at both configurations among them) before the first
+       test ran, and about 40 minutes had passed with 50 of 230 tests done, so
+       the whole run takes well over the 45-minute budget. The time grew with
+       the reduced top-level build and its three tests, the configuration and
+       wrap tests, the histogram proof and a larger RTL. Building two
+       testbenches at a time, shorter top-level random runs at the reduced
+       configuration and coverage builds of the top-level harness only where
+       coverage needs them are the candidates, none of them tried yet.
    * - whole block not laid out
-     - The reduced block synthesizes to about 1.19 million cells with 203
-       register-file macros, so layout, equivalence and netlist simulation are
-       done unit by unit or on the synthesized netlist only.
-   * - equivalence of routed netlists
-     - ``make eqcheck`` proves the synthesized and the routed netlist of each
-       unit of the reduced configuration equal to its RTL. At revision 99b6541
-       the routed netlists of the feed store, parser, histogram engine and
-       export were proven. A unit that has not been laid out fails its routed
-       proof, as the flow table does. The whole block was not proven in one
-       piece.
-   * - netlist simulation
-     - ``make netsim`` starts the synthesized reduced block from unknown state
-       and every control output is known after reset. It was run on the same
-       earlier revision as the layout and not repeated. top_single_ab (4 of
-       1,409 checks) and top_feed_orders (8 of 6,089) fail because the
-       top-level harness and model assume the full configuration (64 streams),
-       so live-statistics reads of streams 4 and 5 land on streams 0 and 1.
-       The reduced RTL fails the same checks in the same way.
+     - The reduced block synthesizes to about 1.19 million cells with about
+       200 register-file macros, so layout and the equivalence of routed
+       netlists are done unit by unit, and the netlist simulation runs on the
+       synthesized netlist of the whole reduced block.
    * - area
-     - ``make synth`` reports about 453,000 flops at full size, with nearly
-       as many hold multiplexers (AO32 cells), because the library's flops
-       have no enable. A trial of ``make synth`` with the synthesis tool's
-       clock gating, on an earlier revision, cut the cells from 1.93 to 1.36
-       million but worsened the worst slack from -274 to -421 ps, so it is not
-       used. Flop arrays above 4,096 bits that remain: the register
-       block's rule shadow and applied copies (11,328 bits each), threshold
-       shadow and applied copies (10,176 bits each) and counter sums (11,288
-       bits), because every shadow copy is applied in one cycle and every
-       counter saturates with a same-cycle subtract; the flow table's held rule
-       set (11,328 bits), because all rules are matched every cycle; the
-       histogram engine's input queue (64 by 282 bits); the export's record and
-       snapshot queues (64 and 32 entries of 256 bits); the tracker's word
-       occupancy bits (8,192). The last three were not moved into RAM.
+     - ``make synth`` reports 416,740 flops at full size, with nearly as
+       many hold multiplexers (AO32 cells), because the library's flops have no
+       enable. A trial of the synthesis tool's clock gating, on an earlier
+       revision, cut the cells by a third but worsened the worst slack, so it is
+       not used. Flop arrays above 4,096 bits that remain: the flow table's two
+       banks of rules and profiles (13,360 bits each), because every rule is
+       matched every cycle and the outgoing bank serves frames keyed before
+       the boundary key; the register block's counter sums (about 11,300
+       bits), because every counter saturates with a same-cycle subtract; the
+       tracker's threshold-marker counts (64 streams, three percentiles, a
+       threshold and a hysteresis count of 32 bits), which every update
+       compares; the histogram engine's input queue (64 by 282 bits); the
+       export's record and snapshot queues (64 and 32 entries of 256 bits);
+       the tracker's word occupancy bits (8,192) and snapshot capture (1,920
+       bits of markers and 72 bits of percentiles, taken in one cycle at the
+       swap). The last four were not moved into RAM.
+   * - arrays across unit borders
+     - After the configuration moved into the units that use it, the only
+       per-stream or per-rule array that crosses a unit border is the
+       tracker's alarm status to the register block (``alarm_set``, 64
+       streams by 3 percentiles, 192 bits), which the ``ALARM_STATUS``
+       registers need in the cycle of each alarm. The rules, profiles,
+       percentiles and thresholds cross only the one-word host ports, the
+       snapshot markers a per-stream read of 102 bits, and the counters one
+       increment bit (or width) per counter. Per-port buses (the port
+       configuration of 47 bits per port, the watermarks of 32 bits per port)
+       remain.
 
 Weaknesses and limits
 ---------------------
@@ -131,12 +121,13 @@ Weaknesses and limits
        and tile-model variants, present events up to about 444,000 columns
        after their keys, although they pass. Only tables_aging, tables_wrap and
        tables_overflow check the window.
-   * - markers with few samples
-     - A moving marker that is placed at a stream's first sample of an
-       interval can end the interval far from the exact scan when many samples
-       of a new range arrive just before the boundary (top_interval_lead and
-       top_interval_edge print a marker at bin 23 against a scan at bin 264).
-       The 99% target is asserted only in the random runs, where it holds.
+   * - markers near the percentile
+     - A moving marker follows a jump of its percentile by moving its window
+       to an update's own word when no sample lies between. It cannot do so
+       when the percentile falls back through a dense bulk, where a probe must
+       still move it. The tracker's random unit tests at seeds 1 to 5 under
+       both simulators ended 99.48% to 100% of interval ends within one bin,
+       and every remaining miss has the marker above the exact bin.
    * - apply-now and the tracker
      - An apply-now restarts the tracker's counts but does not clear the
        histogram, so it is meant only for a block without traffic.
@@ -174,9 +165,27 @@ Weaknesses and limits
        is unchanged, and a Yosys equivalence check of ``klt_parser_position``
        proved the faulty unit equal to the original. It is listed here
        because both waivers are taken.
+   * - configuration holds
+     - A write of a rule, profile, percentile or threshold after an applying
+       boundary is held while its owner serves the outgoing copy and reloads
+       its pending copy, up to about 2,350 cycles in the flow table with full
+       event queues (the register section gives the bounds, derived from the
+       merger's figures, not measured at that worst case). The one-entry write
+       buffer of each owner lets other register writes pass one held write,
+       but a second write to the same owner holds the write channel.
+   * - configuration registers without reset
+     - The front end, the tables and the export copy their settings from the
+       register block into registers of their own every cycle, also during
+       reset, and these registers have no reset. They hold the reset values
+       from the second cycle of a reset, which the reset synchronizer's
+       length covers.
    * - proofs
      - The merger and export proofs are bounded at 13 and 11 cycles. The
        merger proof keeps keys within 16 columns of the tap time, so the quiet
        spell past 2^31 columns is covered by simulation only. The export is
-       proved at bursts of 4 and 4 outstanding. The histogram forwarding proof
-       is not written.
+       proved at bursts of 4 and 4 outstanding. The histogram proof is bounded
+       at 12 and 20 cycles with two streams, a queue of four and a RAM model
+       that stores only the tracked word, and leaves out scans after the
+       first, clearing a copy before its reuse and statistics other than the
+       count (see the formal section). Its simulation twin keeps the snapshot
+       timeout long enough that no snapshot is truncated.
