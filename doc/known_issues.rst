@@ -50,17 +50,17 @@ Missed targets and steps not passed
        time for area. No timing exception beyond the PPS and reset false paths
        was added. Hold is not timed at full size.
    * - CI time on two cores
-     - .ci/run on a clean clone with an empty HOME, pinned to two cores of an
-       eight-core machine whose other cores were busy, spent about 26 minutes
-       on lint, elaboration and the testbench builds (21 minutes of builds, the
-       top-level harness at both configurations among them) before the first
-       test ran, and about 40 minutes had passed with 50 of 230 tests done, so
-       the whole run takes well over the 45-minute budget. The time grew with
-       the reduced top-level build and its three tests, the configuration and
-       wrap tests, the histogram proof and a larger RTL. Building two
-       testbenches at a time, shorter top-level random runs at the reduced
-       configuration and coverage builds of the top-level harness only where
-       coverage needs them are the candidates, none of them tried yet.
+     - .ci/run on a clean clone of b867988 with an empty HOME, pinned to two
+       cores of an eight-core machine whose other cores were busy, passed
+       every step (230 passed, 0 failed, coverage 99.3% of lines and 99.2% of
+       branches, every proof, 26 planted faults killed and 2 waived) in 57
+       minutes, over the 45-minute budget. The testbench builds took 21
+       minutes of it before the first test ran. The time grew with the reduced
+       top-level build and its three tests, the configuration and wrap tests,
+       the histogram proof and a larger RTL. Building two testbenches at a
+       time, a shorter random run at the reduced configuration and coverage
+       builds only where coverage needs them are the candidates, none of them
+       tried yet.
    * - whole block not laid out
      - The reduced block synthesizes to about 1.19 million cells with about
        200 register-file macros, so layout and the equivalence of routed
