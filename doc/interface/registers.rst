@@ -513,10 +513,11 @@ pulse, and it takes the step or slew with the offset, cycle count and
 scheduled time held in the registers at that cycle. The software writes those
 first. The increment is 8.32 ns, and its reset value is 2.56 ns.
 
-Two rules of the time base delay what a write requests. A new interval length
-takes effect 134 cycles after the write that changes it, and a step fires no
+Three rules of the time base delay what a write requests. A new interval
+length takes effect 134 cycles after the write that changes it, a step fires no
 earlier than 135 cycles after its arm or after a new length took effect (see the
-time base specification, Interval boundaries). A length that changes both
+time base specification, Interval boundaries), and a slew fires no earlier than
+4 cycles after its arm (see the time base specification, Steps and slews). A length that changes both
 ``TB_INTERVAL_LO`` and ``TB_INTERVAL_HI`` takes effect 134 cycles after the
 second of the two writes.
 

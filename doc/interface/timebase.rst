@@ -122,15 +122,29 @@ reached (less than 2^63 ns behind) fires in cycle p + 135. Another arm replaces 
 it comes in the cycle f - 1 in which the step would otherwise have been decided.
 
 A one-cycle ``cfg_i.slew_arm`` in cycle a captures ``slew_offset`` (signed
-0.32 ns), ``slew_cycles`` and ``slew_at``. The slew has no hold. It fires in
-the first cycle f >= a + 2 in which ``slew_at`` is reached. A slew that
-fires in cycle f is active in cycles f to f + slew_cycles - 1,
-so it changes E for that many cycles. A slew of zero cycles does nothing, and a
-slew that fires while another one is active replaces it.
+0.32 ns), ``slew_cycles`` and ``slew_at``. The slew is pending from cycle
+a + 1 and fires in the first cycle f >= a + 4 in which ``slew_at`` is reached.
+The hold of 4 cycles gives the time base the time to compare ``slew_at`` and
+to form the slewed increment before the firing cycle. A slew armed with a time
+already reached (less than 2^63 ns behind) fires in cycle a + 4. Another arm
+replaces a pending slew and starts the hold again, also when it comes in the
+cycle f - 1 in which the slew would otherwise have been decided. The replaced
+slew never fires, and the new one fires no earlier than 4 cycles after its own
+arm.
+
+A slew that fires in cycle f is active in cycles f to f + slew_cycles - 1, so
+it changes E for that many cycles. An arm has no effect on a slew that is
+already active. A slew that fires while another one is active replaces it, so
+the earlier slew is active for the last time in cycle f - 1 and its remaining
+cycles are dropped. A slew of zero cycles is never active. It changes no
+increment, but when it fires during another slew it ends that slew in the same
+way.
 
 ``status_o.step_pending`` and ``status_o.slew_pending`` are high from the cycle
-after the arm to the cycle before the firing cycle. ``status_o.slew_active`` is
-high in the cycles in which the slew is active.
+after the arm to the cycle before the firing cycle. When a pending step or slew
+is replaced, the flag stays high without a gap until the later one fires.
+``status_o.slew_active`` is high in the cycles in which a slew is active, from
+the firing cycle on.
 
 PPS capture
 -----------
