@@ -5,6 +5,7 @@ module klt_timebase_clock
     input  logic                            rst_ni,
     input  klt_tb_cfg_t                     cfg_i,
     input  logic                            len_switch_i,
+    input  logic                            slew_arm_next_i,
     output klt_time_t                       now_o,
     output logic        [TimeW-1:TimeFracW] next_o,
     output klt_key_t                        tap_o,
@@ -24,38 +25,55 @@ module klt_timebase_clock
   localparam int unsigned AccW = 4 * SliceW;
   localparam int unsigned AccFracW = 32;
   localparam int unsigned PubLsb = AccFracW - TimeFracW;
-  localparam int unsigned SlewSumW = IncrW + 2;
+  localparam int unsigned OffsetHighW = 32 - SliceW;
   localparam int unsigned StepPublishDelay = 5;
   localparam int unsigned HoldW = 8;
   // a step fires no earlier than 135 cycles after its arm or a length switch, both of which
   // reach this counter one cycle late, so that its schedule computed ahead is ready in time
   localparam int unsigned StepHoldCycles = 133;
+  // a slew fires no earlier than 4 cycles after its arm, which reaches this counter one cycle
+  // late, so that its compare and increment sums are registered before the firing cycle
+  localparam int unsigned SlewHoldW = 2;
+  localparam int unsigned SlewHoldCycles = 2;
 
   // 2.56 ns in 8.32, rounded
   localparam logic [IncrW-1:0] IncrReset = 40'd10995116278;
 
   typedef logic [AccW-1:0] acc_t;
 
-  // increment plus a signed slew offset, with the bits above 31 selected by
-  // the low carry so that no carry chain is longer than 32 bits
-  function automatic logic signed [SlewSumW-1:0] slewed_sum(logic [IncrW-1:0] incr,
-                                                            logic signed [31:0] offset);
-    logic [32:0] low;
-    logic [SlewSumW-33:0] high;
-    low  = {1'b0, incr[31:0]} + {1'b0, offset};
-    high = (SlewSumW - 32)'(incr[IncrW-1:32]) - (SlewSumW - 32)'(offset[31]);
-    return signed'({low[32] ? high + 1'b1 : high, low[31:0]});
-  endfunction
+  // Increment plus a signed slew offset, split at the first slice. Only the low slice and the
+  // clamp are formed in the cycle before use, and the upper bits are added a cycle later from the
+  // registered carry, so that no carry chain is longer than a slice.
+  typedef struct packed {
+    logic [SliceW-1:0] low;
+    logic carry;
+    logic [OffsetHighW-1:0] offset_high;
+    logic clamp;
+  } incr_part_t;
 
   // The sum is zero or negative only for a narrow increment, and then the carry of the low
   // word tells it: a negative offset must not carry past 2^32, and a positive one must give 0.
-  function automatic logic stalls(logic [IncrW-1:0] incr, logic signed [31:0] offset);
-    logic [32:0] low;
+  function automatic incr_part_t slewed_part(logic [IncrW-1:0] incr, logic signed [31:0] offset);
+    incr_part_t part;
+    logic [SliceW:0] low;
+    logic [OffsetHighW:0] high_plain;
+    logic [OffsetHighW:0] high_carried;
+    logic carry;
+    logic zero;
     logic narrow;
-    low = {1'b0, incr[31:0]} + {1'b0, offset};
+    low = {1'b0, incr[SliceW-1:0]} + {1'b0, offset[SliceW-1:0]};
+    high_plain = {1'b0, incr[31:SliceW]} + {1'b0, offset[31:SliceW]};
+    high_carried = {1'b0, incr[31:SliceW]} + {1'b0, offset[31:SliceW]} + 1'b1;
+    carry = low[SliceW] ? high_carried[OffsetHighW] : high_plain[OffsetHighW];
+    zero = (low[SliceW-1:0] == '0) &&
+        (low[SliceW] ? high_carried[OffsetHighW-1:0] == '0 : high_plain[OffsetHighW-1:0] == '0);
     narrow = (incr[IncrW-1:32] == '0);
-    if (offset[31]) return narrow && (!low[32] || (low[31:0] == '0));
-    else return narrow && (low == '0);
+    if (offset[31]) part.clamp = narrow && (!carry || zero);
+    else part.clamp = narrow && !carry && zero;
+    part.low = part.clamp ? SliceW'(1) : low[SliceW-1:0];
+    part.carry = !part.clamp && low[SliceW];
+    part.offset_high = offset[31:SliceW];
+    return part;
   endfunction
 
   // scheduled times are reached when the time less the schedule is not negative
@@ -66,11 +84,9 @@ module klt_timebase_clock
   endfunction
 
   // increment, step and slew state
-  acc_t go_incr_q;
-  acc_t idle_incr_q;
-  logic [SliceW-1:0] low_incr_q;
-  logic go_clamp_q;
-  logic idle_clamp_q;
+  incr_part_t go_incr_q;
+  incr_part_t idle_incr_q;
+  logic [SliceW-1:0] incr_high_q;
   logic [31:0] clamp_count_q;
 
   logic step_pending_q;
@@ -82,19 +98,15 @@ module klt_timebase_clock
   logic step_in_flight_q;
   logic step_go;
 
-  logic slew_late_q;
-  logic signed [31:0] slew_late_offset_q;
-  logic [31:0] slew_late_rest_q;
-  logic slew_late_nonzero_q;
-  logic slew_late_long_q;
-  klt_time_t slew_late_at_q;
-  logic signed [31:0] slew_held_offset_q;
-  logic [31:0] slew_held_rest_q;
-  logic slew_held_nonzero_q;
-  logic slew_held_long_q;
-  klt_time_t slew_held_at_q;
   logic slew_pending_q;
-  logic slew_ready_q;
+  logic [SlewHoldW-1:0] slew_hold_q;
+  logic slew_due_q;
+  logic slew_reached_q;
+  klt_time_t slew_at_q;
+  logic signed [31:0] slew_armed_offset_q;
+  logic [31:0] slew_armed_rest_q;
+  logic slew_armed_nonzero_q;
+  logic slew_armed_long_q;
   logic signed [31:0] slew_offset_q;
   logic slew_active_q;
   logic [31:0] slew_left_q;
@@ -104,27 +116,13 @@ module klt_timebase_clock
   logic slew_active;
   logic slew_active_next;
   logic slew_pending_next;
-  logic slew_reached_next;
-  logic slew_ready_next;
-  logic signed [31:0] fire_offset;
-  logic [31:0] fire_rest;
-  logic fire_nonzero;
-  logic fire_long;
-  logic fresh_nonzero;
+  logic [SlewHoldW-1:0] slew_hold_next;
 
   // candidate increments for the next cycle
-  acc_t incr_next;
-  acc_t slewed_next;
-  acc_t fire_next;
-  acc_t fresh_next;
-  acc_t go_next;
-  acc_t idle_next;
-  logic incr_clamp_next;
-  logic slewed_clamp_next;
-  logic fire_clamp_next;
-  logic fresh_clamp_next;
-  logic go_clamp_next;
-  logic idle_clamp_next;
+  incr_part_t incr_next;
+  incr_part_t slewed_next;
+  incr_part_t fire_next;
+  incr_part_t idle_next;
 
   // the interval length is taken by the schedule
   logic unused_len;
@@ -140,99 +138,59 @@ module klt_timebase_clock
   assign step_go = step_pending_q && !cfg_i.step_arm && !len_switch_i && (step_hold_q == '0) &&
       step_reached_q;
 
-  // The slew fields are held from a copy one cycle behind the arm, so that the arm itself drives
-  // few loads. A slew armed in the cycle before its firing takes the late copy.
+  // The slew decision is taken from two registers. An arm in the firing cycle blocks it through
+  // the due flag, which sees the arm a cycle early on its way into the configuration register.
   assign slew_arm = cfg_i.slew_arm;
-  assign fire_offset = slew_late_q ? slew_late_offset_q : slew_held_offset_q;
-  assign fire_rest = slew_late_q ? slew_late_rest_q : slew_held_rest_q;
-  assign fire_nonzero = slew_late_q ? slew_late_nonzero_q : slew_held_nonzero_q;
-  assign fire_long = slew_late_q ? slew_late_long_q : slew_held_long_q;
-  assign fresh_nonzero = (cfg_i.slew_cycles != '0);
-
-  // The slew is decided a cycle ahead, and a new arm in the firing cycle only blocks it. A slew
-  // armed in the cycle before is compared against the incoming time, to keep the earliest
-  // firing two cycles after the arm.
-  assign slew_go = slew_ready_q && !slew_arm;
-  assign slew_active = slew_go ? fire_nonzero : slew_active_q;
+  assign slew_go = slew_due_q && slew_reached_q;
+  assign slew_active = slew_go ? slew_armed_nonzero_q : slew_active_q;
   assign slew_pending_next = slew_arm || (slew_pending_q && !slew_go);
-  assign slew_reached_next = slew_arm ? reaches(
-      coherent_time, cfg_i.slew_at
-  ) : (slew_late_q ? reaches(
-      coherent_time, slew_late_at_q
-  ) : reaches(
-      coherent_time, slew_held_at_q
-  ));
-  assign slew_ready_next = slew_pending_next && slew_reached_next;
+
+  always_comb begin
+    slew_hold_next = slew_hold_q;
+    if (slew_arm) slew_hold_next = SlewHoldW'(SlewHoldCycles);
+    else if (slew_hold_q != '0) slew_hold_next = slew_hold_q - 1'b1;
+  end
 
   always_comb begin
     slew_active_next = slew_active_q;
-    if (slew_go) slew_active_next = fire_long;
+    if (slew_go) slew_active_next = slew_armed_long_q;
     else if (slew_active_q && slew_left_q == 32'd1) slew_active_next = 1'b0;
   end
 
-  // increment sums for every slew the next cycle can see
-  assign incr_next = (cfg_i.incr == '0) ? AccW'(1) : AccW'(cfg_i.incr);
-  assign incr_clamp_next = (cfg_i.incr == '0);
-  assign slewed_clamp_next = stalls(cfg_i.incr, slew_offset_q);
-  assign slewed_next = slewed_clamp_next ? AccW'(1) : unsigned'(AccW'(slewed_sum(
-      cfg_i.incr, slew_offset_q
-  )));
-  assign fire_clamp_next = stalls(cfg_i.incr, fire_offset);
-  assign fire_next = fire_clamp_next ? AccW'(1) : unsigned'(AccW'(slewed_sum(
-      cfg_i.incr, fire_offset
-  )));
-  assign fresh_clamp_next = stalls(cfg_i.incr, cfg_i.slew_offset);
-  assign fresh_next = fresh_clamp_next ? AccW'(1) : unsigned'(AccW'(slewed_sum(
-      cfg_i.incr, cfg_i.slew_offset
-  )));
-
-  // increment with and without a firing slew
-  always_comb begin
-    if (slew_arm) begin
-      go_next = fresh_nonzero ? fresh_next : incr_next;
-      go_clamp_next = fresh_nonzero ? fresh_clamp_next : incr_clamp_next;
-    end else begin
-      go_next = fire_nonzero ? fire_next : incr_next;
-      go_clamp_next = fire_nonzero ? fire_clamp_next : incr_clamp_next;
-    end
-  end
+  // increment sums, plain, with the active slew and with the armed one
+  assign incr_next   = slewed_part(cfg_i.incr, '0);
+  assign slewed_next = slewed_part(cfg_i.incr, slew_offset_q);
+  assign fire_next   = slewed_part(cfg_i.incr, slew_armed_offset_q);
 
   always_comb begin
-    if (!slew_active_next) begin
-      idle_next = incr_next;
-      idle_clamp_next = incr_clamp_next;
-    end else if (slew_go) begin
-      idle_next = fire_next;
-      idle_clamp_next = fire_clamp_next;
-    end else begin
-      idle_next = slewed_next;
-      idle_clamp_next = slewed_clamp_next;
-    end
+    if (!slew_active_next) idle_next = incr_next;
+    else if (slew_go) idle_next = fire_next;
+    else idle_next = slewed_next;
   end
 
-  // The low slice takes its own register, chosen by the slew decision a cycle ahead, so that
-  // only an arm in the firing cycle selects it in front of the accumulator. It holds a value
-  // no other register holds, which keeps synthesis from merging it into the wide choice.
-  assign increment[SliceW-1:0] = slew_arm ? idle_incr_q[SliceW-1:0] : low_incr_q;
-  assign increment[AccW-1:SliceW] = slew_go ? go_incr_q[AccW-1:SliceW] : idle_incr_q[AccW-1:SliceW];
-  assign clamped = slew_go ? go_clamp_q : idle_clamp_q;
+  // increment of this cycle, upper bits completed from the registered carry
+  incr_part_t chosen;
+
+  assign chosen = slew_go ? go_incr_q : idle_incr_q;
+  assign increment[SliceW-1:0] = chosen.low;
+  assign increment[2*SliceW-1:SliceW] = chosen.clamp ? '0 : incr_high_q +
+      {{(SliceW - OffsetHighW) {chosen.offset_high[OffsetHighW-1]}}, chosen.offset_high} +
+      SliceW'(chosen.carry);
+  assign increment[AccW-1:2*SliceW] = '0;
+  assign clamped = chosen.clamp;
 
   assign step_addend = step_go ? {step_offset_q, {(AccW - TimeW) {1'b0}}} : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      go_incr_q <= AccW'(IncrReset);
-      idle_incr_q <= AccW'(IncrReset);
-      low_incr_q <= IncrReset[SliceW-1:0];
-      go_clamp_q <= 1'b0;
-      idle_clamp_q <= 1'b0;
+      go_incr_q <= '{low: IncrReset[SliceW-1:0], default: '0};
+      idle_incr_q <= '{low: IncrReset[SliceW-1:0], default: '0};
+      incr_high_q <= SliceW'(IncrReset[IncrW-1:SliceW]);
       clamp_count_q <= '0;
     end else begin
-      go_incr_q <= go_next;
+      go_incr_q   <= fire_next;
       idle_incr_q <= idle_next;
-      low_incr_q <= slew_ready_next ? go_next[SliceW-1:0] : idle_next[SliceW-1:0];
-      go_clamp_q <= go_clamp_next;
-      idle_clamp_q <= idle_clamp_next;
+      incr_high_q <= SliceW'(cfg_i.incr[IncrW-1:SliceW]);
       if (clamped && clamp_count_q != '1) clamp_count_q <= clamp_count_q + 1'b1;
     end
   end
@@ -271,45 +229,37 @@ module klt_timebase_clock
   // slew scheduling
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      slew_late_q <= 1'b0;
-      slew_late_offset_q <= '0;
-      slew_late_rest_q <= '0;
-      slew_late_nonzero_q <= 1'b0;
-      slew_late_long_q <= 1'b0;
-      slew_late_at_q <= '0;
-      slew_held_offset_q <= '0;
-      slew_held_rest_q <= '0;
-      slew_held_nonzero_q <= 1'b0;
-      slew_held_long_q <= 1'b0;
-      slew_held_at_q <= '0;
       slew_pending_q <= 1'b0;
-      slew_ready_q <= 1'b0;
+      slew_hold_q <= '0;
+      slew_due_q <= 1'b0;
+      slew_reached_q <= 1'b0;
+      slew_at_q <= '0;
+      slew_armed_offset_q <= '0;
+      slew_armed_rest_q <= '0;
+      slew_armed_nonzero_q <= 1'b0;
+      slew_armed_long_q <= 1'b0;
       slew_offset_q <= '0;
       slew_active_q <= 1'b0;
       slew_left_q <= '0;
     end else begin
-      slew_late_q <= slew_arm;
-      slew_late_offset_q <= cfg_i.slew_offset;
-      slew_late_rest_q <= cfg_i.slew_cycles - 1'b1;
-      slew_late_nonzero_q <= fresh_nonzero;
-      slew_late_long_q <= (cfg_i.slew_cycles > 32'd1);
-      slew_late_at_q <= cfg_i.slew_at;
-
-      if (slew_late_q) begin
-        slew_held_offset_q <= slew_late_offset_q;
-        slew_held_rest_q <= slew_late_rest_q;
-        slew_held_nonzero_q <= slew_late_nonzero_q;
-        slew_held_long_q <= slew_late_long_q;
-        slew_held_at_q <= slew_late_at_q;
+      // a slew of zero cycles adds nothing to the increment it fires with
+      if (slew_arm) begin
+        slew_at_q <= cfg_i.slew_at;
+        slew_armed_offset_q <= (cfg_i.slew_cycles != '0) ? cfg_i.slew_offset : '0;
+        slew_armed_rest_q <= cfg_i.slew_cycles - 1'b1;
+        slew_armed_nonzero_q <= (cfg_i.slew_cycles != '0);
+        slew_armed_long_q <= (cfg_i.slew_cycles > 32'd1);
       end
 
       slew_pending_q <= slew_pending_next;
-      slew_ready_q   <= slew_ready_next;
-      slew_active_q  <= slew_active_next;
+      slew_hold_q <= slew_hold_next;
+      slew_due_q <= slew_pending_next && (slew_hold_next == '0) && !slew_arm_next_i;
+      slew_reached_q <= reaches(coherent_time, slew_at_q);
+      slew_active_q <= slew_active_next;
 
       if (slew_go) begin
-        slew_offset_q <= fire_offset;
-        slew_left_q   <= fire_rest;
+        slew_offset_q <= slew_armed_offset_q;
+        slew_left_q   <= slew_armed_rest_q;
       end else if (slew_active_q) begin
         slew_left_q <= slew_left_q - 1'b1;
       end
@@ -455,11 +405,15 @@ module klt_timebase_clock
   a_slew_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       slew_active_q && !slew_go |-> slew_left_q != '0);
-  a_slew_ready_pending :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) slew_ready_q |-> slew_pending_q);
-  a_low_increment :
+  a_slew_due_pending :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) slew_due_q |-> slew_pending_q);
+  a_slew_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) slew_arm |=> !slew_go [* SlewHoldCycles]);
+  a_slew_arm_blocks :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) slew_arm |-> !slew_go);
+  a_slew_go_pending :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      low_incr_q == (slew_ready_q ? go_incr_q[SliceW-1:0] : idle_incr_q[SliceW-1:0]));
+      slew_go |-> slew_pending_q && slew_hold_q == '0);
   a_one_step_in_flight :
   assert property (@(posedge clk_i) disable iff (!rst_ni) step_go |-> step_delay_q == '0);
 `endif

@@ -6,6 +6,7 @@ module klt_timebase_schedule
     input  logic                            clk_i,
     input  logic                            rst_ni,
     input  logic        [             33:0] len_i,
+    input  logic        [             33:0] len_next_i,
     input  logic                            step_arm_i,
     input  logic signed [        TimeW-1:0] step_offset_i,
     input  klt_time_t                       step_at_i,
@@ -68,9 +69,12 @@ module klt_timebase_schedule
   // again, because it moves the time the multiples were taken from. The length, the step flag
   // and the time all arrive one cycle late here, so the whole lead runs one cycle behind.
   logic [LenW-1:0] len_q;
-  logic [LenW-1:0] len_prev_q;
+  logic len_changed_q;
   logic lead_active_q;
   logic [LeadW-1:0] lead_count_q;
+  logic lead_due_q;
+  logic lead_active_next;
+  logic [LeadW-1:0] lead_count_next;
   logic lead_start;
   logic len_switch;
   logic lead_ready;
@@ -82,8 +86,17 @@ module klt_timebase_schedule
   logic lead_take;
   ns_t lead_choice;
 
-  assign lead_start = (len_i != len_prev_q) || (lead_active_q && step_in_flight_i);
-  assign len_switch = lead_active_q && (lead_count_q == '0) && !lead_start;
+  assign lead_start = len_changed_q || (lead_active_q && step_in_flight_i);
+  assign len_switch = lead_due_q && !lead_start;
+
+  always_comb begin
+    lead_active_next = lead_active_q;
+    if (lead_start) lead_active_next = 1'b1;
+    else if (len_switch) lead_active_next = 1'b0;
+    lead_count_next = lead_count_q;
+    if (lead_start) lead_count_next = LeadW'(LeadCycles);
+    else if (lead_count_q != '0) lead_count_next = lead_count_q - 1'b1;
+  end
   assign lead_take = len_switch && (lead_len != '0) && (lead_first_above_q || lead_second_above_q);
   assign lead_choice = lead_first_above_q ? lead_first : lead_second;
 
@@ -105,19 +118,20 @@ module klt_timebase_schedule
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       len_q <= '0;
-      len_prev_q <= '0;
+      len_changed_q <= 1'b0;
       lead_active_q <= 1'b0;
       lead_count_q <= '0;
+      lead_due_q <= 1'b0;
       lead_first_above_q <= 1'b0;
       lead_second_above_q <= 1'b0;
     end else begin
-      len_prev_q <= len_i;
+      // compared on the way into the configuration register, to keep it off the lead start
+      len_changed_q <= (len_next_i != len_i);
       if (len_switch) len_q <= lead_len;
-      if (lead_start) lead_active_q <= 1'b1;
-      else if (len_switch) lead_active_q <= 1'b0;
-      if (lead_start) lead_count_q <= LeadW'(LeadCycles);
-      else if (lead_count_q != '0) lead_count_q <= lead_count_q - 1'b1;
-      lead_first_above_q  <= above(lead_first, now_ns);
+      lead_active_q <= lead_active_next;
+      lead_count_q <= lead_count_next;
+      lead_due_q <= lead_active_next && (lead_count_next == '0);
+      lead_first_above_q <= above(lead_first, now_ns);
       lead_second_above_q <= above(lead_second, now_ns);
     end
   end
@@ -381,6 +395,15 @@ module klt_timebase_schedule
   assign reached_boundary = reach_lead ? lead_choice : (reach_serial ? serial_first :
       next_boundary_q);
 
+  a_lead_due :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lead_due_q == (lead_active_q && lead_count_q == '0));
+  a_length_change :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+      rst_ni
+  ) |-> len_changed_q == (len_i != $past(
+      len_i
+  )));
   a_boundary_pulse :
   assert property (@(posedge clk_i) disable iff (!rst_ni) boundary_o |=> !boundary_o);
   a_boundary_needs_length :
