@@ -85,6 +85,9 @@ module tb_timebase;
   klt_time_t slew_at;
   logic signed [31:0] slew_offset;
   longint slew_end;
+  longint slew_hold_until;
+  longint slew_fired;
+  int unsigned slews_seen;
   logic [StepCntW-1:0] step_count;
 
   logic sched_on;
@@ -159,6 +162,8 @@ module tb_timebase;
     slew_pending = 1'b0;
     slew_offset = '0;
     slew_end = -1;
+    slew_hold_until = 0;
+    slew_fired = -1;
     step_count = '0;
     sched_on = 1'b0;
     next_boundary = 0;
@@ -260,13 +265,18 @@ module tb_timebase;
     end else if (step_go) begin
       step_pending = 1'b0;
     end
-    slew_go = slew_pending && !prev_slew_arm && time_reached(now, slew_at);
+    // a slew armed in cycle a fires no earlier than cycle a + 4
+    slew_go = slew_pending && !prev_slew_arm && time_reached(now, slew_at) &&
+        (cycle >= slew_hold_until);
     if (slew_go) begin
       slew_offset = slew_armed_offset;
       slew_end = cycle + longint'(slew_armed_cycles) - 1;
+      slew_fired = cycle;
+      slews_seen++;
     end
     if (prev_slew_arm) begin
       slew_pending = 1'b1;
+      slew_hold_until = cycle + 3;
       slew_armed_offset = prev_cfg.slew_offset;
       slew_armed_cycles = prev_cfg.slew_cycles;
       slew_at = prev_cfg.slew_at;
@@ -530,6 +540,104 @@ module tb_timebase;
     wait_cycles(200);
     cfg.incr = IncrReset;
     wait_cycles(100);
+  endtask
+
+  // a slew armed with a time already reached fires four cycles after its arm, a later one when
+  // its time is reached
+  task automatic test_slew_hold();
+    longint armed;
+    wait_cycles(50);
+    armed = cycle;
+    arm_slew(32'sd1000, 32'd20, tb_out.now);
+    wait_cycles(2);
+    check(status.slew_pending && !status.slew_active, "slew held after its arm");
+    wait_cycles(10);
+    check(slew_fired == armed + 4, $sformatf(
+          "slew fired in cycle %0d, armed in %0d", slew_fired, armed));
+    wait_cycles(50);
+    armed = cycle;
+    arm_slew(-32'sd3000, 32'd30, tb_out.now + ns(64'd200));
+    wait_cycles(20);
+    check(status.slew_pending && slews_seen == 1, "slew waits for its time");
+    wait_cycles(150);
+    check(slews_seen == 2 && slew_fired > armed + 70, $sformatf(
+          "slew fired in cycle %0d, armed in %0d", slew_fired, armed));
+    armed = cycle;
+    arm_slew(32'sd77, 32'd1, tb_out.now - ns(64'd1000));
+    wait_cycles(10);
+    check(slews_seen == 3 && slew_fired == armed + 4, "slew armed for a time behind");
+  endtask
+
+  // an arm inside the hold replaces the held slew and starts the hold again, also in the cycle
+  // before the held slew would fire
+  task automatic test_slew_rearm();
+    longint armed;
+    wait_cycles(50);
+    arm_slew(32'sd500, 32'd10, tb_out.now);
+    wait_cycles(1);
+    armed = cycle;
+    arm_slew(-32'sd700, 32'd12, tb_out.now);
+    wait_cycles(10);
+    check(slews_seen == 1 && slew_fired == armed + 4 && slew_offset == -32'sd700, $sformatf(
+          "rearmed slew fired in cycle %0d, armed in %0d", slew_fired, armed));
+    wait_cycles(50);
+    arm_slew(32'sd900, 32'd10, tb_out.now);
+    wait_cycles(2);
+    armed = cycle;
+    arm_slew(32'sd300, 32'd5, tb_out.now);
+    wait_cycles(10);
+    check(slews_seen == 2 && slew_fired == armed + 4 && slew_offset == 32'sd300, $sformatf(
+          "slew armed in the last held cycle fired in %0d, armed in %0d", slew_fired, armed));
+    repeat (20) begin
+      arm_slew(signed'(32'($urandom_range(0, 20000)) - 32'd10000), 32'($urandom_range(0, 8)),
+               tb_out.now + ns(64'($urandom_range(0, 12))));
+      wait_cycles($urandom_range(0, 6));
+    end
+    wait_cycles(100);
+  endtask
+
+  // a pending slew replaced long before its time never fires
+  task automatic test_slew_replace();
+    klt_time_t first_at;
+    wait_cycles(50);
+    first_at = tb_out.now + ns(64'd1000);
+    arm_slew(32'sd2000, 32'd100, first_at);
+    wait_cycles(100);
+    arm_slew(-32'sd2500, 32'd50, tb_out.now + ns(64'd100));
+    wait_cycles(100);
+    check(slews_seen == 1 && slew_offset == -32'sd2500, "replacing slew fired");
+    wait_cycles(400);
+    check(time_reached(tb_out.now, first_at), "time of the replaced slew reached");
+    check(slews_seen == 1 && !status.slew_pending && !status.slew_active,
+          "replaced slew never fires");
+  endtask
+
+  // a slew that fires during another ends it, a slew of zero cycles too
+  task automatic test_slew_overlap();
+    longint armed;
+    wait_cycles(50);
+    arm_slew(32'sd3000, 32'd1000, tb_out.now);
+    wait_cycles(100);
+    armed = cycle;
+    arm_slew(-32'sd5000, 32'd200, tb_out.now);
+    check(status.slew_active, "first slew active across the arm");
+    wait_cycles(10);
+    check(slews_seen == 2 && slew_fired == armed + 4 && slew_end == armed + 203, $sformatf(
+          "second slew fired in cycle %0d, ends in %0d", slew_fired, slew_end));
+    check(status.slew_active, "second slew active");
+    wait_cycles(50);
+    armed = cycle;
+    arm_slew(32'sd123, 32'd0, tb_out.now);
+    wait_cycles(3);
+    check(status.slew_active && status.slew_pending, "active slew held across the arm");
+    wait_cycles(5);
+    check(slews_seen == 3 && slew_end == armed + 3, "slew of zero cycles ends the active one");
+    check(!status.slew_active, "no slew active after a slew of zero cycles");
+    arm_slew(32'sd400, 32'd300, tb_out.now + ns(64'd50));
+    wait_cycles(100);
+    arm_slew(-32'sd400, 32'd1, tb_out.now + ns(64'd50));
+    wait_cycles(100);
+    check(slews_seen == 5 && !status.slew_active, "slew of one cycle ends the active one");
   endtask
 
   // increments that would stop or reverse the time: a slew that cancels the increment exactly,
@@ -901,6 +1009,7 @@ module tb_timebase;
     boundaries_seen = 0;
     skips_seen = 0;
     steps_seen = 0;
+    slews_seen = 0;
     clamps_seen = 0;
     predicted_seen = 0;
     lead_taken = 0;
@@ -916,6 +1025,10 @@ module tb_timebase;
       "long": test_long();
       "step": test_step();
       "slew": test_slew();
+      "slew_hold": test_slew_hold();
+      "slew_rearm": test_slew_rearm();
+      "slew_replace": test_slew_replace();
+      "slew_overlap": test_slew_overlap();
       "pps": test_pps();
       "clamp": test_clamp();
       "boundary": test_boundary();
