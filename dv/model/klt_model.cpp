@@ -211,14 +211,41 @@ i64 Model::first_reaching(i64 from, i128 time, i64 limit) const {
   return high;
 }
 
+// a slew is pending from the cycle after its arm, and an arm up to the cycle before the
+// firing one replaces it
 void Model::compute_slews() {
   std::sort(slews.begin(), slews.end(), [](const Slew &a, const Slew &b) { return a.arm_cycle < b.arm_cycle; });
   for (Slew &slew : slews) slew.fire = 0;
-  for (Slew &slew : slews) {
-    i64 from = tb_cycle(slew.arm_cycle) + 2;
+  for (size_t i = 0; i < slews.size(); i++) {
+    Slew &slew = slews[i];
+    i64 from = tb_cycle(slew.arm_cycle) + SlewHold;
     i64 fire = first_reaching(from, slew.at, from + (1ll << 40));
-    slew.fire = fire > 0 ? (u64)fire : 0;
+    if (fire <= 0) continue;
+    if (i + 1 < slews.size() && tb_cycle(slews[i + 1].arm_cycle) <= fire - 1) continue;
+    slew.fire = (u64)fire;
   }
+}
+
+bool Model::slew_pending(i64 n) const {
+  for (size_t i = 0; i < slews.size(); i++) {
+    i64 arm = tb_cycle(slews[i].arm_cycle);
+    if (arm >= n) continue;
+    if (i + 1 < slews.size() && tb_cycle(slews[i + 1].arm_cycle) < n) continue;
+    if (!slews[i].fire || n < (i64)slews[i].fire) return true;
+  }
+  return false;
+}
+
+// a slew ends early when a later one fires, one of zero cycles included
+bool Model::slew_active(i64 n) const {
+  for (const Slew &slew : slews) {
+    if (!slew.fire || n < (i64)slew.fire || n >= (i64)slew.fire + (i64)slew.cycles) continue;
+    bool replaced = false;
+    for (const Slew &later : slews)
+      if (later.fire > slew.fire && (i64)later.fire <= n) replaced = true;
+    if (!replaced) return true;
+  }
+  return false;
 }
 
 // the hold of each step counts from the later of its arm and the last length switch
@@ -460,6 +487,11 @@ void Model::parse(const WireFrame &frame, u64 index, u64 key, unsigned step_cnt)
   }
   if (hit < 0 || rules_->rules[hit].action.role == RoleNone) return count(KLT_CNT_PARSER_NO_RULE);
   if (counting_only_) count(KLT_CNT_PARSER_ROLLBACK);
+
+  // a udp message may be decided before or after a truncation short of the ip length is known
+  if (frame.truncated && proto == 17 && at + total > frame_end)
+    for (unsigned item : {KLT_CNT_PARSER_MESSAGES, KLT_CNT_PARSER_UNMAPPED, KLT_CNT_PARSER_FRAMING_ERR})
+      counters.unspecified.insert(KLT_CNT_PARSER(frame.port, item));
 
   const Rule &rule = rules_->rules[hit];
   size_t payload_offset = l4_at + header;

@@ -4,6 +4,7 @@
 #include <array>
 #include <cstdint>
 #include <map>
+#include <set>
 #include <string>
 #include <vector>
 
@@ -28,6 +29,7 @@ constexpr int Log2Frac = 18;
 constexpr int TimeLag = 4;  // cycles from an increment or step to the time it moves
 constexpr int LengthLead = 134;
 constexpr int StepHold = 135;
+constexpr int SlewHold = 4;
 constexpr int SerialCycles = 133;
 constexpr u64 AgeLimitMax = 1u << 20;
 
@@ -232,7 +234,7 @@ struct Slew {
   i128 at = 0;      // 64.16 ns
   i64 offset = 0;   // signed 0.32 ns, added to the increment per cycle
   u32 cycles = 0;
-  u64 fire = 0;     // time base cycle in which it fires (computed)
+  u64 fire = 0;     // time base cycle in which it fires, 0 when replaced or never reached (computed)
 };
 
 // results
@@ -337,6 +339,7 @@ struct Interval {
 // counters by their register index
 struct Counters {
   std::map<unsigned, u64> value;
+  std::set<unsigned> unspecified;  // counters whose value the specification leaves open
   void add(unsigned index, u64 amount = 1) {
     u64 &count = value[index];
     count = std::min<u64>(count + amount, 0xFFFFFFFFull);
@@ -381,6 +384,8 @@ class Model {
     return n >= TimeLag ? (i128)(slew_incr(n - TimeLag - 1, incr_at(n - TimeLag - 1)) >> 17) : 0;
   }
   unsigned step_count(i64 n) const;
+  bool slew_pending(i64 n) const;
+  bool slew_active(i64 n) const;
   i64 tb_cycle(u64 harness_cycle) const { return (i64)harness_cycle - (i64)cycle0; }
 
   std::vector<Event> events;

@@ -637,6 +637,17 @@ def case_rule_hold(case):
             case.add(1, t + 300, feed_frame("B", update_msg(0, base + n)))
 
 
+def case_rule_hold_full(case):
+    # run with 100 us intervals from time base zero and the compact profile on
+    # every port: three long frames back to back on each port, the last keyed
+    # about 20 cycles before the boundary, so that every event queue is full of
+    # events keyed before it when the boundary applies
+    for port in range(8):
+        line = "A" if port % 2 == 0 else "B"
+        for n, start in enumerate((98_960, 99_460, 99_960)):
+            case.add(port, start, long_frame(line, port // 2, 1 + 245 * n))
+
+
 def case_thresh_apply(case):
     # run with 100 us intervals from time base zero: same-bin A/B pairs every
     # 40 ns straddling the first boundary, at which new thresholds apply

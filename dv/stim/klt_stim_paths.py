@@ -171,4 +171,39 @@ def case_ring_alarm2(case):
     alarm_pairs(case, 1000)
 
 
+def case_slew_hold(case):
+    # A/B pairs every 100 ns while the slews of the hold test fire
+    for n in range(900):
+        t = 1000 + n * 100
+        case.add(0, t, feed_frame("A", update_msg(0, 50 + n)))
+        case.add(1, t + 100, feed_frame("B", update_msg(0, 50 + n)))
+
+
+def long_bad(case, error):
+    # two updates of 100 and 60 bytes per frame on both lines, every other A copy
+    # ending with the error; the frame after a truncated one starts with the /S/
+    # that cuts it
+    for n in range(12):
+        t = 1000 + 700 * n
+        seq = 100 + 2 * n
+        payload = update_msg(0, seq, length=100) + update_msg(0, seq + 1, length=60)
+        bad = n % 2 == 1
+        case.add(0, t, feed_frame("A", payload), error=error if bad else None)
+        if bad and error == "trunc":
+            case.add(0, t + 1, feed_frame("A", update_msg(1, 500 + n)))
+        case.add(1, t + 250, feed_frame("B", payload))
+
+
+def case_udp_long_fcs(case):
+    long_bad(case, "fcs")
+
+
+def case_udp_long_echar(case):
+    long_bad(case, "echar")
+
+
+def case_udp_long_trunc(case):
+    long_bad(case, "trunc")
+
+
 CASES = {name[5:]: fn for name, fn in globals().items() if name.startswith("case_")}

@@ -335,10 +335,8 @@ void drain(Env &env, u64 limit = 2000000) {
 
 // time base settings from the register writes, which act two cycles after their handshake, and
 // an increment one cycle later, because the time base takes it through a register of its own
-void run_model(Env &env) {
-  kltm::Model &m = env.model;
+void replay_timebase(Env &env, kltm::Model &m) {
   Harness &h = *env.h;
-  m.cfg = env.cfg;
   u64 incr = 0x28F5C28F6ull, length = KLT_TB_INTERVAL_RESET_LO;
   u64 step_words[3] = {0, 0, 0}, at_words[3] = {0, 0, 0};
   u64 slew_at_words[3] = {0, 0, 0};
@@ -393,6 +391,13 @@ void run_model(Env &env) {
         }
     }
   }
+}
+
+void run_model(Env &env) {
+  kltm::Model &m = env.model;
+  Harness &h = *env.h;
+  m.cfg = env.cfg;
+  replay_timebase(env, m);
   for (const auto &frame : h.sent) m.add_frame(frame);
   m.run(h.cycle);
   std::printf("model: %zu frames, %zu messages, %zu measurements, %zu boundaries, %zu alarms\n", h.sent.size(),
@@ -449,7 +454,7 @@ void compare_counters(Env &env) {
   }
   for (unsigned ch = 0; ch < 4; ch++) skipped.insert(KLT_CNT_FEED(ch, KLT_CNT_FEED_SCRUBBED));
   for (unsigned index : counter_indices(8, env.cfg.num_streams)) {
-    if (skipped.count(index)) continue;
+    if (skipped.count(index) || env.model.counters.unspecified.count(index)) continue;
     u64 expected = env.model.counters.get(index);
     if (index == KLT_CNT_EXPORT_WRITE(0)) {
       expected = 0;
@@ -1752,27 +1757,10 @@ void test_long_frame(Env &env, const std::string &case_name, u8 long_ports, u64 
   traffic_test(env, case_name, options);
 }
 
-// long frames faster than the merger can take them: drops only at the event queues, all counted
-void test_long_overload(Env &env, const std::string &case_name, u8 long_ports) {
+// per port: records in wire order, drops only at the event queue, every message accounted for
+u64 check_port_accounting(Env &env, const std::vector<HostRecord> &host, const PortFrames &sent) {
   Harness &h = *env.h;
   Checker &c = env.check;
-  long_frame_config(env, long_ports);
-  bring_up(env);
-  probe_log.clear();
-  load_case(h, case_name, env.test, env.seed, env.traffic_start);
-  drain(env);
-  run_model(env);
-  PortFrames sent = frames_sent(env);
-
-  std::vector<HostRecord> host;
-  for (const Beat &beat : read_ring(h, KLT_RING_RECORDS)) host.push_back(decode_record(beat));
-  c.check(read_counter(h, KLT_CNT_EXPORT_DROP(0)) == 0, "record ring drops");
-  c.check(read_counter(h, KLT_CNT_MERGER_LATE) == 0, "late events: %u", read_counter(h, KLT_CNT_MERGER_LATE));
-  c.check(read_counter(h, KLT_CNT_MERGER_SKEW_EXCLUDED) == 0, "skew exclusions: %u",
-          read_counter(h, KLT_CNT_MERGER_SKEW_EXCLUDED));
-  check_invariants(env, host);
-
-  // per port: records in wire order, drops only at the event queue, every message accounted for
   std::array<std::vector<std::pair<int, u64>>, 8> expected, seen;
   for (const auto &event : env.model.events) expected[event.port].push_back({event.channel, event.seq});
   for (const HostRecord &r : host) seen[r.port].push_back({(int)r.channel, r.ident});
@@ -1804,6 +1792,30 @@ void test_long_overload(Env &env, const std::string &case_name, u8 long_ports) {
                 (unsigned long long)messages_sent, (unsigned long long)released, (unsigned long long)drops,
                 (unsigned long long)written);
   }
+  return dropped_total;
+}
+
+// long frames faster than the merger can take them: drops only at the event queues, all counted
+void test_long_overload(Env &env, const std::string &case_name, u8 long_ports) {
+  Harness &h = *env.h;
+  Checker &c = env.check;
+  long_frame_config(env, long_ports);
+  bring_up(env);
+  probe_log.clear();
+  load_case(h, case_name, env.test, env.seed, env.traffic_start);
+  drain(env);
+  run_model(env);
+  PortFrames sent = frames_sent(env);
+
+  std::vector<HostRecord> host;
+  for (const Beat &beat : read_ring(h, KLT_RING_RECORDS)) host.push_back(decode_record(beat));
+  c.check(read_counter(h, KLT_CNT_EXPORT_DROP(0)) == 0, "record ring drops");
+  c.check(read_counter(h, KLT_CNT_MERGER_LATE) == 0, "late events: %u", read_counter(h, KLT_CNT_MERGER_LATE));
+  c.check(read_counter(h, KLT_CNT_MERGER_SKEW_EXCLUDED) == 0, "skew exclusions: %u",
+          read_counter(h, KLT_CNT_MERGER_SKEW_EXCLUDED));
+  check_invariants(env, host);
+
+  u64 dropped_total = check_port_accounting(env, host, sent);
   c.check(dropped_total > 0, "no drop counted under overload");
 }
 

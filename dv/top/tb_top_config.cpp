@@ -8,6 +8,7 @@ struct Hold {
 constexpr Hold IdleHold = {10, 175};
 constexpr Hold LongFrameHold = {540, 710};
 constexpr Hold ApplyNowHold = {2, 66};
+constexpr Hold FullQueueHold = {2350, 2540};
 
 // a write held behind a full buffer is answered two cycles after its hold ends, a read of the
 // flow table up to three, and a read of the tracker two cycles after that
@@ -213,6 +214,94 @@ void test_rule_hold(Env &env) {
   traffic_test(env, "rule_hold", options);
 }
 
+// the flow table's hold at its worst case: every event queue full of events keyed before an
+// applying boundary, then two rule writes right after it, the second of which waits for the hold
+void test_rule_hold_full(Env &env) {
+  Harness &h = *env.h;
+  Checker &c = env.check;
+  long_frame_config(env, 0xFF);
+  env.cfg.interval_len = 100000;
+  bring_up(env);
+  h.access_limit = 100000;
+  probe_log.clear();
+  load_case(h, "rule_hold_full", env.test, env.seed, env.model.cycle0);
+
+  // the apply: rule 0 moves to a new stream
+  kltm::Config next = env.cfg;
+  next.rules[0].action.stream_a = apply_stream_a(env.cfg);
+  write_rule(h, 0, next.rules[0]);
+  h.write32(KLT_CTRL, KLT_CTRL_APPLY);
+  env.model.request_apply(h.write_log.back().cycle + 2, next);
+
+  PlainTiming plain = plain_timing(env);
+  kltm::i64 boundary = plain_reaching(env, 100000);
+  u64 pulse = env.model.cycle0 + (u64)boundary;
+  kltm::Rule changed = next.rules[1];
+  changed.action.stream_a = apply_stream_a(env.cfg) + 1;
+  u32 first_value = rule_word(changed, KLT_RULE_STREAMS);
+  u32 second_value = rule_word(changed, KLT_RULE_PORTS);
+  TimedAccess first = timed_write(env, KLT_RULE(1, KLT_RULE_STREAMS), first_value, boundary + 1);
+  TimedAccess second = timed_write_now(env, KLT_RULE(1, KLT_RULE_PORTS), second_value);
+  drain(env);
+  run_model(env);
+  PortFrames sent = frames_sent(env);
+
+  // the boundary and its apply
+  const kltm::Model &m = env.model;
+  if (!c.check(!m.boundary_cycles.empty() && m.boundary_cycles[0] == boundary,
+               "model boundary in cycle %lld, expected %lld",
+               m.boundary_cycles.empty() ? -1ll : (long long)m.boundary_cycles[0], (long long)boundary))
+    return;
+  u64 key = m.boundary_keys[0];
+  c.check(h.read32(KLT_TB_INTERVAL_NUM) == 1 && !(h.read32(KLT_STATUS) & KLT_STATUS_APPLY_PENDING),
+          "no apply at the boundary: TB_INTERVAL_NUM %u, STATUS 0x%x", h.read32(KLT_TB_INTERVAL_NUM),
+          h.read32(KLT_STATUS));
+
+  // every queue was full of events keyed before the boundary
+  std::array<u64, 8> before{};
+  for (const kltm::WireFrame &frame : h.sent) {
+    u64 frame_key = 2 * (u64)m.tb_cycle(frame.cycle) + (frame.lane4 ? 1 : 0);
+    if (frame_key < key && frame.bytes.size() == LongFrameLength) before[frame.port] += PerLongFrame;
+  }
+  for (unsigned n = 0; n < 8; n++) {
+    u32 drops = read_counter(h, KLT_CNT_PARSER(n, KLT_CNT_PARSER_FIFO_DROP));
+    c.check(before[n] == 3 * PerLongFrame && drops > 0,
+            "port %u: %llu messages keyed before the boundary, %u event queue drops", n,
+            (unsigned long long)before[n], drops);
+  }
+
+  // nothing late or excluded, and the records as sent less the counted drops
+  std::vector<HostRecord> host;
+  for (const Beat &beat : read_ring(h, KLT_RING_RECORDS)) host.push_back(decode_record(beat));
+  c.check(read_counter(h, KLT_CNT_EXPORT_DROP(0)) == 0, "record ring drops");
+  c.check(read_counter(h, KLT_CNT_MERGER_LATE) == 0, "late events: %u", read_counter(h, KLT_CNT_MERGER_LATE));
+  c.check(read_counter(h, KLT_CNT_MERGER_SKEW_EXCLUDED) == 0, "skew exclusions: %u",
+          read_counter(h, KLT_CNT_MERGER_SKEW_EXCLUDED));
+  check_invariants(env, host);
+  check_port_accounting(env, host, sent);
+
+  // the first write goes to the buffer, the second waits for the hold and is answered in E + 2
+  kltm::i64 handshake = m.tb_cycle(first.handshake);
+  c.check(handshake > boundary && handshake <= boundary + 3, "rule write handshake %lld cycles after the boundary",
+          (long long)(handshake - boundary));
+  c.check(first.resp == 0 && first.response - first.issued <= plain.write,
+          "first rule write answered after %llu cycles with resp %u", (unsigned long long)(first.response - first.issued),
+          first.resp);
+  u64 limit = std::max(second.issued + plain.write, pulse + FullQueueHold.flow + HeldWriteAnswer);
+  u64 hold = second.response - HeldWriteAnswer - pulse;
+  std::printf("flow table hold with every event queue full: %llu cycles from the boundary pulse (bound %llu), "
+              "held write answered %llu cycles after its start\n",
+              (unsigned long long)hold, (unsigned long long)FullQueueHold.flow,
+              (unsigned long long)(second.response - second.issued));
+  c.check(second.resp == 0 && second.response <= limit, "held rule write answered %llu cycles after the pulse, limit %llu",
+          (unsigned long long)(second.response - pulse), (unsigned long long)(limit - pulse));
+  c.check(second.response > pulse + LongFrameHold.flow, "held rule write answered %llu cycles after the pulse, "
+          "before the queues could have drained", (unsigned long long)(second.response - pulse));
+  u32 streams = h.read32(KLT_RULE(1, KLT_RULE_STREAMS)), ports = h.read32(KLT_RULE(1, KLT_RULE_PORTS));
+  c.check(streams == first_value && ports == second_value, "rule 1 reads 0x%08x 0x%08x, written 0x%08x 0x%08x",
+          ports, streams, second_value, first_value);
+}
+
 // thresholds changed at a boundary with A/B updates of the alarm stream in flight on both sides
 void test_thresh_apply(Env &env) {
   struct Side {
@@ -396,6 +485,7 @@ void test_cfg_readback(Env &env) {
 
 void add_config_tests(std::map<std::string, std::function<void()>> &tests, Env &env) {
   tests["rule_hold"] = [&] { test_rule_hold(env); };
+  tests["rule_hold_full"] = [&] { test_rule_hold_full(env); };
   tests["thresh_apply"] = [&] { test_thresh_apply(env); };
   tests["cfg_readback"] = [&] { test_cfg_readback(env); };
 }

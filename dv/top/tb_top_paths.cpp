@@ -13,7 +13,7 @@ void compare_counters_except(Env &env, const std::set<unsigned> &excluded) {
   }
   for (unsigned ch = 0; ch < 4; ch++) skipped.insert(KLT_CNT_FEED(ch, KLT_CNT_FEED_SCRUBBED));
   for (unsigned index : counter_indices(8, env.cfg.num_streams)) {
-    if (skipped.count(index)) continue;
+    if (skipped.count(index) || env.model.counters.unspecified.count(index)) continue;
     u64 expected = env.model.counters.get(index);
     u32 value = read_counter(*env.h, index);
     env.check.check(value == expected, "counter %u (%s) = %u, model %llu", index, counter_name(index).c_str(), value,
@@ -154,11 +154,15 @@ void test_host_conv(Env &env) {
   traffic_test(env, "conv", options);
 }
 
-void arm_slew(Harness &h, i128 at, u32 offset, u32 cycles) {
+void load_slew(Harness &h, i128 at, u32 offset, u32 cycles) {
   h.write32(KLT_TB_SLEW_OFFSET, offset);
   h.write32(KLT_TB_SLEW_CYCLES, cycles);
   for (unsigned w = 0; w < 3; w++)
     h.write32(KLT_TB_SLEW_AT(w), (u32)(at >> (32 * w)) & (w == 2 ? 0xFFFFu : 0xFFFFFFFFu));
+}
+
+void arm_slew(Harness &h, i128 at, u32 offset, u32 cycles) {
+  load_slew(h, at, offset, cycles);
   h.write32(KLT_TB_ARM, KLT_TB_ARM_SLEW);
 }
 
@@ -620,12 +624,147 @@ void test_ring_errors(Env &env) {
                                 KLT_CNT_EXPORT_WRITE(KLT_RING_SNAPSHOTS), KLT_CNT_EXPORT_WRITE(KLT_RING_ALARMS)});
 }
 
+// slews against the hold after their arm, among A/B pairs every 100 ns: one armed with its time
+// reached and one firing under it, one replaced in the cycle before it fires, one armed in the
+// firing cycle of the one before, two arms back to back, and a zero-cycle slew ending another
+void test_slew_hold(Env &env) {
+  struct Plan {
+    kltm::i64 replaced_fire = 0, kept_fire = 0;
+    std::vector<Poll> status;
+  };
+  auto plan = std::make_shared<Plan>();
+  TrafficOptions options;
+  options.during = [plan](Env &e) {
+    Harness &h = *e.h;
+    auto past = [&] { return read_time(h).time - ((i128)100 << 16); };
+    auto ahead = [&](unsigned ns) { return read_time(h).time + ((i128)ns << 16); };
+    auto watch = [&](u64 cycles) { poll_until(e, KLT_TB_STATUS, h.cycle + cycles, plan->status); };
+
+    // firing cycle of the last slew armed so far, if no arm follows
+    auto predicted_fire = [&] {
+      kltm::Model probe;
+      probe.cycle0 = e.model.cycle0;
+      probe.cfg = e.cfg;
+      replay_timebase(e, probe);
+      probe.run(h.cycle + 20000);
+      return (kltm::i64)probe.slews.back().fire;
+    };
+
+    arm_slew(h, past(), 0x40000000, 4000);
+    watch(1500);
+    arm_slew(h, ahead(2000), 0xE0000000, 3000);
+    watch(6000);
+
+    arm_slew(h, ahead(3000), 0x40000000, 2000);
+    plan->replaced_fire = predicted_fire();
+    load_slew(h, past(), 0x20000000, 2500);
+    write_for_cycle(e, KLT_TB_ARM, KLT_TB_ARM_SLEW, plan->replaced_fire - 1);
+    watch(4000);
+
+    arm_slew(h, ahead(3000), 0xC0000000, 2000);
+    plan->kept_fire = predicted_fire();
+    load_slew(h, past(), 0x10000000, 1500);
+    write_for_cycle(e, KLT_TB_ARM, KLT_TB_ARM_SLEW, plan->kept_fire);
+    watch(4000);
+
+    arm_slew(h, past(), 0x40000000, 1000);
+    h.write32(KLT_TB_ARM, KLT_TB_ARM_SLEW);
+    watch(3000);
+
+    arm_slew(h, past(), 0x40000000, 3000);
+    watch(1000);
+    arm_slew(h, past(), 0x40000000, 0);
+    watch(4000);
+  };
+  options.extra = [plan](Env &e, std::vector<HostRecord> &) {
+    const kltm::Model &m = e.model;
+    const auto &s = m.slews;
+    if (!e.check.check(s.size() == 10, "model has %zu slews, the test arms 10", s.size())) return;
+    auto arm = [&](size_t i) { return m.tb_cycle(s[i].arm_cycle); };
+    auto fire = [&](size_t i) { return (kltm::i64)s[i].fire; };
+    for (size_t i = 0; i < s.size(); i++)
+      std::printf("slew %zu armed in cycle %lld, fires in cycle %lld, %u cycles\n", i, (long long)arm(i),
+                  (long long)fire(i), s[i].cycles);
+
+    // the cases the test means to build, as the model sees them
+    e.check.check(fire(0) == arm(0) + kltm::SlewHold && fire(1) > fire(0) && fire(1) < fire(0) + 4000,
+                  "slews 0 and 1: the second does not fire under the first");
+    e.check.check(fire(2) == 0 && arm(3) == plan->replaced_fire - 1 && fire(3) == arm(3) + kltm::SlewHold,
+                  "slew 2 is not replaced in the cycle before it fires");
+    e.check.check(fire(4) == plan->kept_fire && arm(5) == fire(4) && fire(5) == arm(5) + kltm::SlewHold,
+                  "slew 5 is not armed in the firing cycle of slew 4");
+    e.check.check(fire(6) == 0 && arm(7) - arm(6) < kltm::SlewHold && fire(7) == arm(7) + kltm::SlewHold,
+                  "back-to-back arms %lld cycles apart, not inside the hold", (long long)(arm(7) - arm(6)));
+    e.check.check(fire(9) == arm(9) + kltm::SlewHold && fire(9) < fire(8) + 3000,
+                  "zero-cycle slew does not fire under slew 8");
+
+    // status against the model, and the time at the end
+    check_polls(e, plan->status,
+                [&m](kltm::i64 n) {
+                  return (m.slew_pending(n) ? KLT_TB_STATUS_SLEW_PENDING : 0u) |
+                         (m.slew_active(n) ? KLT_TB_STATUS_SLEW_ACTIVE : 0u);
+                },
+                "TB_STATUS");
+    TimeSample end = read_time(*e.h);
+    i128 expected = m.now(m.tb_cycle(end.read_cycle + 1));
+    e.check.check(end.time == expected, "time %.5f ns at the end, model %.5f ns", (double)end.time / 65536.0,
+                  (double)expected / 65536.0);
+  };
+  traffic_test(env, "slew_hold", options);
+}
+
+// udp messages of 100 and 60 bytes, decided before their frame ends, in A copies that then end
+// with a bad CRC, an /E/ or a truncation: nothing of those frames is seen and each rolls back once
+void test_udp_long_bad(Env &env, const std::string &error) {
+  constexpr unsigned BadFrames = 6, Frames = 12, FirstSeq = 100;
+  TrafficOptions options;
+  options.extra = [=](Env &e, std::vector<HostRecord> &host) {
+    Harness &h = *e.h;
+    const kltm::Model &m = e.model;
+    auto bad_seq = [](u64 seq) { return seq >= FirstSeq && seq < FirstSeq + 2 * Frames && ((seq - FirstSeq) / 2) % 2; };
+
+    // line A shows the good frames' messages only, line B all of them
+    unsigned bad_a = 0, good_a = 0, line_b = 0;
+    for (const HostRecord &r : host) {
+      if (r.kind != kltm::KindUpdate || r.channel != 0) continue;
+      if (r.port == 0) (bad_seq(r.ident) ? bad_a : good_a)++;
+      if (r.port == 1) line_b++;
+    }
+    e.check.check(bad_a == 0 && good_a == Frames && line_b == 2 * Frames,
+                  "line A shows %u messages of bad frames and %u of good ones, line B %u", bad_a, good_a, line_b);
+    u64 model_bad = 0;
+    for (const kltm::Event &event : m.events) model_bad += event.port == 0 && event.channel == 0 && bad_seq(event.seq);
+    e.check.check(model_bad == 0, "model commits %llu events of bad frames", (unsigned long long)model_bad);
+
+    // the counters the parser section names
+    unsigned flag = error == "fcs" ? KLT_CNT_FE_CRC_ERR : error == "echar" ? KLT_CNT_FE_ERR_CHAR : KLT_CNT_FE_TRUNCATED;
+    u32 flagged = read_counter(h, KLT_CNT_FE(0, flag));
+    u32 rollback = read_counter(h, KLT_CNT_PARSER(0, KLT_CNT_PARSER_ROLLBACK));
+    e.check.check(flagged == BadFrames && rollback == BadFrames && m.counters.get(KLT_CNT_PARSER(0, KLT_CNT_PARSER_ROLLBACK)) == BadFrames,
+                  "port 0: %u frames with the %s flag, %u rollbacks, model %llu, sent %u", flagged, error.c_str(),
+                  rollback, (unsigned long long)m.counters.get(KLT_CNT_PARSER(0, KLT_CNT_PARSER_ROLLBACK)), BadFrames);
+    u32 messages = read_counter(h, KLT_CNT_PARSER(0, KLT_CNT_PARSER_MESSAGES));
+    u32 framing = read_counter(h, KLT_CNT_PARSER(0, KLT_CNT_PARSER_FRAMING_ERR));
+    std::printf("port 0: %u messages, %u framing errors, %u rollbacks\n", messages, framing, rollback);
+    if (error != "trunc")
+      e.check.check(messages == 2 * Frames && framing == 0, "port 0: %u messages and %u framing errors, expected %u and 0",
+                    messages, framing, 2 * Frames);
+    else
+      e.check.check(m.counters.unspecified.count(KLT_CNT_PARSER(0, KLT_CNT_PARSER_MESSAGES)) == 1,
+                    "model does not see the truncation short of the ip length");
+  };
+  traffic_test(env, "udp_long_" + error, options);
+}
+
 void add_path_tests(std::map<std::string, std::function<void()>> &tests, Env &env) {
   tests["order_overflow"] = [&] { test_order_overflow(env); };
   tests["order_reuse"] = [&] { test_order_reuse(env); };
   tests["host_conv"] = [&] { test_host_conv(env); };
   tests["slew"] = [&] { test_slew(env); };
   tests["slew_replace"] = [&] { test_slew_replace(env); };
+  tests["slew_hold"] = [&] { test_slew_hold(env); };
+  for (const char *error : {"fcs", "echar", "trunc"})
+    tests[std::string("udp_long_") + error] = [&env, error] { test_udp_long_bad(env, error); };
   tests["packet_seq"] = [&] { test_packet_seq(env); };
   tests["vlan"] = [&] { test_vlan(env); };
   tests["ring_restart"] = [&] { test_ring_restart(env); };
