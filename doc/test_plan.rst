@@ -338,6 +338,17 @@ Tests
        long-frame hold of the registers section. The read must return the
        applied value, and the first write must read back and take effect at
        the next apply (800 us), not before.
+   * - ``top_rule_hold_full``
+     - 100 us intervals and three 1,522-byte frames of 245 updates back to
+       back on every port, the last keyed about 20 cycles before the first
+       boundary, so that every event queue is full of events keyed before it
+       and drops the rest. A rule write whose handshake comes in the cycle
+       after the applying boundary must be answered at once, and a second
+       write right behind it within the hold for eight full event queues of
+       the registers section. The test prints the hold (B valid of the second
+       write less two cycles, from the boundary). Records on each port are the
+       sent messages in order less the counted drops, with no late event and
+       no skew exclusion.
    * - ``top_thresh_apply``
      - new thresholds of the A/B stream applied at the first boundary, with
        same-bin A/B pairs every 40 ns on both sides of the boundary key. Each
@@ -447,6 +458,22 @@ Tests
        second slew has ended, although the first one's cycles have not run
        out, and after the zero-cycle slew. ``TB_STATUS`` shows no active slew
        at those times.
+   * - ``top_slew_hold``
+     - A/B pairs every 100 ns while ten slews are armed: one with its time
+       reached, one firing under it, one replaced by an arm in the cycle
+       before it fires, one armed in the firing cycle of the one before, two
+       arms three cycles apart, and a zero-cycle slew ending an active one.
+       Every record timestamp and latency, ``TB_STATUS`` polled after each arm
+       and ``TB_TIME`` at the end must equal the model, so a firing one cycle
+       early or late shows as a timestamp difference of the slew offset.
+   * - ``top_udp_long_fcs``, ``top_udp_long_echar``, ``top_udp_long_trunc``
+     - 12 frames on each line with updates of 100 and 60 bytes, where every
+       other A copy ends with a bad CRC, an /E/ past the first 32 bytes of its
+       first message or a truncation by the next frame's /S/. No message of
+       those frames is seen on line A, each counts its front-end flag and one
+       ``rollback``, and with a bad CRC or an /E/ ``messages`` and
+       ``framing_err`` count as for good frames. Every record and every
+       counter that the parser section specifies must match the model.
    * - ``top_path_packet_seq``
      - a profile with a 4-byte packet sequence number ahead of the first
        message, big-endian at offset 0 on line A and little-endian at offset 2

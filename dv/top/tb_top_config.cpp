@@ -284,19 +284,22 @@ void test_rule_hold_full(Env &env) {
   kltm::i64 handshake = m.tb_cycle(first.handshake);
   c.check(handshake > boundary && handshake <= boundary + 3, "rule write handshake %lld cycles after the boundary",
           (long long)(handshake - boundary));
-  c.check(first.resp == 0 && first.response - first.issued <= plain.write,
-          "first rule write answered after %llu cycles with resp %u", (unsigned long long)(first.response - first.issued),
-          first.resp);
+  u64 first_answer = first.response - first.issued;
+  c.check(first.resp == 0 && first_answer <= plain.write, "first rule write answered after %llu cycles with resp %u",
+          (unsigned long long)first_answer, first.resp);
   u64 limit = std::max(second.issued + plain.write, pulse + FullQueueHold.flow + HeldWriteAnswer);
   u64 hold = second.response - HeldWriteAnswer - pulse;
   std::printf("flow table hold with every event queue full: %llu cycles from the boundary pulse (bound %llu), "
               "held write answered %llu cycles after its start\n",
               (unsigned long long)hold, (unsigned long long)FullQueueHold.flow,
               (unsigned long long)(second.response - second.issued));
-  c.check(second.resp == 0 && second.response <= limit, "held rule write answered %llu cycles after the pulse, limit %llu",
+  c.check(second.resp == 0 && second.response <= limit,
+          "held rule write answered %llu cycles after the pulse, limit %llu",
           (unsigned long long)(second.response - pulse), (unsigned long long)(limit - pulse));
-  c.check(second.response > pulse + LongFrameHold.flow, "held rule write answered %llu cycles after the pulse, "
-          "before the queues could have drained", (unsigned long long)(second.response - pulse));
+  // the last frames commit about 260 cycles after the pulse, and their kept events leave one per cycle at most
+  c.check(second.response > pulse + LongFrameHold.flow,
+          "held rule write answered %llu cycles after the pulse, before the events keyed ahead of the boundary left",
+          (unsigned long long)(second.response - pulse));
   u32 streams = h.read32(KLT_RULE(1, KLT_RULE_STREAMS)), ports = h.read32(KLT_RULE(1, KLT_RULE_PORTS));
   c.check(streams == first_value && ports == second_value, "rule 1 reads 0x%08x 0x%08x, written 0x%08x 0x%08x",
           ports, streams, second_value, first_value);

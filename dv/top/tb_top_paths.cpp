@@ -740,15 +740,16 @@ void test_udp_long_bad(Env &env, const std::string &error) {
     unsigned flag = error == "fcs" ? KLT_CNT_FE_CRC_ERR : error == "echar" ? KLT_CNT_FE_ERR_CHAR : KLT_CNT_FE_TRUNCATED;
     u32 flagged = read_counter(h, KLT_CNT_FE(0, flag));
     u32 rollback = read_counter(h, KLT_CNT_PARSER(0, KLT_CNT_PARSER_ROLLBACK));
-    e.check.check(flagged == BadFrames && rollback == BadFrames && m.counters.get(KLT_CNT_PARSER(0, KLT_CNT_PARSER_ROLLBACK)) == BadFrames,
+    u64 model_rollback = m.counters.get(KLT_CNT_PARSER(0, KLT_CNT_PARSER_ROLLBACK));
+    e.check.check(flagged == BadFrames && rollback == BadFrames && model_rollback == BadFrames,
                   "port 0: %u frames with the %s flag, %u rollbacks, model %llu, sent %u", flagged, error.c_str(),
-                  rollback, (unsigned long long)m.counters.get(KLT_CNT_PARSER(0, KLT_CNT_PARSER_ROLLBACK)), BadFrames);
+                  rollback, (unsigned long long)model_rollback, BadFrames);
     u32 messages = read_counter(h, KLT_CNT_PARSER(0, KLT_CNT_PARSER_MESSAGES));
     u32 framing = read_counter(h, KLT_CNT_PARSER(0, KLT_CNT_PARSER_FRAMING_ERR));
     std::printf("port 0: %u messages, %u framing errors, %u rollbacks\n", messages, framing, rollback);
     if (error != "trunc")
-      e.check.check(messages == 2 * Frames && framing == 0, "port 0: %u messages and %u framing errors, expected %u and 0",
-                    messages, framing, 2 * Frames);
+      e.check.check(messages == 2 * Frames && framing == 0,
+                    "port 0: %u messages and %u framing errors, expected %u and 0", messages, framing, 2 * Frames);
     else
       e.check.check(m.counters.unspecified.count(KLT_CNT_PARSER(0, KLT_CNT_PARSER_MESSAGES)) == 1,
                     "model does not see the truncation short of the ip length");
