@@ -35,9 +35,11 @@ package klt_hist_pkg;
     logic [MsgIdxW-1:0] msg_idx;
   } klt_hist_op_t;
 
-  // statistics of one stream and copy as stored, sums in 32-bit slices with the carry
+  // statistics of one stream and copy as stored, sums in 16-bit slices with the carry
   // into each upper slice still pending
-  localparam int unsigned SliceW = 32;
+  localparam int unsigned SliceW = 16;
+  localparam int unsigned LatSlices = 6;
+  localparam int unsigned LogSlices = 4;
 
   typedef logic [SliceW-1:0] klt_slice_t;
 
@@ -45,14 +47,10 @@ package klt_hist_pkg;
     logic [CountW-1:0] count;
     klt_stime_t min_lat;
     klt_stime_t max_lat;
-    klt_slice_t lat0;
-    klt_slice_t lat1;
-    klt_slice_t lat2;
-    logic lat1_carry;
-    logic lat2_carry;
-    klt_slice_t log0;
-    klt_slice_t log1;
-    logic log1_carry;
+    klt_slice_t [LatSlices-1:0] lat;
+    logic [LatSlices-1:1] lat_carry;
+    klt_slice_t [LogSlices-1:0] log;
+    logic [LogSlices-1:1] log_carry;
   } klt_hist_stats_word_t;
 
   localparam klt_hist_stats_word_t StatsCleared = '{min_lat: '1, default: '0};

@@ -24,6 +24,7 @@ module klt_hist_stats
   localparam int unsigned StatsWordW = $bits(klt_hist_stats_word_t);
   localparam int unsigned MainLatency = klt_ram_latency(NumStreams, StatsWordW);
   localparam int unsigned NegLatency = klt_ram_latency(NumStreams, CountW);
+  localparam int unsigned TimeSlices = (StoredTimeW + SliceW - 1) / SliceW;
 
   typedef logic [StreamIdxW-1:0] index_t;
   typedef logic [CountW-1:0] count_t;
@@ -156,9 +157,14 @@ module klt_hist_stats
 `endif
   end
 
-  // forwarding: a read misses the writes of the three slots ahead of it. The match is found
-  // one stage early, and the two older entries are merged then, so the update stage picks
-  // from three registered words.
+  // forwarding: a read misses the writes of the three slots ahead of it. The source is chosen
+  // one stage early, with the copy's RAM among them, so the update stage takes its base from
+  // registers under a registered one-hot select.
+  localparam int unsigned NumSources = 4;
+  localparam int unsigned SourceNew = 0;
+  localparam int unsigned SourceOld = 1;
+  localparam int unsigned SourceRam = 2;
+
   logic b_upd_q;
   logic b_neg_q;
   logic b_live_q;
@@ -182,11 +188,11 @@ module klt_hist_stats
   logic same_b_neg;
   logic same_w_neg;
   logic same_x_neg;
-  logic forward_new_q;
-  logic forward_old_q;
+  logic [NumSources-1:0] source;
+  logic [NumSources-1:0] neg_source;
+  logic [NumSources-1:0] source_q;
+  logic [NumSources-1:0] neg_source_q;
   klt_hist_stats_word_t old_word_q;
-  logic forward_new_neg_q;
-  logic forward_old_neg_q;
   count_t old_neg_q;
 
   assign same_b = b_upd_q && (b_copy_q == a_copy_q) && (b_stream_q == a_stream_q);
@@ -196,12 +202,24 @@ module klt_hist_stats
   assign same_w_neg = nw_valid_q && (nw_copy_q == a_copy_q) && (nw_stream_q == a_neg_stream_q);
   assign same_x_neg = nx_valid_q && (nx_copy_q == a_copy_q) && (nx_stream_q == a_neg_stream_q);
 
+  // one-hot source: the update ahead, an older write, or the RAM of the slot's copy
+  always_comb begin
+    source = '0;
+    neg_source = '0;
+    if (same_b) source[SourceNew] = 1'b1;
+    else if (same_w || same_x) source[SourceOld] = 1'b1;
+    else if (a_copy_q) source[SourceRam+1] = 1'b1;
+    else source[SourceRam] = 1'b1;
+    if (same_b_neg) neg_source[SourceNew] = 1'b1;
+    else if (same_w_neg || same_x_neg) neg_source[SourceOld] = 1'b1;
+    else if (a_copy_q) neg_source[SourceRam+1] = 1'b1;
+    else neg_source[SourceRam] = 1'b1;
+  end
+
   always_ff @(posedge clk_i) begin
-    forward_new_q <= same_b;
-    forward_old_q <= same_w || same_x;
+    source_q <= source;
+    neg_source_q <= neg_source;
     old_word_q <= same_w ? w_word_q : x_word_q;
-    forward_new_neg_q <= same_b_neg;
-    forward_old_neg_q <= same_w_neg || same_x_neg;
     old_neg_q <= same_w_neg ? nw_count_q : nx_count_q;
   end
 
@@ -225,54 +243,83 @@ module klt_hist_stats
     b_log2_q <= a_log2_q;
   end
 
-  // update stage
+  // update stage, with the time compares in slices, the lowest first
+  function automatic logic time_less(klt_stime_t left, klt_stime_t right);
+    logic [TimeSlices*SliceW-1:0] left_wide;
+    logic [TimeSlices*SliceW-1:0] right_wide;
+    logic less;
+    left_wide = (TimeSlices * SliceW)'(left);
+    right_wide = (TimeSlices * SliceW)'(right);
+    less = 1'b0;
+    for (int unsigned slice = 0; slice < TimeSlices; slice++) begin
+      less = (left_wide[slice*SliceW+:SliceW] < right_wide[slice*SliceW+:SliceW])
+          || ((left_wide[slice*SliceW+:SliceW] == right_wide[slice*SliceW+:SliceW]) && less);
+    end
+    return less;
+  endfunction
+
+  function automatic klt_hist_stats_word_t update_word(klt_hist_stats_word_t base,
+                                                       klt_stime_t latency, klt_log2_t log2);
+    klt_hist_stats_word_t word;
+    logic [LatSlices*SliceW-1:0] lat_add;
+    logic [LogSlices*SliceW-1:0] log_add;
+    logic [LatSlices-1:0] lat_carry_in;
+    logic [LogSlices-1:0] log_carry_in;
+    logic [SliceW:0] sum;
+
+    lat_add = (LatSlices * SliceW)'(latency);
+    log_add = (LogSlices * SliceW)'(log2);
+    lat_carry_in = {base.lat_carry, 1'b0};
+    log_carry_in = {base.log_carry, 1'b0};
+
+    word = base;
+    word.count = (base.count == '1) ? base.count : base.count + 1'b1;
+    if (time_less(latency, base.min_lat)) word.min_lat = latency;
+    if (time_less(base.max_lat, latency)) word.max_lat = latency;
+
+    // each slice takes the carry left pending by the previous update, so no chain crosses
+    // slices, and the carry out of the top slice is dropped
+    for (int unsigned slice = 0; slice < LatSlices; slice++) begin
+      sum = {1'b0, base.lat[slice]} + (SliceW + 1)'(lat_add[slice*SliceW+:SliceW])
+          + (SliceW + 1)'(lat_carry_in[slice]);
+      word.lat[slice] = sum[SliceW-1:0];
+      if (slice < LatSlices - 1) word.lat_carry[slice+1] = sum[SliceW];
+    end
+    for (int unsigned slice = 0; slice < LogSlices; slice++) begin
+      sum = {1'b0, base.log[slice]} + (SliceW + 1)'(log_add[slice*SliceW+:SliceW])
+          + (SliceW + 1)'(log_carry_in[slice]);
+      word.log[slice] = sum[SliceW-1:0];
+      if (slice < LogSlices - 1) word.log_carry[slice+1] = sum[SliceW];
+    end
+    return word;
+  endfunction
+
+  klt_hist_stats_word_t source_word[NumSources];
+  count_t source_neg[NumSources];
   klt_hist_stats_word_t base;
   klt_hist_stats_word_t updated;
   count_t neg_base;
   count_t neg_updated;
-  logic [SliceW:0] lat0_sum;
-  logic [SliceW:0] lat1_sum;
-  logic [SliceW:0] log0_sum;
-  logic min_hi_lt;
-  logic min_hi_eq;
-  logic min_lo_lt;
-  logic max_hi_gt;
-  logic max_hi_eq;
-  logic max_lo_gt;
 
-  assign base = forward_new_q ? w_word_q : (forward_old_q ? old_word_q : main_rdata[b_copy_q]);
-  assign neg_base = forward_new_neg_q ? nw_count_q :
-      (forward_old_neg_q ? old_neg_q : neg_rdata[b_copy_q]);
-
-  // 56-bit compares as two halves side by side
-  assign min_hi_lt = b_latency_q[StoredTimeW-1:SliceW] < base.min_lat[StoredTimeW-1:SliceW];
-  assign min_hi_eq = b_latency_q[StoredTimeW-1:SliceW] == base.min_lat[StoredTimeW-1:SliceW];
-  assign min_lo_lt = b_latency_q[SliceW-1:0] < base.min_lat[SliceW-1:0];
-  assign max_hi_gt = b_latency_q[StoredTimeW-1:SliceW] > base.max_lat[StoredTimeW-1:SliceW];
-  assign max_hi_eq = b_latency_q[StoredTimeW-1:SliceW] == base.max_lat[StoredTimeW-1:SliceW];
-  assign max_lo_gt = b_latency_q[SliceW-1:0] > base.max_lat[SliceW-1:0];
-
-  // each slice takes the carry left pending by the previous update, so no chain crosses slices
-  assign lat0_sum = {1'b0, base.lat0} + (SliceW + 1)'(b_latency_q[SliceW-1:0]);
-  assign lat1_sum = {1'b0, base.lat1} + (SliceW + 1)'(b_latency_q[StoredTimeW-1:SliceW])
-      + (SliceW + 1)'(base.lat1_carry);
-  assign log0_sum = {1'b0, base.log0} + (SliceW + 1)'(b_log2_q);
+  assign source_word[SourceNew] = w_word_q;
+  assign source_word[SourceOld] = old_word_q;
+  assign source_word[SourceRam] = main_rdata[0];
+  assign source_word[SourceRam+1] = main_rdata[1];
+  assign source_neg[SourceNew] = nw_count_q;
+  assign source_neg[SourceOld] = old_neg_q;
+  assign source_neg[SourceRam] = neg_rdata[0];
+  assign source_neg[SourceRam+1] = neg_rdata[1];
 
   always_comb begin
-    updated = base;
-    updated.count = (base.count == '1) ? base.count : base.count + 1'b1;
-    if (min_hi_lt || (min_hi_eq && min_lo_lt)) updated.min_lat = b_latency_q;
-    if (max_hi_gt || (max_hi_eq && max_lo_gt)) updated.max_lat = b_latency_q;
-    updated.lat0 = lat0_sum[SliceW-1:0];
-    updated.lat1_carry = lat0_sum[SliceW];
-    updated.lat1 = lat1_sum[SliceW-1:0];
-    updated.lat2_carry = lat1_sum[SliceW];
-    updated.lat2 = base.lat2 + klt_slice_t'(base.lat2_carry);
-    updated.log0 = log0_sum[SliceW-1:0];
-    updated.log1_carry = log0_sum[SliceW];
-    updated.log1 = base.log1 + klt_slice_t'(base.log1_carry);
+    base = '0;
+    neg_base = '0;
+    for (int unsigned index = 0; index < NumSources; index++) begin
+      if (source_q[index]) base |= source_word[index];
+      if (neg_source_q[index]) neg_base |= source_neg[index];
+    end
   end
 
+  assign updated = update_word(base, b_latency_q, b_log2_q);
   assign neg_updated = (neg_base == '1) ? neg_base : neg_base + 1'b1;
 
   // write stage, then one more stage kept for forwarding
@@ -307,34 +354,57 @@ module klt_hist_stats
 
   assign count_o = w_word_q.count;
 
-  // pending carries are resolved in two steps on the way out: the middle slices first, then the
-  // top slice with the carries left for it
+  // pending carries are resolved in two steps on the way out: each slice takes its own pending
+  // carry first, then the carries that this leaves ripple up slice by slice
   typedef struct packed {
     klt_stats_t stats;
-    logic [1:0] top_carry;
+    logic [LatSlices-1:0] lat_carry;
+    logic [LogSlices-1:0] log_carry;
   } resolved_t;
 
   function automatic resolved_t resolve_low(klt_hist_stats_word_t word, count_t neg_count);
     resolved_t result;
-    logic [SliceW:0] middle;
-    klt_slice_t log_high;
-    middle = {1'b0, word.lat1} + (SliceW + 1)'(word.lat1_carry);
-    log_high = word.log1 + klt_slice_t'(word.log1_carry);
+    logic [LatSlices-1:0] lat_carry_in;
+    logic [LogSlices-1:0] log_carry_in;
+    logic [SliceW:0] sum;
+    lat_carry_in = {word.lat_carry, 1'b0};
+    log_carry_in = {word.log_carry, 1'b0};
     result.stats.count = word.count;
     result.stats.neg_count = neg_count;
     result.stats.min_lat = word.min_lat;
     result.stats.max_lat = word.max_lat;
-    result.stats.sum_lat = {word.lat2, middle[SliceW-1:0], word.lat0};
-    result.stats.sum_log2 = {log_high, word.log0};
-    result.top_carry = 2'(word.lat2_carry) + 2'(middle[SliceW]);
+    for (int unsigned slice = 0; slice < LatSlices; slice++) begin
+      sum = {1'b0, word.lat[slice]} + (SliceW + 1)'(lat_carry_in[slice]);
+      result.stats.sum_lat[slice*SliceW+:SliceW] = sum[SliceW-1:0];
+      result.lat_carry[slice] = sum[SliceW];
+    end
+    for (int unsigned slice = 0; slice < LogSlices; slice++) begin
+      sum = {1'b0, word.log[slice]} + (SliceW + 1)'(log_carry_in[slice]);
+      result.stats.sum_log2[slice*SliceW+:SliceW] = sum[SliceW-1:0];
+      result.log_carry[slice] = sum[SliceW];
+    end
     return result;
   endfunction
 
+  // a slice that carried out in the first step is zero, so it never carries again
   function automatic klt_stats_t resolve_top(resolved_t low);
     klt_stats_t stats;
+    logic carry;
     stats = low.stats;
-    stats.sum_lat[3*SliceW-1:2*SliceW] = low.stats.sum_lat[3*SliceW-1:2*SliceW]
-        + klt_slice_t'(low.top_carry);
+    carry = 1'b0;
+    for (int unsigned slice = 1; slice < LatSlices; slice++) begin
+      carry = low.lat_carry[slice-1]
+          || (carry && (low.stats.sum_lat[(slice-1)*SliceW+:SliceW] == '1));
+      stats.sum_lat[slice*SliceW+:SliceW] = low.stats.sum_lat[slice*SliceW+:SliceW]
+          + klt_slice_t'(carry);
+    end
+    carry = 1'b0;
+    for (int unsigned slice = 1; slice < LogSlices; slice++) begin
+      carry = low.log_carry[slice-1]
+          || (carry && (low.stats.sum_log2[(slice-1)*SliceW+:SliceW] == '1));
+      stats.sum_log2[slice*SliceW+:SliceW] = low.stats.sum_log2[slice*SliceW+:SliceW]
+          + klt_slice_t'(carry);
+    end
     return stats;
   endfunction
 
@@ -392,6 +462,14 @@ module klt_hist_stats
   a_scan_other_copy :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       scan_read_i && (op_i.upd || op_i.neg || op_i.live) |-> op_i.copy != scan_copy_i);
+  a_source_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) b_upd_q || b_live_q |-> $onehot(
+      source_q
+  ));
+  a_neg_source_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) b_neg_q || b_live_q |-> $onehot(
+      neg_source_q
+  ));
   a_live_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni) op_i.live |-> !op_i.upd && !op_i.neg);
   a_no_update_in_sweep :

@@ -982,11 +982,8 @@ module tb_klt_hist_engine #(
     word.count = stats.count;
     word.min_lat = stats.min_lat;
     word.max_lat = stats.max_lat;
-    word.lat0 = stats.sum_lat[31:0];
-    word.lat1 = stats.sum_lat[63:32];
-    word.lat2 = stats.sum_lat[95:64];
-    word.log0 = stats.sum_log2[31:0];
-    word.log1 = stats.sum_log2[63:32];
+    word.lat = stats.sum_lat;
+    word.log = stats.sum_log2;
     if (model_copy) begin
       dut.u_stats.g_copy[1].u_main_ram.g_flops.mem_q[stream] = word;
       dut.u_stats.g_copy[1].u_neg_ram.g_flops.mem_q[stream]  = stats.neg_count;
