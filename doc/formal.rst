@@ -279,7 +279,8 @@ The proof abstracts the following, and nothing else:
   measurements are zero. They reach only the sums, the minimum and maximum
   and record fields that no property reads.
 - The conversion stand-in answers each scan result with its stream and zero
-  values. ``pct_cfg_i``, ``markers_i`` and ``apply_now_i`` are zero.
+  values. A percentile snapshot read is answered with zeros two cycles
+  later.
 
 The counts task checks the first four properties to 12 cycles and the others
 task the rest to 20, with reset in cycle 0 and again in any cycle. Records

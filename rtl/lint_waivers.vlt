@@ -58,8 +58,7 @@ lint_off -rule SYNCASYNCNET -file "*rtl/hist/klt_hist_engine.sv"
 // binner: every size is fixed by the bin format, and the rounding add keeps only the 18 fraction bits
 lint_off -rule UNUSEDPARAM -file "*rtl/binner/klt_binner.sv" -match "*'Cfg'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/binner/klt_binner.sv" -match "*'angle_rounded'*"
-// histogram engine: apply-now acts in the tracker, whose snapshot gives the scan its percentiles
-lint_off -rule UNUSEDSIGNAL -file "*rtl/hist/klt_hist_engine.sv" -match "*'apply_now_i'*"
+// histogram engine: the slot struct is shared by the stages, and each reads only its own fields
 lint_off -rule UNUSEDSIGNAL -file "*rtl/hist/klt_hist_engine.sv" -match "*'p2_q'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/hist/klt_hist_stats.sv" -match "*'op_i'*"
 // histogram engine: the sum of log2 wraps at 64 bits, and the count below a percentile is 32 bits

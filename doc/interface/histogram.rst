@@ -67,9 +67,6 @@ Histogram engine ports
    * - ``in_valid_i``, ``in_i``
      - in
      - binned measurement or boundary token from the binner
-   * - ``apply_now_i``
-     - in
-     - apply-now pulse, not used by the engine
    * - ``snap_timeout_i``
      - in
      - export wait limit in cycles (``EXPORT_SNAP_TIMEOUT``), registered at

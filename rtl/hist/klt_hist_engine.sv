@@ -8,7 +8,6 @@ module klt_hist_engine
     input  logic                         rst_ni,
     input  logic                         in_valid_i,
     input  klt_binned_t                  in_i,
-    input  logic                         apply_now_i,
     input  logic           [       31:0] snap_timeout_i,
     input  logic                         probe_valid_i,
     output logic                         probe_ready_o,

@@ -306,7 +306,6 @@ module klt_top
       .rst_ni           (rst_n),
       .in_valid_i       (binned_valid),
       .in_i             (binned),
-      .apply_now_i      (apply_now),
       .snap_timeout_i   (export_cfg.snap_timeout),
       .probe_valid_i    (probe_valid),
       .probe_ready_o    (probe_ready),

@@ -89,7 +89,6 @@ module klt_hist_formal
       .init_done_o      (init_done_o),
       .cnt_o            (cnt),
       // percentile snapshot, answered with zeros two cycles after each read
-      .apply_now_i      (1'b0),
       .snap_rd_valid_o  (snap_rd_valid),
       .snap_rd_stream_o (),
       .snap_rd_rvalid_i (snap_rd_rvalid_q[1]),

@@ -57,7 +57,6 @@ module tb_klt_hist_engine #(
   logic in_valid;
   klt_binned_t in_entry;
   klt_pct_cfg_t pct_cfg;
-  logic apply_now;
   logic [31:0] snap_timeout;
   logic probe_valid;
   logic probe_ready;
@@ -91,7 +90,6 @@ module tb_klt_hist_engine #(
       .rst_ni           (rst_n),
       .in_valid_i       (in_valid),
       .in_i             (in_entry),
-      .apply_now_i      (apply_now),
       .snap_timeout_i   (snap_timeout),
       .probe_valid_i    (probe_valid),
       .probe_ready_o    (probe_ready),
@@ -1204,10 +1202,7 @@ module tb_klt_hist_engine #(
     send_random(50, 80);
     wait_init();
     pct_cfg.q[0] <= 24'h40_0000;
-    @(posedge clk);
-    apply_now <= 1'b1;
-    @(posedge clk);
-    apply_now <= 1'b0;
+    repeat (2) @(posedge clk);
     model_q[model_copy] = pct_cfg.q;
     model_active = pct_cfg.q;
     send_random(300, 80);
@@ -1285,7 +1280,6 @@ module tb_klt_hist_engine #(
     in_valid = 1'b0;
     probe_valid = 1'b0;
     live_req_valid = 1'b0;
-    apply_now = 1'b0;
     snap_timeout = 32'd100000;
     pct_cfg = '0;
     pct_cfg.q[0] = 24'h80_0000;
@@ -1314,9 +1308,7 @@ module tb_klt_hist_engine #(
             "drops during the sweep %0d, expected %0d", drops, sent - (QueueDepth - 1)));
     end
     wait_init();
-    apply_now <= 1'b1;
     @(posedge clk);
-    apply_now <= 1'b0;
     model_q[model_copy] = pct_cfg.q;
     model_active = pct_cfg.q;
 
