@@ -258,7 +258,7 @@ module klt_hist_stats
     return less;
   endfunction
 
-  function automatic klt_hist_stats_word_t update_word(klt_hist_stats_word_t base,
+  function automatic klt_hist_stats_word_t update_word(klt_hist_stats_word_t stored,
                                                        klt_stime_t latency, klt_log2_t log2);
     klt_hist_stats_word_t word;
     logic [LatSlices*SliceW-1:0] lat_add;
@@ -269,24 +269,24 @@ module klt_hist_stats
 
     lat_add = (LatSlices * SliceW)'(latency);
     log_add = (LogSlices * SliceW)'(log2);
-    lat_carry_in = {base.lat_carry, 1'b0};
-    log_carry_in = {base.log_carry, 1'b0};
+    lat_carry_in = {stored.lat_carry, 1'b0};
+    log_carry_in = {stored.log_carry, 1'b0};
 
-    word = base;
-    word.count = (base.count == '1) ? base.count : base.count + 1'b1;
-    if (time_less(latency, base.min_lat)) word.min_lat = latency;
-    if (time_less(base.max_lat, latency)) word.max_lat = latency;
+    word = stored;
+    word.count = (stored.count == '1) ? stored.count : stored.count + 1'b1;
+    if (time_less(latency, stored.min_lat)) word.min_lat = latency;
+    if (time_less(stored.max_lat, latency)) word.max_lat = latency;
 
     // each slice takes the carry left pending by the previous update, so no chain crosses
     // slices, and the carry out of the top slice is dropped
     for (int unsigned slice = 0; slice < LatSlices; slice++) begin
-      sum = {1'b0, base.lat[slice]} + (SliceW + 1)'(lat_add[slice*SliceW+:SliceW])
+      sum = {1'b0, stored.lat[slice]} + (SliceW + 1)'(lat_add[slice*SliceW+:SliceW])
           + (SliceW + 1)'(lat_carry_in[slice]);
       word.lat[slice] = sum[SliceW-1:0];
       if (slice < LatSlices - 1) word.lat_carry[slice+1] = sum[SliceW];
     end
     for (int unsigned slice = 0; slice < LogSlices; slice++) begin
-      sum = {1'b0, base.log[slice]} + (SliceW + 1)'(log_add[slice*SliceW+:SliceW])
+      sum = {1'b0, stored.log[slice]} + (SliceW + 1)'(log_add[slice*SliceW+:SliceW])
           + (SliceW + 1)'(log_carry_in[slice]);
       word.log[slice] = sum[SliceW-1:0];
       if (slice < LogSlices - 1) word.log_carry[slice+1] = sum[SliceW];
