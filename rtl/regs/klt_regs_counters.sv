@@ -26,6 +26,8 @@ module klt_regs_counters
 );
 
   localparam int unsigned IncW = 16;
+  localparam int unsigned LowW = 16;
+  localparam int unsigned HighW = 16;
   localparam int unsigned FeBase = 0;
   localparam int unsigned ParserBase = 128;
   localparam int unsigned MergerBase = 256;
@@ -72,7 +74,12 @@ module klt_regs_counters
   klt_tracker_cnt_t tracker_q;
   klt_export_cnt_t export_q;
   logic [NumCounters-1:0][IncW-1:0] inc;
-  logic [NumCounters-1:0][31:0] count;
+  logic [NumCounters-1:0][LowW-1:0] count_low;
+  logic [NumCounters-1:0][HighW-1:0] count_high;
+  logic [NumCounters-1:0] count_carry;
+  logic [LowW-1:0] rd_low_q;
+  logic [HighW-1:0] rd_high_q;
+  logic rd_carry_q;
   logic [CntRows-1:0][31:0] sub_value_q;
 
   // increments are registered once to keep the unit outputs off the adders
@@ -207,24 +214,40 @@ module klt_regs_counters
           .inc_i      (inc[index]),
           .sub_i      (sub_q),
           .sub_value_i(sub_value_q[index/CntCols]),
-          .count_o    (count[index])
+          .low_o      (count_low[index]),
+          .high_o     (count_high[index]),
+          .carry_o    (count_carry[index])
       );
     end else begin : g_absent
-      assign count[index] = '0;
+      assign count_low[index]   = '0;
+      assign count_high[index]  = '0;
+      assign count_carry[index] = 1'b0;
     end
   end
 
   assign wr_hit_o = Present[wr_index_i];
 
-  // read mux, registered
+  // The read mux takes both halves and the pending carry, and the carry is added to the high
+  // half after the mux, so the counters need no adder of their own for a read.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_hit_o  <= 1'b0;
-      rd_data_o <= '0;
+      rd_hit_o   <= 1'b0;
+      rd_low_q   <= '0;
+      rd_high_q  <= '0;
+      rd_carry_q <= 1'b0;
     end else begin
-      rd_hit_o  <= Present[rd_index_i];
-      rd_data_o <= count[rd_index_i];
+      rd_hit_o   <= Present[rd_index_i];
+      rd_low_q   <= count_low[rd_index_i];
+      rd_high_q  <= count_high[rd_index_i];
+      rd_carry_q <= count_carry[rd_index_i];
     end
   end
+
+  assign rd_data_o = {rd_high_q + HighW'(rd_carry_q), rd_low_q};
+
+`ifndef SYNTHESIS
+  // a pending carry never lifts the high half past its largest value
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(rd_carry_q && (&rd_high_q)));
+`endif
 
 endmodule
