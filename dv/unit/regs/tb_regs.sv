@@ -946,6 +946,193 @@ module tb_regs;
     read_expect(index, 0, "subtract past zero");
   endtask
 
+  // counter model, one counter followed edge by edge from the bus handshakes
+  bit cnt_model_on = 1'b0;
+  int unsigned cnt_model_addr;
+  longint cnt_model_count;
+  longint cnt_model_inc;
+  longint cnt_model_sub;
+  bit cnt_model_sub_due;
+  bit cnt_model_aw_seen;
+  bit cnt_model_w_seen;
+  logic [31:0] cnt_model_aw_addr;
+  logic [31:0] cnt_model_w_value;
+  bit cnt_model_carried;
+  bit cnt_model_watched[$];
+  longint cnt_model_samples[$];
+  logic [15:0] cnt_model_drive = '0;
+
+  // cases reached, counted from the model alone
+  int unsigned seen_read_after_carry = 0;
+  int unsigned seen_sub_after_carry = 0;
+  int unsigned seen_sub_with_inc = 0;
+  int unsigned seen_top_by_inc = 0;
+  int unsigned seen_top_at_sub = 0;
+  int unsigned seen_floor_with_inc = 0;
+  int unsigned seen_reads = 0;
+
+  always @(posedge clk) begin
+    longint next;
+    longint sub;
+    bit carry;
+    if (!rst_n || !cnt_model_on) begin
+      cnt_model_count = 0;
+      cnt_model_inc = 0;
+      cnt_model_sub_due = 1'b0;
+      cnt_model_aw_seen = 1'b0;
+      cnt_model_w_seen = 1'b0;
+      cnt_model_carried = 1'b0;
+    end else begin
+      // count, as the register description gives it
+      sub   = cnt_model_sub_due ? cnt_model_sub : 0;
+      next  = cnt_model_count + cnt_model_inc - sub;
+      carry = ((cnt_model_count & 64'hffff) + cnt_model_inc) >= 64'h1_0000;
+      if (cnt_model_sub_due && cnt_model_carried) seen_sub_after_carry++;
+      if (cnt_model_sub_due && cnt_model_inc != 0) seen_sub_with_inc++;
+      if (next > longint'(32'hffff_ffff)) begin
+        next = longint'(32'hffff_ffff);
+        if (cnt_model_sub_due) seen_top_at_sub++;
+        else seen_top_by_inc++;
+      end
+      if (next < 0) begin
+        next = 0;
+        if (cnt_model_inc != 0) seen_floor_with_inc++;
+      end
+      cnt_model_count = next;
+      cnt_model_carried = carry;
+      cnt_model_inc = longint'(cnt_model_drive);
+      cnt_model_sub_due = 1'b0;
+
+      // a write subtracts at the end of the cycle after its later handshake
+      if (axil_req.aw_valid && axil_rsp.aw_ready) begin
+        cnt_model_aw_seen = 1'b1;
+        cnt_model_aw_addr = axil_req.aw.addr;
+      end
+      if (axil_req.w_valid && axil_rsp.w_ready) begin
+        cnt_model_w_seen  = 1'b1;
+        cnt_model_w_value = axil_req.w.data & strobe_bits(axil_req.w.strb);
+      end
+      if (cnt_model_aw_seen && cnt_model_w_seen) begin
+        cnt_model_sub_due = (cnt_model_aw_addr[15:2] == cnt_model_addr[15:2]);
+        cnt_model_sub = longint'(cnt_model_w_value);
+        cnt_model_aw_seen = 1'b0;
+        cnt_model_w_seen = 1'b0;
+      end
+
+      // a read samples the count in the cycle after its handshake
+      if (axil_req.ar_valid && axil_rsp.ar_ready) begin
+        cnt_model_watched.push_back(axil_req.ar.addr[15:2] == cnt_model_addr[15:2]);
+        cnt_model_samples.push_back(cnt_model_count);
+        if (carry && axil_req.ar.addr[15:2] == cnt_model_addr[15:2]) seen_read_after_carry++;
+      end
+      if (axil_rsp.r_valid && axil_req.r_ready && cnt_model_watched.size() > 0) begin
+        if (cnt_model_watched.pop_front()) begin
+          seen_reads++;
+          check(axil_rsp.r_resp == Okay && axil_rsp.r_data == 32'(cnt_model_samples[0]), $sformatf(
+                "counter read 0x%08x resp %0d, expected 0x%08x",
+                axil_rsp.r_data,
+                axil_rsp.r_resp,
+                cnt_model_samples[0]
+                ));
+        end
+        void'(cnt_model_samples.pop_front());
+      end
+    end
+  end
+
+  function automatic logic [31:0] random_sub_value(bit modest);
+    longint count;
+    count = cnt_model_count;
+    if (modest)
+      return $urandom_range(0, 1) ? 32'($urandom_range(0, 3)) : 32'($urandom_range(0, 70000));
+    case ($urandom_range(
+        0, 7
+    ))
+      0: return 32'(count);
+      1: return 32'(count + longint'($urandom_range(1, 70000)));
+      2: return 32'($urandom_range(0, 3));
+      3: return 32'($urandom_range(1, 3) * 32'h1_0000);
+      4: return 32'(count & 64'hffff) + 32'($urandom_range(0, 2));
+      5: return $urandom;
+      6: return count > 2 ? 32'($urandom_range(0, 32'(count))) : 32'd1;
+      default: return 32'($urandom_range(0, 70000));
+    endcase
+  endfunction
+
+  function automatic logic [15:0] random_increment();
+    int unsigned pick;
+    pick = $urandom_range(0, 99);
+    if (pick < 35) return 16'd0;
+    if (pick < 60) return 16'hffff;
+    if (pick < 75) return 16'($urandom);
+    return 16'($urandom_range(1, 4));
+  endfunction
+
+  // random increments under random reads and subtracts, checked against the counter model
+  task automatic test_counters_model();
+    field_t field;
+    bit driving;
+    bit climbing;
+    logic [31:0] value;
+    logic [3:0] strb;
+    logic [1:0] resp;
+    logic [31:0] data;
+
+    field = '{"feed", 1, 7};
+    cnt_model_addr = hdr("CNT", hdr("CNT_FEED", 1, 7));
+    @(negedge clk);
+    cnt_model_on = 1'b1;
+    driving = 1'b1;
+
+    fork
+      begin
+        // low counts, then a climb to the top under small subtracts, then down again
+        for (int unsigned phase = 0; phase < 3; phase++) begin
+          climbing = (phase == 1);
+          repeat (climbing ? 90000 : 6000) begin
+            @(negedge clk);
+            cnt_model_drive = climbing ? 16'hffff : random_increment();
+            drive_field(field, cnt_model_drive);
+          end
+        end
+        @(negedge clk);
+        cnt_model_drive = '0;
+        drive_field(field, 0);
+        driving = 1'b0;
+      end
+      begin
+        while (driving) begin
+          max_delay = $urandom_range(0, 2);
+          if ($urandom_range(0, 99) < 55) begin
+            axil_read(cnt_model_addr, data, resp);
+          end else begin
+            value = random_sub_value(climbing);
+            strb  = $urandom_range(0, 9) == 0 ? 4'($urandom) : 4'hf;
+            axil_write(cnt_model_addr, value, strb, resp);
+            check(resp == Okay, "counter write answered OKAY");
+          end
+        end
+      end
+    join
+    repeat (4) @(negedge clk);
+    axil_read(cnt_model_addr, data, resp);
+    repeat (4) @(negedge clk);
+    max_delay = 2;
+
+    $display("counter model: %0d reads, %0d after a carry, %0d subtracts after a carry",
+             seen_reads, seen_read_after_carry, seen_sub_after_carry);
+    $display(
+        "counter model: %0d subtracts with an increment, top %0d by increments, %0d at a subtract, floor %0d with an increment",
+        seen_sub_with_inc, seen_top_by_inc, seen_top_at_sub, seen_floor_with_inc);
+    check(seen_read_after_carry > 0, "a read in the cycle after a carry of the low half");
+    check(seen_sub_after_carry > 0, "a subtract in the cycle after a carry of the low half");
+    check(seen_sub_with_inc > 0, "a subtract in the same cycle as an increment");
+    check(seen_top_by_inc > 0, "saturation by increments");
+    check(seen_top_at_sub > 0, "saturation at a subtract");
+    check(seen_floor_with_inc > 0, "a subtract past zero with an increment");
+    cnt_model_on = 1'b0;
+  endtask
+
   // applied outputs, decoded from the register words by the description
   logic [NumRules-1:0][6:0][31:0] rule_words;
   logic [NumProfiles-1:0][15:0][31:0] profile_words;
@@ -1873,6 +2060,7 @@ module tb_regs;
     case (test_name)
       "basic": test_basic();
       "counters": test_counters();
+      "counters_model": test_counters_model();
       "apply": test_apply();
       "corr": test_corr();
       "irq": test_irq();
