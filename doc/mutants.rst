@@ -17,7 +17,10 @@ written by ``dv/mutants/draw.py`` and are kept as drawn. A row leaves the table
 only if it no longer builds or its line is gone, and a later draw only adds
 rows. The test column names one test from a ``tests.txt`` under ``dv/unit``.
 It reads ``waived`` when ``dv/mutants/waivers.txt`` gives the reason, and at
-most two rows may be waived. A ``-`` marks a fault that no test catches yet.
+most two rows may be waived. It reads ``equivalent`` for a fault that no test
+can catch and that a committed Yosys script, ``dv/mutants/equiv/<id>.tcl``,
+proves equal to the unchanged design. A ``-`` marks a fault that no test
+catches yet.
 
 Running
 -------
@@ -29,7 +32,10 @@ and runs the row's test in the copy through ``dv/run_tests.py`` at seed 1,
 built by the simulator that ``MUTANT_SIM`` names in the tool include. A
 fault is killed when the test fails, including by the testbench's cycle
 watchdog. A build error, a wall-clock time-out, an unknown test name and a
-``-`` are not kills. The target fails unless every row is killed or waived.
+``-`` are not kills. For an ``equivalent`` row the script runs Yosys on an
+unchanged copy and the faulty copy (``GOLD`` and ``GATE``), and the row counts
+as proved only when ``equiv_status -assert`` passes. The target fails unless
+every row is killed, proved or waived.
 
 .. list-table::
    :header-rows: 1
@@ -215,14 +221,15 @@ every test of their unit, and the test column holds the first test in
      - regs
      - data
      - zero-to-one
-     - survived, a known issue
+     - proved equivalent
    * - m40
      - parser
      - data
      - plus-to-minus
      - survived, a known issue
 
-Of the 30 rows, 26 are killed, 2 are waived and 2 survive as known issues.
+Of the 30 rows, 26 are killed, 1 is proved equivalent, 2 are waived and 1
+survives as a known issue.
 Rows m01, m02, m16, m17, m19, m23, m26, m27, m30 and m32 left the table
 because reworked RTL removed their lines or left their text on more than one
 line. Rows m31 to m40 were drawn to replace them. The other rows point at the
@@ -230,13 +237,18 @@ lines their text moved to.
 
 Rows m39 and m40 are equivalent faults. The reset value of
 ``cnt_rd_region_q`` in m39 is never read, because every read loads the flag
-in ``RdSample`` before ``RdMux`` uses it. For m40 a Yosys equivalence check
-(``equiv_make``, ``equiv_simple`` and ``equiv_status``) proved the faulty
-``klt_parser_position`` equal to the original, because the length step is
-sign-extended from 8 bits and fits the narrower cast. The same check reports a
-difference when the cast is cut to 7 bits. No proof was run for m39. Both
-rows are listed as known issues because the two waivers are taken by m04 and
-m15.
+in ``RdSample`` before ``RdMux`` uses it. Its script reads ``klt_regs`` at
+full size with the units inside as black boxes, leaves the flag and the read
+data built from it unmatched, and proves every other signal, the outputs among
+them, equal with ``equiv_simple`` over two cycles. The proof holds from reset
+because the matched registers share their reset values. The same script fails
+when the flag is loaded with the inverted region compare. For m40 a
+Yosys equivalence check (``equiv_make``, ``equiv_simple`` and
+``equiv_status``) proved the faulty ``klt_parser_position`` equal to the
+original, because the length step is sign-extended from 8 bits and fits the
+narrower cast. The same check reports a difference when the cast is cut to 7
+bits. That check is not yet committed, so m40 is listed as a known issue
+because the two waivers are taken by m04 and m15.
 
 Waived rows
 -----------

@@ -4,11 +4,13 @@
 These are deliberate test bugs. Each row is written into its own copy of
 rtl/, include/ and dv/ under build/mutants/<id>/, never into the design.
 A fault is killed when its test fails, including by the testbench's cycle
-watchdog. A build error or a wall-clock time-out is not a kill.
+watchdog. A build error or a wall-clock time-out is not a kill. A row whose
+test reads equivalent is proved by its Yosys script in equiv/ instead.
 """
 import argparse
 import concurrent.futures as cf
 import fnmatch
+import os
 import pathlib
 import shutil
 import subprocess
@@ -29,6 +31,7 @@ def read_known():
                 known.add(raw.split()[0][len("mutant-"):])
     return known
 WORK = ROOT / "build" / "mutants"
+PROOFS = pathlib.Path(__file__).with_name("equiv")
 MAX_WAIVED = 2
 
 
@@ -98,8 +101,29 @@ def timed_out(copy, test):
     return log.exists() and "wall-clock time-out" in log.read_text()
 
 
+def prove(row, base):
+    # an equivalent fault: a Yosys script compares the faulty copy with an unchanged one
+    mid, path, line = row[0], row[1], row[2]
+    script = PROOFS / f"{mid}.tcl"
+    if not script.exists():
+        return f"{mid} NO-PROOF {script.relative_to(ROOT)}", "error"
+    gold, _ = make_copy(mid + "-gold", None, base)
+    gate, problem = make_copy(mid, row, base)
+    if problem:
+        return f"{mid} {problem} {path}:{line}", "error"
+    log = gate / "equiv.log"
+    env = dict(os.environ, GOLD=str(gold), GATE=str(gate))
+    proc = subprocess.run(["yosys", "-q", "-l", str(log), "-c", str(script)], cwd=gate, env=env,
+                          capture_output=True, text=True)
+    if proc.returncode != 0:
+        return f"{mid} NOT-PROVED, see {log.relative_to(ROOT)}", "survived"
+    return f"{mid} PROVED equivalent", "proved"
+
+
 def check(row, waivers, jobs, base, simulator):
     mid, path, line, _, _, _, _, test = row
+    if test == "equivalent":
+        return prove(row, base)
     if test == "waived":
         if waivers.get(mid):
             return f"{mid} WAIVED ({waivers[mid]})", "waived"
@@ -212,7 +236,7 @@ def main():
         jobs = rows
         work = lambda row: check(row, waivers, opts.jobs, opts.base, opts.simulator)
 
-    tally = {"killed": 0, "survived": 0, "waived": 0, "error": 0, "clean": 0, "known": 0}
+    tally = {"killed": 0, "proved": 0, "survived": 0, "waived": 0, "error": 0, "clean": 0, "known": 0}
     with cf.ThreadPoolExecutor(max_workers=max(1, opts.rows)) as pool:
         for text, result in pool.map(work, jobs):
             print(text, flush=True)
@@ -221,7 +245,7 @@ def main():
     if opts.clean:
         print(f"{tally['clean']} clean copies passed, {tally['error']} failed")
         return 0 if tally["error"] == 0 else 1
-    print(f"{tally['killed']} killed, {tally['survived']} survived, "
+    print(f"{tally['killed']} killed, {tally['proved']} proved equivalent, {tally['survived']} survived, "
           f"{tally['known']} known survivors, {tally['waived']} waived, {tally['error']} not run")
     if opts.find is not None:
         return 0
