@@ -311,9 +311,9 @@ K >= T - 32,768, so its own age of a marked entry is also above the limit, and
 no outcome depends on the scrub. The delay is bounded by the longest frame
 (16,383 bytes, about 4,100 columns), full event FIFOs on all eight ports (2,048
 events, about 4,100 columns) and the merger's skew (768 columns), which add up
-to under 10,000 columns. The tests aging, wrap and overflow of the tables
-testbench check this window for every event, and move the tap time ahead only
-while no event is in the units.
+to under 10,000 columns. Every test of the tables testbench checks this window
+for every event, and moves the tap time far ahead only while no event is in the
+units.
 
 The feed store walks index by index and, within an index, channel 0 to 3. The
 order table walks set by set and, within a set, way 0 to 3. Both walks start at

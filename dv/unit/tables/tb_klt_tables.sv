@@ -95,15 +95,17 @@ module tb_klt_tables;
   endfunction
 
   // Every event must reach the order table within KeyWindow columns of its key, which the scrub
-  // margin covers. The tests that set check_window hold their stimulus inside it.
+  // margin covers. Every test holds its stimulus inside it and moves the tap time far ahead only
+  // once the events before have left the tables.
   localparam int KeyWindow = 32768;
-  bit check_window = 0;
+  int longest_lag = 0;
 
   always @(posedge clk) begin
     int lag;
     lag = $signed(tb.tap - feed_out.merged.event_data.key);
-    if (check_window && rst_n && feed_valid && !feed_out.merged.token && lag > KeyWindow) begin
-      check(1'b0, $sformatf(
+    if (rst_n && feed_valid && !feed_out.merged.token) begin
+      if (lag > longest_lag) longest_lag = lag;
+      check(lag <= KeyWindow, $sformatf(
             "event %0d reaches the order table %0d columns after its key",
             feed_out.merged.msg_idx,
             lag
@@ -287,6 +289,24 @@ module tb_klt_tables;
   longint exp_order[11];
   longint got_order[11];
 
+  // ages found by events at the limit less one, the limit, one more, and below zero
+  int feed_ages[4];
+  int order_ages[4];
+
+  function automatic void note_age(bit order, bit [21:0] key10, bit [21:0] stamp,
+                                   bit [21:0] limit);
+    bit [21:0] age;
+    int which;
+    age = key10 - stamp;
+    if (age[21]) which = 3;
+    else if (age == limit - 1) which = 0;
+    else if (age == limit) which = 1;
+    else if (age == limit + 1) which = 2;
+    else return;
+    if (order) order_ages[which]++;
+    else feed_ages[which]++;
+  endfunction
+
   function automatic bit aged(bit [21:0] key10, bit [21:0] stamp, bit [21:0] limit);
     bit [21:0] age;
     age = key10 - stamp;
@@ -327,6 +347,10 @@ module tb_klt_tables;
     tag_delta = tag_delta & ((32'd1 << (32 - IndexW)) - 1);
     newer = (tag_delta != 0) && (tag_delta < (32'd1 << (31 - IndexW)));
     t = ev.ts[55:0];
+    if (e.valid && !e.expired && same_tag && (ev.kind inside {KindUpdate, KindSeqOnly} ||
+                                              (ev.kind == KindOrder && ev.stream_a_en))) begin
+      note_age(0, ev.key[31:10], e.stamp, cfg.feed_age_limit);
+    end
     if (ev.kind == KindUpdate || ev.kind == KindSeqOnly) begin
       if (live && same_tag) begin
         if (e.seen[ev.line_b]) begin
@@ -460,6 +484,9 @@ module tb_klt_tables;
         bit live;
         e = ways.exists(set * Ways + w) ? ways[set*Ways+w] : '{default: 0};
         live = e.valid && !e.expired && !aged(ev.key[31:10], e.stamp, cfg.order_age_limit);
+        if (e.valid && !e.expired && e.session == ev.session && e.order_id == ev.order_id) begin
+          note_age(1, ev.key[31:10], e.stamp, cfg.order_age_limit);
+        end
         if (live && e.session == ev.session && e.order_id == ev.order_id) hit = w;
         if (e.valid && !live && e.session == ev.session && e.order_id == ev.order_id) dead = w;
         if (!live) free = w;
@@ -589,6 +616,103 @@ module tb_klt_tables;
         exp_order[10]++;
       end
     end
+  endfunction
+
+  // Both scrub walks follow the idle slots as the interface gives them. The order table has used
+  // OrderWalkStart idle slots when the first slot after the feed store's sweep reaches it. A scrub
+  // and an event on the same written entry (the same set for the order table) that are in a unit
+  // at once count as a hazard case.
+  localparam int OrderWalkStart = Depth + FeedLatency - Sets;
+
+  typedef struct {
+    int step;
+    bit scrub;
+    int set;
+    int entry;
+  } touch_t;
+
+  int feed_walk = 0;
+  touch_t feed_touches[$];
+  touch_t order_touches[$];
+  touch_t order_scrubs[$];
+  int feed_hazards = 0;
+  int order_hazards = 0;
+  int feed_scrub_at_limit = 0;
+  int order_scrub_at_limit = 0;
+  int abandoned = 0;
+
+  function automatic bit [21:0] scrub_age(logic [31:0] tap, bit [21:0] stamp);
+    return tap[31:10] - 22'(ScrubMargin) - stamp;
+  endfunction
+
+  function automatic void note_feed(int now, bit scrub, int entry);
+    touch_t t;
+    while (feed_touches.size() > 0 && feed_touches[0].step <= now - FeedLatency) begin
+      void'(feed_touches.pop_front());
+    end
+    foreach (feed_touches[i]) begin
+      if (feed_touches[i].scrub != scrub && feed_touches[i].entry == entry && ring.exists(entry) &&
+          ring[entry].valid) begin
+        feed_hazards++;
+      end
+    end
+    t = '{step: now, scrub: scrub, set: 0, entry: entry};
+    feed_touches.push_back(t);
+  endfunction
+
+  function automatic void note_order(int now, bit scrub, int set, int entry);
+    touch_t t;
+    int scrubbed;
+    while (order_touches.size() > 0 && order_touches[0].step <= now - FeedLatency) begin
+      void'(order_touches.pop_front());
+    end
+    foreach (order_touches[i]) begin
+      scrubbed = scrub ? entry : order_touches[i].entry;
+      if (order_touches[i].scrub != scrub && order_touches[i].set == set &&
+          ways.exists(scrubbed) && ways[scrubbed].valid) begin
+        order_hazards++;
+      end
+    end
+    t = '{step: now, scrub: scrub, set: set, entry: entry};
+    order_touches.push_back(t);
+  endfunction
+
+  // an idle slot in the feed store, and the one it makes in the order table four cycles later
+  function automatic void feed_scrub(int now, logic [31:0] tap);
+    int entry;
+    int position;
+    touch_t t;
+    entry = (feed_walk % 4) * Depth + (feed_walk / 4) % Depth;
+    if (ring.exists(entry) && ring[entry].valid && !ring[entry].expired &&
+        scrub_age(tap, ring[entry].stamp) == cfg.feed_age_limit) begin
+      feed_scrub_at_limit++;
+    end
+    note_feed(now, 1'b1, entry);
+    position = (OrderWalkStart + feed_walk) % (Sets * Ways);
+    t = '{step: now + FeedLatency, scrub: 1'b1, set: position / Ways, entry: position};
+    order_scrubs.push_back(t);
+    feed_walk++;
+  endfunction
+
+  function automatic void order_scrub(int now, logic [31:0] tap);
+    touch_t t;
+    while (order_scrubs.size() > 0 && order_scrubs[0].step <= now) begin
+      t = order_scrubs.pop_front();
+      if (ways.exists(t.entry) && ways[t.entry].valid && !ways[t.entry].expired &&
+          scrub_age(tap, ways[t.entry].stamp) == cfg.order_age_limit) begin
+        order_scrub_at_limit++;
+      end
+      note_order(now, 1'b1, t.set, t.entry);
+    end
+  endfunction
+
+  // a reset abandons the events in flight and starts both walks again
+  function automatic void walks_reset();
+    abandoned += mid.size() + expected.size();
+    feed_walk = 0;
+    feed_touches.delete();
+    order_touches.delete();
+    order_scrubs.delete();
   endfunction
 
   // output comparison
@@ -741,6 +865,7 @@ module tb_klt_tables;
     in_valid = 1'b0;
     repeat (cycles) @(negedge clk);
     rst_n = 1'b1;
+    walks_reset();
     model_clear();
     clear_counters();
     step += cycles + 1;
@@ -784,6 +909,7 @@ module tb_klt_tables;
         in_valid = 1'b0;
         repeat (3) @(negedge clk);
         rst_n = 1'b1;
+        walks_reset();
         model_clear();
         clear_counters();
         step += 3;
@@ -804,7 +930,14 @@ module tb_klt_tables;
         r = model_feed(in_event);
         mid.push_back(r);
         mid_step.push_back(step);
+        if (!s.token && s.ev.channel < Channels && (s.ev.kind inside {KindUpdate, KindSeqOnly} ||
+                                                    (s.ev.kind == KindOrder && s.ev.stream_a_en))) begin
+          note_feed(step, 1'b0, int'(s.ev.channel) * Depth + int'(s.ev.seq[31:0] % Depth));
+        end
+      end else begin
+        feed_scrub(step, tb.tap);
       end
+      order_scrub(step, tb.tap);
       while (mid.size() > 0 && mid_step[0] + FeedLatency == step) begin
         model_mid_t r;
         expect_t x;
@@ -812,6 +945,11 @@ module tb_klt_tables;
         r = mid.pop_front();
         in_step = mid_step.pop_front();
         x = model_order(r);
+        if (!r.merged.token && r.merged.event_data.kind inside {KindOrder, KindAck, KindFill}) begin
+          note_order(step, 1'b0,
+                     model_set(r.merged.event_data.session, r.merged.event_data.order_id,
+                               cfg.order_salt), -1);
+        end
         x.step = in_step + TableLatency;
         if (!x.token) outcome_seen[x.rec.outcome]++;
         expected.push_back(x);
@@ -1049,9 +1187,10 @@ module tb_klt_tables;
     int targets;
     base = 64'(Depth) * 40;
     targets = 96;
-    for (int i = 0; i < targets / 4 + 2; i++) begin
+    for (int i = 0; i < (TableLatency + 2 * targets) / 4 + 2; i++) begin
       for (int ch = 0; ch < 4; ch++) push_event(update_event(ch, base + i, 0));
     end
+    push_idle(TableLatency);
     push_idle(1, 32'(cfg.feed_age_limit + ScrubMargin + 2) << 10);
     for (int t = 0; t < targets; t++) begin
       int ch;
@@ -1096,9 +1235,9 @@ module tb_klt_tables;
     int sets[$];
     logic [63:0] old_keys[$];
     logic [63:0] new_keys[$];
-    offset  = Depth + 4 - Sets;
+    offset  = OrderWalkStart;
     targets = 48;
-    count   = 1;
+    count   = TableLatency + 1;
     for (int t = 0; t < targets; t++) begin
       while ((offset + count) % Ways != 0) count++;
       sets.push_back(((offset + count) / Ways) % Sets);
@@ -1109,6 +1248,7 @@ module tb_klt_tables;
       new_keys.push_back(key_for_set(sets[t], (64'(t) << 32) + 64'h8000_0000));
       push_event(order_event(0, 0, 5, old_keys[t], 0));
     end
+    push_idle(TableLatency);
     push_idle(1, 32'(cfg.order_age_limit + ScrubMargin + 2) << 10);
     foreach (sets[t]) begin
       while ((offset + idle_pushed) % Ways != 0) push_idle(1);
@@ -1139,6 +1279,7 @@ module tb_klt_tables;
       // feed entry, then a lookup and the other line's copy
       push_event(update_event(1, seq, 0));
       slots[$].anchor = 1'b1;
+      push_idle(TableLatency);
       push_event(order_event(1, seq, 3, id, 700 << 16));
       place_last(feed_limit + d, 1000, 2100);
       push_event(update_event(1, seq, 1, 40 << 16));
@@ -1149,6 +1290,7 @@ module tb_klt_tables;
       // order entry, then its ack and fill and the same order again
       push_event(order_event(2, 1, 4, id + 2, 0));
       slots[$].anchor = 1'b1;
+      push_idle(TableLatency);
       push_event(reply_event(KindAck, 4, id + 2, 300 << 16));
       place_last(order_limit + d, 1000, 2100);
       push_event(reply_event(KindFill, 4, id + 2, 400 << 16));
@@ -1172,9 +1314,8 @@ module tb_klt_tables;
 
   function automatic void case_scrub_margin();
     // the scrub reads an entry whose age from the tap time is the limit plus the margin, and an
-    // event that lags its key by the margin then finds the entry live at the limit
-    int offset;
-    offset = Depth + 4 - Sets;
+    // event that lags its key by the margin then finds the entry live at the limit; the entry's
+    // own event leaves the tables before the tap time moves on
     for (int t = 0; t < 24; t++) begin
       int ch;
       int index;
@@ -1182,21 +1323,23 @@ module tb_klt_tables;
       longint unsigned seq;
       logic [63:0] id;
 
-      ch = idle_pushed % 4;
-      index = (idle_pushed / 4) % Depth;
+      ch = (idle_pushed + TableLatency) % 4;
+      index = ((idle_pushed + TableLatency) / 4) % Depth;
       seq = 64'(Depth) * 50 + 64'(index);
       push_event(update_event(ch, seq, 0));
       slots[$].anchor = 1'b1;
+      push_idle(TableLatency);
       push_idle(1);
       place_last(int'(cfg.feed_age_limit) + ScrubMargin, 0, 0);
       push_event(order_event(ch, seq, 6, 64'h9900 + 64'(t), 100 << 16));
       place_last(int'(cfg.feed_age_limit), 1023, ScrubMargin * 1024 - 1021);
 
-      while ((offset + idle_pushed) % Ways != 0) push_idle(1);
-      set = ((offset + idle_pushed) / Ways) % Sets;
+      while ((OrderWalkStart + idle_pushed + TableLatency) % Ways != 0) push_idle(1);
+      set = ((OrderWalkStart + idle_pushed + TableLatency) / Ways) % Sets;
       id  = key_for_set(set, 64'h5_0000_0000 + (64'(t) << 24));
       push_event(order_event(0, 0, 5, id, 0));
       slots[$].anchor = 1'b1;
+      push_idle(TableLatency);
       push_idle(1);
       place_last(int'(cfg.order_age_limit) + ScrubMargin, 0, 0);
       push_event(reply_event(KindAck, 5, id, 200 << 16));
@@ -1396,7 +1539,10 @@ module tb_klt_tables;
       end else if (pick < 88) begin
         push_token(urand(2));
       end else if (pick < 89) begin
-        push_idle(1, urand(2) ? 0 : 32'(urand(cfg.order_age_limit)) << 10);
+        int unsigned jump;
+        jump = urand(2) ? 0 : 32'(urand(cfg.order_age_limit)) << 10;
+        if (jump != 0) push_idle(TableLatency);
+        push_idle(1, jump);
       end else begin
         push_idle(1 + urand(3));
       end
@@ -1434,20 +1580,11 @@ module tb_klt_tables;
     case (test_name)
       "basic": case_basic();
       "hazard": case_hazard();
-      "wrap": begin
-        check_window = 1;
-        case_wrap();
-      end
+      "wrap": case_wrap();
       "ab_mixed": case_ab_mixed();
       "negative": case_negative();
-      "overflow": begin
-        check_window = 1;
-        case_overflow();
-      end
-      "aging": begin
-        check_window = 1;
-        case_aging(8);
-      end
+      "overflow": case_overflow();
+      "aging": case_aging(8);
       "seq_only": case_seq_only();
       "fills": case_fills();
       "age_limit": case_age_limit();
@@ -1481,6 +1618,39 @@ module tb_klt_tables;
              outcome_seen[OutLateFill], outcome_seen[OutNone]);
     $display("scrubbed: feed %0d %0d %0d %0d, order %0d", got_feed[0][12], got_feed[1][12],
              got_feed[2][12], got_feed[3][12], got_order[10]);
+    $display("scrub hazards: feed %0d order %0d, scrubs at the limit: feed %0d order %0d",
+             feed_hazards, order_hazards, feed_scrub_at_limit, order_scrub_at_limit);
+    $display("ages at the limit less one, the limit, one more, below zero: feed %0d %0d %0d %0d",
+             feed_ages[0], feed_ages[1], feed_ages[2], feed_ages[3]);
+    $display("ages at the limit less one, the limit, one more, below zero: order %0d %0d %0d %0d",
+             order_ages[0], order_ages[1], order_ages[2], order_ages[3]);
+    $display("longest lag %0d columns, events abandoned by reset %0d", longest_lag, abandoned);
+
+    // each test must reach the case it is named for
+    case (test_name)
+      "scrub_hazard": check(feed_hazards > 0, "no feed scrub hazard");
+      "order_scrub_hazard": check(order_hazards > 0, "no order scrub hazard");
+      "age_limit": begin
+        foreach (feed_ages[i]) check(feed_ages[i] > 0, $sformatf("no feed age of kind %0d", i));
+        foreach (order_ages[i]) check(order_ages[i] > 0, $sformatf("no order age of kind %0d", i));
+      end
+      "scrub_margin": begin
+        check(feed_scrub_at_limit > 0 && order_scrub_at_limit > 0, "no scrub at the limit");
+        check(feed_ages[1] > 0 && order_ages[1] > 0, "no event at the limit");
+        check(longest_lag > (ScrubMargin - 1) * 1024, "no event lags its key by the margin");
+      end
+      "random", "reset": begin
+        foreach (outcome_seen[i]) begin
+          if (klt_outcome_e'(i) inside {OutStored, OutMeasured, OutNegative, OutExpired, OutMissing,
+                                        OutUnmatched, OutDuplicate, OutSubsequent, OutLateFill}) begin
+            check(outcome_seen[i] > 0, $sformatf("no outcome %0d", i));
+          end
+        end
+        if (test_name == "reset") check(abandoned > 0, "reset abandoned no event");
+      end
+      default: ;
+    endcase
+
     $display("%0d checks, %0d errors", checks, errors);
     if (errors == 0 && checks > 0) $display("TEST PASSED");
     else begin
