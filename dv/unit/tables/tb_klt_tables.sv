@@ -293,8 +293,7 @@ module tb_klt_tables;
   int feed_ages[4];
   int order_ages[4];
 
-  function automatic void note_age(bit order, bit [21:0] key10, bit [21:0] stamp,
-                                   bit [21:0] limit);
+  function automatic void note_age(bit order, bit [21:0] key10, bit [21:0] stamp, bit [21:0] limit);
     bit [21:0] age;
     int which;
     age = key10 - stamp;
@@ -647,12 +646,13 @@ module tb_klt_tables;
 
   function automatic void note_feed(int now, bit scrub, int entry);
     touch_t t;
+    bit written;
+    written = ring.exists(entry) && ring[entry].valid;
     while (feed_touches.size() > 0 && feed_touches[0].step <= now - FeedLatency) begin
       void'(feed_touches.pop_front());
     end
     foreach (feed_touches[i]) begin
-      if (feed_touches[i].scrub != scrub && feed_touches[i].entry == entry && ring.exists(entry) &&
-          ring[entry].valid) begin
+      if (feed_touches[i].scrub != scrub && feed_touches[i].entry == entry && written) begin
         feed_hazards++;
       end
     end
@@ -663,13 +663,14 @@ module tb_klt_tables;
   function automatic void note_order(int now, bit scrub, int set, int entry);
     touch_t t;
     int scrubbed;
+    bit written;
     while (order_touches.size() > 0 && order_touches[0].step <= now - FeedLatency) begin
       void'(order_touches.pop_front());
     end
     foreach (order_touches[i]) begin
       scrubbed = scrub ? entry : order_touches[i].entry;
-      if (order_touches[i].scrub != scrub && order_touches[i].set == set &&
-          ways.exists(scrubbed) && ways[scrubbed].valid) begin
+      written  = ways.exists(scrubbed) && ways[scrubbed].valid;
+      if (order_touches[i].scrub != scrub && order_touches[i].set == set && written) begin
         order_hazards++;
       end
     end
@@ -682,9 +683,10 @@ module tb_klt_tables;
     int entry;
     int position;
     touch_t t;
+    model_feed_t e;
     entry = (feed_walk % 4) * Depth + (feed_walk / 4) % Depth;
-    if (ring.exists(entry) && ring[entry].valid && !ring[entry].expired &&
-        scrub_age(tap, ring[entry].stamp) == cfg.feed_age_limit) begin
+    e = ring.exists(entry) ? ring[entry] : '{default: 0};
+    if (e.valid && !e.expired && scrub_age(tap, e.stamp) == cfg.feed_age_limit) begin
       feed_scrub_at_limit++;
     end
     note_feed(now, 1'b1, entry);
@@ -696,10 +698,11 @@ module tb_klt_tables;
 
   function automatic void order_scrub(int now, logic [31:0] tap);
     touch_t t;
+    model_order_t e;
     while (order_scrubs.size() > 0 && order_scrubs[0].step <= now) begin
       t = order_scrubs.pop_front();
-      if (ways.exists(t.entry) && ways[t.entry].valid && !ways[t.entry].expired &&
-          scrub_age(tap, ways[t.entry].stamp) == cfg.order_age_limit) begin
+      e = ways.exists(t.entry) ? ways[t.entry] : '{default: 0};
+      if (e.valid && !e.expired && scrub_age(tap, e.stamp) == cfg.order_age_limit) begin
         order_scrub_at_limit++;
       end
       note_order(now, 1'b1, t.set, t.entry);
@@ -942,13 +945,13 @@ module tb_klt_tables;
         model_mid_t r;
         expect_t x;
         int in_step;
+        klt_event_t ev;
         r = mid.pop_front();
         in_step = mid_step.pop_front();
         x = model_order(r);
-        if (!r.merged.token && r.merged.event_data.kind inside {KindOrder, KindAck, KindFill}) begin
-          note_order(step, 1'b0,
-                     model_set(r.merged.event_data.session, r.merged.event_data.order_id,
-                               cfg.order_salt), -1);
+        ev = r.merged.event_data;
+        if (!r.merged.token && ev.kind inside {KindOrder, KindAck, KindFill}) begin
+          note_order(step, 1'b0, model_set(ev.session, ev.order_id, cfg.order_salt), -1);
         end
         x.step = in_step + TableLatency;
         if (!x.token) outcome_seen[x.rec.outcome]++;
