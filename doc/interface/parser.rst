@@ -219,6 +219,23 @@ that finds it full is dropped and counts ``fifo_drop``, and the frame's later
 events may still be kept once entries have been read out. ``messages`` counts
 every event written, including those later rolled back.
 
+The extractor decides a UDP message once its length field and its first 32
+bytes are in, against the payload end of the IPv4 total length, so the event
+of a message longer than 32 bytes can be written before the frame has ended.
+When that frame then ends with a CRC error, an /E/ or a truncation, its verdict
+is not good and it is handled like any other frame with a bad verdict: none of
+its events becomes visible, the events already written are removed and
+``rollback`` counts the frame once. The front end counts the same frame by its
+flag (``crc_err``, ``err_char`` or ``truncated``). A CRC error or an /E/ leaves
+the frame length unchanged, so ``messages``, ``unmapped`` and ``framing_err``
+count exactly as they would for the same frame with a good verdict. A frame that
+is truncated short of its IPv4 total length has its payload end at the first FCS
+byte. A message decided before the truncation is known is written and counts
+``messages``, and a message decided after it is checked against the new payload
+end. Which of the two applies depends on when the flow table answers, so for
+such a frame ``messages``, ``unmapped`` and ``framing_err`` are not specified,
+while ``rollback`` and the absence of visible events are.
+
 TCP tracking
 ------------
 
