@@ -2,6 +2,7 @@ rtl/pkg/klt_pkg.sv
 rtl/common/klt_ram_1r1w.sv
 rtl/common/klt_ram_1rw.sv
 rtl/common/klt_fifo.sv
+rtl/common/klt_fifo_head.sv
 rtl/common/klt_sync.sv
 rtl/common/klt_rst_sync.sv
 rtl/common/klt_sat_counter.sv

@@ -244,7 +244,8 @@ module klt_parser
 
   assign answer_credit = answers_owed_q != AnswerCountW'(AnswerDepth);
 
-  klt_fifo #(
+  // the head is a register, since its profile feeds the extractor start directly
+  klt_fifo_head #(
       .Width($bits(answer_t)),
       .Depth(AnswerDepth)
   ) u_answers (
