@@ -59,6 +59,23 @@ module klt_parser_watermark
     end
   end
 
+  // The candidate is ahead when its signed difference to the watermark is positive. The two
+  // halves of the difference are formed side by side, the upper one for either borrow, so the
+  // load enable never waits on a full-width carry chain.
+  localparam int unsigned LowW = KeyW / 2;
+  localparam int unsigned HighW = KeyW - LowW;
+
+  logic [LowW:0] low_diff;
+  logic [HighW-1:0] high_diff;
+  logic [HighW-1:0] high_diff_borrow;
+  logic candidate_ahead;
+
+  assign low_diff = {1'b0, wm_candidate_q[LowW-1:0]} - {1'b0, watermark_q[LowW-1:0]};
+  assign high_diff = wm_candidate_q[KeyW-1:LowW] - watermark_q[KeyW-1:LowW];
+  assign high_diff_borrow = wm_candidate_q[KeyW-1:LowW] + ~watermark_q[KeyW-1:LowW];
+  assign candidate_ahead = !(low_diff[LowW] ? high_diff_borrow[HighW-1] : high_diff[HighW-1]) &&
+      (wm_candidate_q != watermark_q);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wm_floor_q <= '0;
@@ -78,7 +95,7 @@ module klt_parser_watermark
       wm_primed_q <= 1'b1;
       watermark_init_q <= wm_primed_q;
       if (!watermark_init_q) watermark_q <= tap_i - KeyW'(2 * Cfg.FePipeDepth + 2);
-      else if ($signed(wm_candidate_q - watermark_q) > 0) watermark_q <= wm_candidate_q;
+      else if (candidate_ahead) watermark_q <= wm_candidate_q;
     end
   end
 
@@ -86,6 +103,10 @@ module klt_parser_watermark
   assign valid_o = watermark_init_q;
 
 `ifndef SYNTHESIS
+  a_candidate_compare :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) candidate_ahead == ($signed(
+      wm_candidate_q - watermark_q
+  ) > 0));
   a_watermark_monotonic :
   assert property (@(posedge clk_i) disable iff (!rst_ni) watermark_init_q && $past(
       watermark_init_q
