@@ -364,8 +364,7 @@ module klt_parser_hdr
 
   // classify
   logic [20:0] csum_total;
-  logic [16:0] fold1;
-  logic [15:0] fold2;
+  logic csum_ok;
   logic is_tcp;
   logic is_udp;
   logic [7:0] snap_hlen;
@@ -376,8 +375,9 @@ module klt_parser_hdr
   klt_hdr_t hdr_d;
 
   assign csum_total = snap_q.csum + snap_q.lanes;
-  assign fold1 = {1'b0, csum_total[15:0]} + 17'(csum_total[20:16]);
-  assign fold2 = fold1[15:0] + 16'(fold1[16]);
+  // The folded sum is 0xFFFF exactly when the low half plus the carries is 0xFFFF, which is
+  // checked without an adder, to keep the folds off the header decision.
+  assign csum_ok = (csum_total[15:5] == '1) && (csum_total[4:0] == ~csum_total[20:16]);
   assign is_tcp = snap_q.acc.proto == ProtoTcp;
   assign is_udp = snap_q.acc.proto == ProtoUdp;
   assign snap_hlen = {2'b00, snap_q.ihl, 2'b00};
@@ -404,7 +404,7 @@ module klt_parser_hdr
     if (!snap_q.l2_done || !snap_q.ipv4) hdr_d.cls = HdrNonIp;
     else if ((snap_q.version != 4'd4) || (snap_q.ihl < 4'd5) || snap_q.truncated)
       hdr_d.cls = HdrBadIp;
-    else if (fold2 != 16'hffff) hdr_d.cls = HdrBadIp;
+    else if (!csum_ok) hdr_d.cls = HdrBadIp;
     else if (snap_q.acc.frag[13] || (snap_q.acc.frag[12:0] != '0)) hdr_d.cls = HdrFragment;
     else if (!is_tcp && !is_udp) hdr_d.cls = HdrNonL4;
     else if ((is_tcp && (snap_q.acc.tcp_doff_flags[15:12] < 4'd5)) || (payload_start > payload_end))
