@@ -32,10 +32,32 @@ module klt_parser_watermark
   klt_key_t leaving_key;
   logic leaving_valid;
 
+  // Key a is before key b when their signed difference is negative. The two halves of the
+  // difference are formed side by side, the upper one for either borrow, so no compare waits on a
+  // full-width carry chain.
+  localparam int unsigned LowW = KeyW / 2;
+  localparam int unsigned HighW = KeyW - LowW;
+
+  function automatic logic key_before(klt_key_t a, klt_key_t b);
+    logic [LowW:0] low_diff;
+    logic [HighW-1:0] high_diff;
+    logic [HighW-1:0] high_diff_borrow;
+    low_diff = {1'b0, a[LowW-1:0]} - {1'b0, b[LowW-1:0]};
+    high_diff = a[KeyW-1:LowW] - b[KeyW-1:LowW];
+    high_diff_borrow = a[KeyW-1:LowW] + ~b[KeyW-1:LowW];
+    return low_diff[LowW] ? high_diff_borrow[HighW-1] : high_diff[HighW-1];
+  endfunction
+
+  logic candidate_ahead;
+
+  assign candidate_ahead = !key_before(
+      wm_candidate_q, watermark_q
+  ) && (wm_candidate_q != watermark_q);
+
   assign leaving_valid = commit_pending_i || transit_i;
-  assign leaving_key = (commit_pending_i && (!transit_i || ($signed(
-      commit_key_i - transit_key_i
-  ) < 0))) ? commit_key_i : transit_key_i;
+  assign leaving_key = (commit_pending_i && (!transit_i || key_before(
+      commit_key_i, transit_key_i
+  ))) ? commit_key_i : transit_key_i;
 
   // Two cycles of lag are safe because a frame that arrives meanwhile has a key at or above the
   // floor. The oldest key is registered before the watermark compare, and its three candidates
@@ -58,23 +80,6 @@ module klt_parser_watermark
       wm_candidate_q <= wm_floor_q;
     end
   end
-
-  // The candidate is ahead when its signed difference to the watermark is positive. The two
-  // halves of the difference are formed side by side, the upper one for either borrow, so the
-  // load enable never waits on a full-width carry chain.
-  localparam int unsigned LowW = KeyW / 2;
-  localparam int unsigned HighW = KeyW - LowW;
-
-  logic [LowW:0] low_diff;
-  logic [HighW-1:0] high_diff;
-  logic [HighW-1:0] high_diff_borrow;
-  logic candidate_ahead;
-
-  assign low_diff = {1'b0, wm_candidate_q[LowW-1:0]} - {1'b0, watermark_q[LowW-1:0]};
-  assign high_diff = wm_candidate_q[KeyW-1:LowW] - watermark_q[KeyW-1:LowW];
-  assign high_diff_borrow = wm_candidate_q[KeyW-1:LowW] + ~watermark_q[KeyW-1:LowW];
-  assign candidate_ahead = !(low_diff[LowW] ? high_diff_borrow[HighW-1] : high_diff[HighW-1]) &&
-      (wm_candidate_q != watermark_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -107,6 +112,12 @@ module klt_parser_watermark
   assert property (@(posedge clk_i) disable iff (!rst_ni) candidate_ahead == ($signed(
       wm_candidate_q - watermark_q
   ) > 0));
+  a_leaving_compare :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) key_before(
+      commit_key_i, transit_key_i
+  ) == ($signed(
+      commit_key_i - transit_key_i
+  ) < 0));
   a_watermark_monotonic :
   assert property (@(posedge clk_i) disable iff (!rst_ni) watermark_init_q && $past(
       watermark_init_q
