@@ -508,6 +508,48 @@ task automatic test_len_fields();
   run_frames();
 endtask
 
+// a udp message longer than 32 bytes, decided before its frame ends, in a frame that then ends
+// with a crc error, an /E/ or a truncation inside that message
+task automatic test_bad_end(string ending);
+  int early_rounds = 0;
+  for (int round = 0; round < 40; round++) begin
+    bytes_t p;
+    bytes_t f;
+    int len = $urandom_range(100, 250);
+    int start;
+    int cut;
+    p = model.feed_payload($urandom_range(0, 2), 8, 16);
+    start = p.size();
+    model.append(p, model.msg_feed(8'h41, 1, len));
+    model.append(p, model.feed_payload($urandom_range(0, 2), 8, 16));
+    f = model.build_frame(model.spec_rule(RuleFeedA), p);
+    start += f.size() - 4 - p.size();
+    case (ending)
+      "error_char": f[start+$urandom_range(40, len-1)] = 8'hfe;
+      "truncated": begin
+        cut = start + $urandom_range(37, len - 1) + 4;
+        while (f.size() > cut) void'(f.pop_back());
+      end
+      default: ;
+    endcase
+    model.add_frame(f, 0, 2);
+    model.udp_frame(RuleFeedA, model.feed_payload(2, 8, 20), 1, 2);
+  end
+  run_frames();
+
+  // A truncated frame counts its cut message as an event or as a framing error, depending on
+  // whether it was decided before the frame ended, so only the bounds are checked.
+  if (ending == "truncated") begin
+    early_rounds = model.got_cnt.messages - model.exp_cnt.messages;
+    model.check(early_rounds > 0 && early_rounds <= 40, $sformatf(
+                "%0d cut messages decided before the frame end", early_rounds));
+    model.check(model.got_cnt.framing <= model.exp_cnt.framing &&
+                    model.got_cnt.framing + early_rounds >= model.exp_cnt.framing, $sformatf(
+                "framing_err %0d, model %0d", model.got_cnt.framing, model.exp_cnt.framing));
+    model.payload_counts_open = 1;
+  end
+endtask
+
 task automatic run_test(string name);
   case (name)
     "basic": test_basic();
@@ -523,6 +565,9 @@ task automatic run_test(string name);
     "fwd_pins": test_fwd_pins();
     "long_burst": test_long_burst();
     "len_fields": test_len_fields();
+    "end_crc": test_bad_end("crc");
+    "end_error_char": test_bad_end("error_char");
+    "end_truncated": test_bad_end("truncated");
     default: begin
       model.check(0, {"unknown test ", name});
     end
