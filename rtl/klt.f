@@ -2,6 +2,7 @@ rtl/pkg/klt_pkg.sv
 rtl/common/klt_ram_1r1w.sv
 rtl/common/klt_ram_1rw.sv
 rtl/common/klt_fifo.sv
+rtl/common/klt_fifo_ram.sv
 rtl/common/klt_sync.sv
 rtl/common/klt_rst_sync.sv
 rtl/common/klt_sat_counter.sv
@@ -46,7 +47,6 @@ rtl/tracker/klt_pct_records.sv
 rtl/tracker/klt_pct_tracker.sv
 rtl/convert/klt_convert_results.sv
 rtl/convert/klt_convert.sv
-rtl/export/klt_export_queue.sv
 rtl/export/klt_export.sv
 rtl/regs/klt_regs_pkg.sv
 rtl/regs/klt_regs_counters.sv

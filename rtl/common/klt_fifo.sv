@@ -17,6 +17,11 @@ module klt_fifo #(
 
   localparam int unsigned PtrW = (Depth > 1) ? $clog2(Depth) : 1;
 
+  // arrays above the flop limit belong in the RAM FIFO
+  if (Width * Depth > klt_pkg::RamFlopMaxBits) begin : g_too_large
+    $error("klt_fifo of %0d x %0d bits is above the flop limit, use klt_fifo_ram", Depth, Width);
+  end
+
   logic [Width-1:0] mem_q[Depth];
   logic [PtrW-1:0] rd_ptr_q;
   logic [PtrW-1:0] wr_ptr_q;

@@ -103,7 +103,7 @@ module klt_hist_engine
   assign queue_push = wanted && room;
   assign drop = wanted && !room;
 
-  klt_fifo #(
+  klt_fifo_ram #(
       .Width(EntryW),
       .Depth(QueueDepth)
   ) u_queue (

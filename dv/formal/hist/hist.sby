@@ -12,8 +12,8 @@ others: depth 20
 abc bmc3
 
 [script]
-counts: read_slang -D FORMAL -G Checks=1 --top klt_hist_formal klt_pkg.sv klt_fifo.sv klt_ram_1r1w_track.sv klt_hist_pkg.sv klt_hist_stats.sv klt_hist_scan.sv klt_hist_engine.sv klt_hist_formal.sv
-others: read_slang -D FORMAL -G Checks=2 --top klt_hist_formal klt_pkg.sv klt_fifo.sv klt_ram_1r1w_track.sv klt_hist_pkg.sv klt_hist_stats.sv klt_hist_scan.sv klt_hist_engine.sv klt_hist_formal.sv
+counts: read_slang -D FORMAL -G Checks=1 --top klt_hist_formal klt_pkg.sv klt_fifo.sv klt_fifo_ram.sv klt_ram_1r1w_track.sv klt_hist_pkg.sv klt_hist_stats.sv klt_hist_scan.sv klt_hist_engine.sv klt_hist_formal.sv
+others: read_slang -D FORMAL -G Checks=2 --top klt_hist_formal klt_pkg.sv klt_fifo.sv klt_fifo_ram.sv klt_ram_1r1w_track.sv klt_hist_pkg.sv klt_hist_stats.sv klt_hist_scan.sv klt_hist_engine.sv klt_hist_formal.sv
 prep -top klt_hist_formal
 flatten
 # the initialization sweep is skipped: the engine leaves reset initialized, and the RAM model
@@ -31,6 +31,7 @@ setundef -anyseq
 [files]
 rtl/pkg/klt_pkg.sv
 rtl/common/klt_fifo.sv
+rtl/common/klt_fifo_ram.sv
 dv/formal/hist/klt_ram_1r1w_track.sv
 rtl/hist/klt_hist_pkg.sv
 rtl/hist/klt_hist_stats.sv
