@@ -45,7 +45,7 @@ seven units, and the whole-RTL figure above covers the rest.
      - 100.0%
      - 100.0%
    * - export
-     - ``klt_export``, ``klt_export_queue``
+     - ``klt_export``
      - export
      - 100.0%
      - 100.0%

@@ -1,9 +1,9 @@
 Formal proofs
 =============
 
-The event merger, the export DMA, the flop FIFO and the histogram engine's
-counting are proved with SymbiYosys at small sizes, where requests meet after a
-few cycles. Each proof has a folder
+The event merger, the export DMA, the flop and RAM FIFOs and the histogram
+engine's counting are proved with SymbiYosys at small sizes, where requests
+meet after a few cycles. Each proof has a folder
 in ``dv/formal`` holding a harness module, its ``.sby`` file and a random
 testbench. The harness instantiates the unit with a reduced configuration,
 models the units around it, states their contract as assumptions and states
@@ -38,6 +38,13 @@ Results
      - Result
    * - fifo (depth1, depth3, depth4)
      - ``klt_fifo`` with 3-bit words and 1, 3 or 4 entries
+     - abc pdr
+     - unbounded
+     - proved
+   * - fifo (ram4, ram5)
+     - ``klt_fifo_ram`` with 3-bit words and 4 or 5 entries, one-cycle RAM
+       reads (the two-cycle read of larger arrays is covered by the RAM unit
+       testbench)
      - abc pdr
      - unbounded
      - proved
@@ -81,6 +88,7 @@ within the depth after a mid-traffic reset is covered too.
 FIFO
 ----
 
+The flop FIFO and the RAM FIFO take the same harness and the same properties.
 The harness tracks one token. Its value is chosen while in reset, and the
 assumption is that it is pushed at most once until the next reset. When the
 token is pushed, the harness records how many entries are ahead of it and
@@ -270,7 +278,8 @@ The proof abstracts the following, and nothing else:
   the tracked address (the tracked counter word in both banks of both copies,
   the tracked stream in the statistics RAMs), with the wrapper's read
   latency and read-before-write behaviour. A read of any other address
-  returns a new free value.
+  returns a new free value. The RAM behind the update queue is kept whole,
+  so every queued measurement is followed.
 - The initialization sweep is skipped. The proof script gives the engine's
   initialization flag a reset value of 1, so ``init_done_o`` is set from
   reset, and the RAM model clears its word while reset is asserted. This is
@@ -303,6 +312,8 @@ Simulation twins
      - Harness and stimulus
    * - formal_fifo
      - 8-bit words, 3 entries, random push, pop and flush, 40 resets
+   * - formal_fifo_ram
+     - as formal_fifo, with the RAM FIFO of 5 entries
    * - formal_merger
      - two ports, skew 8 cycles, frames committing 2 to 6 cycles after they
        start and one in ten up to 40 cycles, so ports lag and late events

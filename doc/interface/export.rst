@@ -414,7 +414,7 @@ Results of ``make test`` with seed 1 over 40,000 cycles:
    * - bandwidth
      - 0
      - none offered
-     - 23
+     - 30
    * - snap_load
      - 0
      - 0.24
@@ -422,4 +422,4 @@ Results of ``make test`` with seed 1 over 40,000 cycles:
    * - snap_load_slow
      - 0
      - 0.06
-     - 31
+     - 30

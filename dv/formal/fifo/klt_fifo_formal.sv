@@ -1,6 +1,7 @@
 module klt_fifo_formal #(
     parameter  int unsigned Width  = 3,
     parameter  int unsigned Depth  = 3,
+    parameter  bit          Ram    = 1'b0,
     localparam int unsigned CountW = $clog2(Depth + 1)
 ) (
     input  logic             clk_i,
@@ -20,21 +21,39 @@ module klt_fifo_formal #(
   logic push;
   logic pop;
 
-  klt_fifo #(
-      .Width(Width),
-      .Depth(Depth)
-  ) u_fifo (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .flush_i     (flush_i),
-      .push_valid_i(push_valid_i),
-      .push_ready_o(push_ready_o),
-      .push_data_i (push_data_i),
-      .pop_valid_o (pop_valid_o),
-      .pop_ready_i (pop_ready_i),
-      .pop_data_o  (pop_data_o),
-      .count_o     (count)
-  );
+  if (Ram) begin : g_ram
+    klt_fifo_ram #(
+        .Width(Width),
+        .Depth(Depth)
+    ) u_fifo (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .flush_i     (flush_i),
+        .push_valid_i(push_valid_i),
+        .push_ready_o(push_ready_o),
+        .push_data_i (push_data_i),
+        .pop_valid_o (pop_valid_o),
+        .pop_ready_i (pop_ready_i),
+        .pop_data_o  (pop_data_o),
+        .count_o     (count)
+    );
+  end else begin : g_flops
+    klt_fifo #(
+        .Width(Width),
+        .Depth(Depth)
+    ) u_fifo (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .flush_i     (flush_i),
+        .push_valid_i(push_valid_i),
+        .push_ready_o(push_ready_o),
+        .push_data_i (push_data_i),
+        .pop_valid_o (pop_valid_o),
+        .pop_ready_i (pop_ready_i),
+        .pop_data_o  (pop_data_o),
+        .count_o     (count)
+    );
+  end
 
   assign push = push_valid_i && push_ready_o;
   assign pop  = pop_valid_o && pop_ready_i;

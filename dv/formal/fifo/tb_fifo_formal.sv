@@ -1,5 +1,6 @@
 module tb_fifo_formal #(
-    parameter int unsigned Depth = 3
+    parameter int unsigned Depth = 3,
+    parameter bit          Ram   = 1'b0
 );
 
   localparam int unsigned Width = 8;
@@ -21,7 +22,8 @@ module tb_fifo_formal #(
 
   klt_fifo_formal #(
       .Width(Width),
-      .Depth(Depth)
+      .Depth(Depth),
+      .Ram  (Ram)
   ) u_harness (
       .clk_i        (clk),
       .rst_ni       (rst_n),
