@@ -344,11 +344,11 @@ Tests
        boundary, so that every event queue is full of events keyed before it
        and drops the rest. A rule write whose handshake comes in the cycle
        after the applying boundary must be answered at once, and a second
-       write right behind it within the hold for eight full event queues of
-       the registers section. The test prints the hold (B valid of the second
-       write less two cycles, from the boundary). Records on each port are the
-       sent messages in order less the counted drops, with no late event and
-       no skew exclusion.
+       write right behind it within the registers section's hold for full
+       event queues and payload buffers of six-byte messages. The test prints
+       the hold (B valid of the second write less two cycles, from the
+       boundary). Records on each port are the sent messages in order less
+       the counted drops, with no late event and no skew exclusion.
    * - ``top_thresh_apply``
      - new thresholds of the A/B stream applied at the first boundary, with
        same-bin A/B pairs every 40 ns on both sides of the boundary key. Each

@@ -442,11 +442,28 @@ which is about four cycles after the watermarks. The hold of the tracker lasts
 until the swap with ``apply`` has passed its update stage and the 64 streams
 have been copied (see the tracker section). The watermarks pass the boundary
 key once the last event with an earlier key has left the parser's event queue,
-so the holds depend on the traffic in flight at P. For the tracker the table
-adds the token's path from the merger to the histogram update (about 60 cycles
-by the latency budget), up to 63 entries of the histogram engine's queue and
-the copy of 65 cycles. The figures are derived from those budgets and from the
-merger section and were not measured.
+so the holds depend on the traffic in flight at P.
+
+At worst every port has frames with keys before the boundary key still to be
+extracted at P. The last of them ends at most 191 cycles after P (``max_len``
+of 1,522 bytes) and reaches the parser within the front end's 48 cycles. From
+then on every uncommitted frame of the port lies in its payload buffer of 4,096
+bytes, which the parser extracts at one message per cycle plus about 8 cycles
+per frame without waiting for the merger. That takes about 700 cycles for
+six-byte messages and about 4,000 cycles for one-byte messages, so every frame
+with an earlier key has committed by P + T_C, with T_C about 940 or 4,240
+cycles. Events released before P + T_C do not count against the hold, however
+often the event queues refilled, and each queue then holds at most 256 events.
+The merger releases those 8 x 256 events at 255 per 256 cycles in 2,056
+cycles, and the watermarks, the release and the load add about 12 cycles. A
+larger ``max_len`` adds its further wire time at 8 bytes per cycle.
+
+For the tracker the table adds the two events per port that the merger can
+still hold, the token's path from the merger to the histogram update (about 60
+cycles by the latency budget), up to 63 entries of the histogram engine's queue
+and the copy of 65 cycles. The bounds are derived from these figures and from
+the parser and merger sections. A measured figure names the top-level test
+(``make test``) that gives it.
 
 .. list-table::
    :header-rows: 1
@@ -462,10 +479,13 @@ merger section and were not measured.
        boundary key, other ports loaded (merger section, Long frames)
      - 540 cycles
      - 730 cycles
-   * - eight full event queues, 8 x 256 events released at 255 per 256
-       cycles after a commit 280 cycles after the key
-     - 2,350 cycles (6.0 us)
-     - 2,540 cycles (6.5 us)
+   * - full event queues and payload buffers of six-byte messages on eight
+       ports, keyed before the boundary key
+     - 3,010 cycles (7.7 us), measured 2,497 (``top_rule_hold_full``)
+     - 3,220 cycles (8.2 us)
+   * - the same with one-byte messages
+     - 6,310 cycles (16.2 us)
+     - 6,520 cycles (16.7 us)
 
 Apply-now starts the same load in the units without waiting for watermarks,
 and the hold then lasts two cycles in the flow table and 66 cycles in the

@@ -1,14 +1,15 @@
 // included inside the anonymous namespace of tb_top.cpp, whose helpers it uses
 
 // holds of the flow table and the tracker from the applying pulse, as the registers section
-// gives them for an idle block and for one long frame in flight, and after an apply-now
+// gives them for an idle block, for one long frame in flight, for full event queues and payload
+// buffers of six-byte messages on every port, and after an apply-now
 struct Hold {
   u64 flow, tracker;
 };
 constexpr Hold IdleHold = {10, 175};
 constexpr Hold LongFrameHold = {540, 710};
 constexpr Hold ApplyNowHold = {2, 66};
-constexpr Hold FullQueueHold = {2350, 2540};
+constexpr Hold FullQueueHold = {3010, 3220};
 
 // a write held behind a full buffer is answered two cycles after its hold ends, a read of the
 // flow table up to three, and a read of the tracker two cycles after that
