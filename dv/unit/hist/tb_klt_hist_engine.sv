@@ -475,6 +475,62 @@ module tb_klt_hist_engine #(
     end
   end
 
+  // issue history for the forwarding cover counts: same-word update pairs by distance, with a
+  // token, a token held for the scan or a forced live slot between them
+  localparam int unsigned CoverDepth = 4;
+
+  typedef struct {
+    logic upd;
+    logic [StreamW-1:0] stream;
+    logic [WordIdxW-1:0] word;
+    logic swap;
+    logic token_held;
+    logic live_held;
+  } issue_slot_t;
+
+  issue_slot_t issued[CoverDepth];
+  int unsigned cover_across_token[CoverDepth+1];
+  int unsigned cover_across_wait[CoverDepth+1];
+  int unsigned cover_across_live[CoverDepth+1];
+  int unsigned cover_same_side[CoverDepth+1];
+
+  always @(posedge clk) begin
+    if (!rst_n || !dut.init_done_q) begin
+      foreach (issued[n]) issued[n] = '{default: '0};
+    end else begin
+      issue_slot_t slot;
+      slot.upd = dut.op.upd;
+      slot.stream = dut.op.stream;
+      slot.word = dut.op.word;
+      slot.swap = dut.op.swap;
+      slot.token_held = dut.head_valid && dut.head.token && !dut.issue_swap;
+      slot.live_held = dut.live_force && dut.head_valid && !dut.head.token;
+      if (slot.upd) begin
+        logic token_between;
+        logic wait_between;
+        logic live_between;
+        token_between = 1'b0;
+        wait_between  = 1'b0;
+        live_between  = 1'b0;
+        for (int unsigned distance = 1; distance <= CoverDepth; distance++) begin
+          issue_slot_t earlier;
+          earlier = issued[distance-1];
+          if (earlier.upd && earlier.stream == slot.stream && earlier.word == slot.word) begin
+            if (token_between) cover_across_token[distance]++;
+            if (token_between && wait_between) cover_across_wait[distance]++;
+            if (live_between) cover_across_live[distance]++;
+            if (!token_between) cover_same_side[distance]++;
+          end
+          token_between = token_between || earlier.swap;
+          wait_between  = wait_between || earlier.token_held;
+          live_between  = live_between || earlier.live_held;
+        end
+      end
+      for (int unsigned n = CoverDepth - 1; n > 0; n--) issued[n] = issued[n-1];
+      issued[0] = slot;
+    end
+  end
+
   // scan results against the reference, conversion stand-in answers later
   always @(posedge clk) begin
     if (rst_n && scan_valid && scan_ready) begin
@@ -1236,6 +1292,180 @@ module tb_klt_hist_engine #(
     for (int unsigned s = 0; s < Streams; s++) check_live(s);
   endtask
 
+  // one word of a stream every distance entries, the others on another stream or word, and
+  // negative counts on the same stream
+  function automatic klt_binned_t pattern_entry(int unsigned stream, int unsigned bin,
+                                                int unsigned distance, int unsigned variant,
+                                                int unsigned index);
+    klt_binned_t entry;
+    if (index % distance == 0) begin
+      entry = make_update(stream, ((index / distance) % 2 == 0) ? bin : (bin ^ 1));
+    end else begin
+      case (variant % 3)
+        0: entry = make_update((stream + 1) % Streams, bin);
+        1: entry = make_update(stream, bin ^ 8);
+        default: entry = make_update(stream, bin ^ 16);
+      endcase
+    end
+    entry.neg_en = ($urandom_range(0, 3) == 0);
+    entry.neg_stream = StreamW'(stream);
+    return entry;
+  endfunction
+
+  task automatic send_pattern(int unsigned stream, int unsigned bin, int unsigned distance,
+                              int unsigned variant, int unsigned count);
+    for (int unsigned n = 0; n < count; n++) send(pattern_entry(stream, bin, distance, variant, n));
+  endtask
+
+  // a pattern sent until the last stream's trailer starts, and lead entries more
+  task automatic pattern_until_scan_end(int unsigned stream, int unsigned bin,
+                                        int unsigned distance, int unsigned variant,
+                                        int unsigned lead);
+    int unsigned n;
+    n = 0;
+    while (!(dut.scan_busy && dut.u_scan.state_q.name() == "ScanTrailer"
+             && dut.u_scan.stream_q == StreamW'(Streams - 1)) && n < 100000) begin
+      send(pattern_entry(stream, bin, distance, variant, n));
+      n++;
+    end
+    check(n < 100000, "scan never reached its last trailer");
+    for (int unsigned extra = 0; extra < lead; extra++) begin
+      send(pattern_entry(stream, bin, distance, variant, n + extra));
+    end
+  endtask
+
+  // same-word updates on both sides of a token, first with the scan idle, then with the token
+  // held for the scan
+  task automatic test_swap_forward();
+    for (int unsigned ahead = 1; ahead <= CoverDepth; ahead++) begin
+      for (int unsigned behind = 1; behind <= CoverDepth; behind++) begin
+        for (int unsigned gap = 0; gap < 4; gap++) begin
+          int unsigned stream;
+          int unsigned bin;
+          stream = $urandom_range(0, Streams - 1);
+          bin = $urandom_range(0, Bins - 1);
+          wait_scan_done();
+          send_pattern(stream, bin, ahead, ahead + behind + gap, ahead + 1);
+          idle(gap % 2);
+          swap(1'b0);
+          idle(gap / 2);
+          send_pattern(stream, bin, behind, ahead + behind + gap + 1, behind + 1);
+        end
+      end
+    end
+
+    for (int unsigned round = 0; round < 32; round++) begin
+      int unsigned stream;
+      int unsigned bin;
+      int unsigned distance;
+      stream = $urandom_range(0, Streams - 1);
+      bin = $urandom_range(0, Bins - 1);
+      distance = 1 + round % CoverDepth;
+      wait_scan_done();
+      swap(1'b0);
+      wait_swapped();
+      pattern_until_scan_end(stream, bin, distance, round, round / CoverDepth);
+      swap(1'b0);
+      send_pattern(stream, bin, distance, round + 1, 12);
+    end
+    wait_scan_done();
+
+    for (int unsigned distance = 2; distance <= CoverDepth; distance++) begin
+      check(cover_across_token[distance] > 0, $sformatf(
+            "no same-word pair across a token at distance %0d", distance));
+    end
+    check(cover_across_wait[3] + cover_across_wait[4] > 0,
+          "no same-word pair across a token held for the scan");
+  endtask
+
+  // same-word updates with the queue head held between them: a live read that has waited its
+  // limit, a token held for the scan, and the end of the init sweep
+  task automatic test_forward_hold();
+    klt_binned_t entry;
+
+    for (int unsigned distance = 1; distance <= CoverDepth; distance++) begin
+      for (int unsigned phase = 0; phase < 2 * CoverDepth; phase++) begin
+        int unsigned stream;
+        int unsigned bin;
+        int unsigned live_stream;
+        int unsigned waited;
+        stream = $urandom_range(0, Streams - 1);
+        bin = $urandom_range(0, Bins - 1);
+        live_stream = (stream + 2) % Streams;
+        idle(12);
+        model_flush_quiet();
+        fork
+          send_pattern(stream, bin, distance, phase, 48);
+          begin
+            idle(4 + phase);
+            live_req_valid  <= 1'b1;
+            live_req_stream <= StreamW'(live_stream);
+            @(posedge clk);
+            live_req_valid <= 1'b0;
+            waited = 0;
+            while (!live_rsp_valid && waited < 100) begin
+              @(posedge clk);
+              waited++;
+            end
+            check(live_rsp_valid && waited <= 30, $sformatf(
+                  "live response under load after %0d cycles", waited));
+            check(live_rsp == model_stats[model_copy][live_stream], "live stats under load");
+          end
+          begin
+            for (int unsigned n = 0; n < 40; n++) begin
+              logic taken;
+              probe_valid <= 1'b1;
+              probe.stream <= StreamW'(stream);
+              probe.word <= WordIdxW'(((n % 2) == 0) ? (bin / BinsPerWord) : ((bin ^ 8) / BinsPerWord));
+              probe.tag <= PctIdxW'(n % 3);
+              do begin
+                @(negedge clk);
+                taken = probe_ready;
+                @(posedge clk);
+              end while (!taken);
+            end
+            probe_valid <= 1'b0;
+          end
+        join
+      end
+    end
+    for (int unsigned distance = 2; distance <= CoverDepth; distance++) begin
+      check(cover_across_live[distance] > 0, $sformatf(
+            "no same-word pair across a forced live slot at distance %0d", distance));
+    end
+    swap(1'b0);
+    wait_scan_done();
+
+    for (int unsigned distance = 1; distance <= CoverDepth; distance++) begin
+      int unsigned stream;
+      int unsigned bin;
+      stream = $urandom_range(0, Streams - 1);
+      bin = $urandom_range(0, Bins - 1);
+      swap(1'b0);
+      wait_swapped();
+      pattern_until_scan_end(stream, bin, distance, distance, distance);
+      swap(1'b0);
+      send_pattern(stream, bin, distance, distance + 1, 12);
+      wait_scan_done();
+    end
+
+    for (int unsigned distance = 1; distance <= CoverDepth; distance++) begin
+      int unsigned stream;
+      int unsigned bin;
+      stream = $urandom_range(0, Streams - 1);
+      bin = $urandom_range(0, Bins - 1);
+      do_reset(2);
+      send_pattern(stream, bin, distance, distance, QueueDepth / 2);
+      wait_init();
+      model_q[model_copy] = pct_cfg.q;
+      model_active = pct_cfg.q;
+      send_pattern(stream, bin, distance, distance + 1, 16);
+      swap(1'b0);
+      send_pattern(stream, bin, distance, distance + 2, 16);
+      wait_scan_done();
+    end
+  endtask
+
   task automatic test_random(int unsigned intervals);
     snap_mode = "random";
     for (int unsigned n = 0; n < intervals; n++) begin
@@ -1343,6 +1573,8 @@ module tb_klt_hist_engine #(
     if (test == "basic" || test == "reset") test_reset();
     if (test == "reset_pulse") test_reset_pulse();
     if (test == "random") test_random(12);
+    if (test == "swap_forward") test_swap_forward();
+    if (test == "forward_hold") test_forward_hold();
     swap(1'b0);
     wait_scan_done();
     idle(20);
@@ -1359,6 +1591,12 @@ module tb_klt_hist_engine #(
         probes_with_update);
     $display("drops %0d, live responses %0d, marker misses %0d, update latency %0d cycles", drops,
              live_seen, misses_seen, update_latency);
+    for (int unsigned distance = 1; distance <= CoverDepth; distance++) begin
+      $display(
+          "same-word pairs at distance %0d: %0d on one side, %0d across a token (%0d held), %0d across a live slot",
+          distance, cover_same_side[distance], cover_across_token[distance],
+          cover_across_wait[distance], cover_across_live[distance]);
+    end
     $display("%0d checks, %0d errors", checks, errors);
     if (errors == 0 && checks > 0) $display("TEST PASSED");
     else begin
