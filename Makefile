@@ -31,23 +31,25 @@ lint-slang:
 	slang -f $(FILELIST) --top $(TOP) $(SLANG_FLAGS) -DKLT_REDUCED
 
 # COVERAGE=1 builds with line and branch coverage and writes one data file per test;
-# SIM names the simulator (tools/tools.mk lists the others), and only Verilator counts coverage
+# SIM names the simulator (tools/tools.mk lists the others), and only Verilator counts coverage;
+# KLT_BUILD moves the build folder
 SIM ?= verilator
 SIM_COMMAND_verilator := verilator
 SIM_BUILD_verilator := build/test
+KLT_BUILD ?= $(SIM_BUILD_$(SIM))
 
 test:
 	@test -n "$(SIM_COMMAND_$(SIM))" || { echo "unknown simulator $(SIM)"; exit 1; }
 	@test -z "$(COVERAGE)" || test "$(SIM)" = verilator || { echo "coverage is collected by Verilator only"; exit 1; }
-	$(if $(COVERAGE),rm -rf build/test/cov)
-	KLT_BUILD=$(SIM_BUILD_$(SIM)) python3 dv/run_tests.py --simulator '$(SIM_COMMAND_$(SIM))' --seed $(SEED) -k '$(TESTS)' $(addprefix --area ,$(AREA)) $(if $(COVERAGE),--coverage)
+	$(if $(COVERAGE),rm -rf $(KLT_BUILD)/cov)
+	KLT_BUILD=$(KLT_BUILD) python3 dv/run_tests.py --simulator '$(SIM_COMMAND_$(SIM))' --seed $(SEED) -k '$(TESTS)' $(addprefix --area ,$(AREA)) $(if $(COVERAGE),--coverage)
 
 coverage:
 	$(MAKE) test COVERAGE=1
 	$(MAKE) coverage-report
 
 coverage-report:
-	python3 dv/coverage_report.py build/test/cov
+	python3 dv/coverage_report.py $(KLT_BUILD)/cov
 
 elab:
 	$(ELAB_CMD)

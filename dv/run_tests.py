@@ -16,6 +16,7 @@ import os
 import pathlib
 import re
 import shlex
+import shutil
 import subprocess
 import sys
 import time
@@ -24,6 +25,9 @@ ROOT = pathlib.Path(__file__).resolve().parent.parent
 # KLT_BUILD moves the build folder, which must stay two levels below the root
 BUILD = (ROOT / os.environ.get("KLT_BUILD", "build/test")).resolve()
 FAIL_RE = re.compile(r"%Error|Assertion failed|%Fatal|TEST FAILED")
+# The largest build (klt_top) peaks near 2 GB per compiler job, so two builds of two jobs
+# each stay far below the 24 GB of a two-core CI machine.
+BUILDS_AT_ONCE = 2
 
 
 def read_lists(areas):
@@ -80,8 +84,14 @@ def build(name, where, args, nocov, coverage, simulator):
     if coverage:
         cmd += ["--coverage-line", "--coverage-user", "-DKLT_COVERAGE"]
     cmd += args
+    # every testbench compiles the same simulator runtime, so a compiler cache shared by
+    # the builds of one run compiles it once for each set of flags
+    env = dict(os.environ)
+    if shutil.which("ccache"):
+        env["OBJCACHE"] = "ccache"
+        env.setdefault("CCACHE_DIR", str(BUILD / "ccache"))
     t0 = time.time()
-    proc = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True)
+    proc = subprocess.run(cmd, cwd=ROOT, env=env, capture_output=True, text=True)
     (out / "build.log").write_text(proc.stdout + proc.stderr)
     ok = proc.returncode == 0 and (out / "sim").exists()
     return name, ok, time.time() - t0
@@ -135,35 +145,44 @@ def main():
     missing = [b for b in needed if b not in builds]
     known = known_issues()
 
-    built = {}
-    with cf.ThreadPoolExecutor(max_workers=max(1, opts.jobs // 2)) as pool:
-        futs = [pool.submit(build, b, *builds[b], opts.coverage, opts.simulator) for b in needed if b in builds]
-        for fut in cf.as_completed(futs):
-            name, ok, secs = fut.result()
-            built[name] = ok
-            print(f"build {name}: {'ok' if ok else 'FAILED'} ({secs:.0f} s)", flush=True)
-            if not ok:
-                print((BUILD / name / "build.log").read_text()[-3000:])
+    # the top-level builds (nocov), whose tests run longest, go first, then those with the
+    # most tests, and a build's tests start as soon as it is made
+    order = sorted((b for b in needed if b in builds),
+                   key=lambda b: (not builds[b][2], -sum(t[1] == b for t in tests)))
+    results = {}
     for b in missing:
         print(f"build {b}: FAILED (not defined)")
-        built[b] = False
-
-    results = {}
-    runnable = [t for t in tests if built.get(t[1])]
-    for t in tests:
-        if not built.get(t[1]):
-            results[t[0]] = False
-            print(f"FAIL {t[0]} (build {t[1]} failed)")
-    with cf.ThreadPoolExecutor(max_workers=opts.jobs) as pool:
-        futs = [pool.submit(run, t[0], t[1], t[2], opts.seed, opts.coverage) for t in runnable]
-        for fut in cf.as_completed(futs):
-            name, ok, secs, log = fut.result()
-            results[name] = ok
-            tag = "PASS" if ok else ("KNOWN" if name in known else "FAIL")
-            print(f"{tag} {name} ({secs:.1f} s)", flush=True)
-            if not ok:
-                lines = log.read_text().splitlines()
-                print("\n".join("    " + l for l in lines[-15:]))
+    with cf.ThreadPoolExecutor(BUILDS_AT_ONCE) as builders, cf.ThreadPoolExecutor(opts.jobs) as runners:
+        pending = {builders.submit(build, b, *builds[b], opts.coverage, opts.simulator) for b in order}
+        for t in tests:
+            if t[1] in missing:
+                results[t[0]] = False
+                print(f"FAIL {t[0]} (build {t[1]} failed)")
+        while pending:
+            done, pending = cf.wait(pending, return_when=cf.FIRST_COMPLETED)
+            for fut in done:
+                result = fut.result()
+                if len(result) == 3:
+                    name, ok, secs = result
+                    print(f"build {name}: {'ok' if ok else 'FAILED'} ({secs:.0f} s)", flush=True)
+                    if not ok:
+                        print((BUILD / name / "build.log").read_text()[-3000:])
+                    for t in tests:
+                        if t[1] != name:
+                            continue
+                        if ok:
+                            pending.add(runners.submit(run, t[0], t[1], t[2], opts.seed, opts.coverage))
+                        else:
+                            results[t[0]] = False
+                            print(f"FAIL {t[0]} (build {t[1]} failed)")
+                    continue
+                name, ok, secs, log = result
+                results[name] = ok
+                tag = "PASS" if ok else ("KNOWN" if name in known else "FAIL")
+                print(f"{tag} {name} ({secs:.1f} s)", flush=True)
+                if not ok:
+                    lines = log.read_text().splitlines()
+                    print("\n".join("    " + l for l in lines[-15:]))
 
     gating = {k: v for k, v in results.items() if k not in known}
     known_run = {k: v for k, v in results.items() if k in known}
