@@ -25,8 +25,8 @@ ROOT = pathlib.Path(__file__).resolve().parent.parent
 # KLT_BUILD moves the build folder, which must stay two levels below the root
 BUILD = (ROOT / os.environ.get("KLT_BUILD", "build/test")).resolve()
 FAIL_RE = re.compile(r"%Error|Assertion failed|%Fatal|TEST FAILED")
-# The largest build (klt_top) peaks near 2 GB per compiler job, so two builds of two jobs
-# each stay far below the 24 GB of a two-core CI machine.
+# A compiler job of the largest testbench builds peaks near 1.2 GB, so two builds of two
+# jobs each stay well inside the memory of a two-core machine.
 BUILDS_AT_ONCE = 2
 
 
@@ -145,19 +145,22 @@ def main():
     missing = [b for b in needed if b not in builds]
     known = known_issues()
 
-    # the top-level builds (nocov), whose tests run longest, go first, then those with the
-    # most tests, and a build's tests start as soon as it is made
+    # The top-level builds (nocov), whose tests run longest, go first, then those with the
+    # most tests. Builds and tests share the workers, so the tests' wall-clock limits hold as
+    # before, and each finished build queues its tests ahead of the next build.
     order = sorted((b for b in needed if b in builds),
                    key=lambda b: (not builds[b][2], -sum(t[1] == b for t in tests)))
     results = {}
     for b in missing:
         print(f"build {b}: FAILED (not defined)")
-    with cf.ThreadPoolExecutor(BUILDS_AT_ONCE) as builders, cf.ThreadPoolExecutor(opts.jobs) as runners:
-        pending = {builders.submit(build, b, *builds[b], opts.coverage, opts.simulator) for b in order}
         for t in tests:
-            if t[1] in missing:
+            if t[1] == b:
                 results[t[0]] = False
-                print(f"FAIL {t[0]} (build {t[1]} failed)")
+                print(f"FAIL {t[0]} (build {b} failed)")
+    with cf.ThreadPoolExecutor(opts.jobs) as pool:
+        start_build = lambda b: pool.submit(build, b, *builds[b], opts.coverage, opts.simulator)
+        pending = {start_build(b) for b in order[:BUILDS_AT_ONCE]}
+        queued = order[BUILDS_AT_ONCE:]
         while pending:
             done, pending = cf.wait(pending, return_when=cf.FIRST_COMPLETED)
             for fut in done:
@@ -171,10 +174,12 @@ def main():
                         if t[1] != name:
                             continue
                         if ok:
-                            pending.add(runners.submit(run, t[0], t[1], t[2], opts.seed, opts.coverage))
+                            pending.add(pool.submit(run, t[0], t[1], t[2], opts.seed, opts.coverage))
                         else:
                             results[t[0]] = False
                             print(f"FAIL {t[0]} (build {t[1]} failed)")
+                    if queued:
+                        pending.add(start_build(queued.pop(0)))
                     continue
                 name, ok, secs, log = result
                 results[name] = ok
