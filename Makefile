@@ -84,9 +84,12 @@ formal:
 .PHONY: mutants
 
 # planted faults, each on its own copy of the design against the test named in its row,
-# built by the simulator that MUTANT_SIM names (tools/tools.mk), which builds in seconds
+# built by the simulator that MUTANT_SIM names (tools/tools.mk), which builds in seconds;
+# rows whose test reads proven run their equivalence proof instead, and MUTANTS=ids
+# selects rows
+MUTANTS ?=
 mutants:
-	python3 dv/mutants/run.py --rows 4 -j 1 --simulator '$(SIM_COMMAND_$(MUTANT_SIM))'
+	python3 dv/mutants/run.py --rows 4 -j 1 --simulator '$(SIM_COMMAND_$(MUTANT_SIM))' $(MUTANTS)
 
 .PHONY: pnr pnr-unit
 

@@ -16,8 +16,10 @@ kind, operator, old text, new text and the test that catches it. The rows were
 written by ``dv/mutants/draw.py`` and are kept as drawn. A row leaves the table
 only if it no longer builds or its line is gone, and a later draw only adds
 rows. The test column names one test from a ``tests.txt`` under ``dv/unit``.
-It reads ``waived`` when ``dv/mutants/waivers.txt`` gives the reason, and at
-most two rows may be waived. A ``-`` marks a fault that no test catches yet.
+It reads ``proven`` for an equivalent fault whose proof is committed as
+``dv/mutants/proofs/<id>.ys``, and ``waived`` when ``dv/mutants/waivers.txt``
+gives the reason. At most two rows may be waived. A ``-`` marks a fault that
+no test catches and no proof covers yet.
 
 Running
 -------
@@ -29,7 +31,21 @@ and runs the row's test in the copy through ``dv/run_tests.py`` at seed 1,
 built by the simulator that ``MUTANT_SIM`` names in the tool include. A
 fault is killed when the test fails, including by the testbench's cycle
 watchdog. A build error, a wall-clock time-out, an unknown test name and a
-``-`` are not kills. The target fails unless every row is killed or waived.
+``-`` are not kills.
+
+A ``proven`` row is not simulated. The script writes an unchanged copy of the
+design to ``build/mutants/<id>/gold/`` and the faulty copy to
+``build/mutants/<id>/gate/``, and runs the row's Yosys script in
+``build/mutants/<id>/``. The script reads the module that contains the line
+from both copies, at the default parameters unless its first comment names
+others, and proves the two equal with ``equiv_make``, ``equiv_simple``,
+``equiv_induct`` and ``equiv_status -assert``. Submodules are either read and
+flattened into it or, where they are large and the fault leaves them
+unchanged, kept as black boxes that ``equiv_struct`` pairs when their inputs
+are proven equal. The row passes only when Yosys exits 0, so a difference, an
+unproven point or a crash fails it, and the log is kept in ``proof.log``.
+
+The target fails unless every row is killed, proven or waived.
 
 .. list-table::
    :header-rows: 1
@@ -51,6 +67,8 @@ watchdog. A build error, a wall-clock time-out, an unknown test name and a
      - copies the design as committed at ``REV`` instead of the working tree
    * - ``--rows N``, ``-j N``
      - rows run at once, and jobs given to the runner of each row
+   * - ``ID ...``
+     - runs only the rows named (``make mutants MUTANTS='m15 m40'``)
 
 Results
 -------
@@ -135,7 +153,7 @@ every test of their unit, and the test column holds the first test in
      - convert
      - control
      - minus-to-plus
-     - waived, see below
+     - proven equivalent by ``proofs/m15.ys``
    * - m18
      - flow
      - data
@@ -215,28 +233,36 @@ every test of their unit, and the test column holds the first test in
      - regs
      - data
      - zero-to-one
-     - survived, a known issue
+     - survived, no test or proof yet
    * - m40
      - parser
      - data
      - plus-to-minus
-     - survived, a known issue
+     - proven equivalent by ``proofs/m40.ys``
 
-Of the 30 rows, 26 are killed, 2 are waived and 2 survive as known issues.
+Of the 30 rows, 26 are killed, 2 are proven equivalent, 1 is waived and 1
+survives, which fails the target until it gets a test or a proof.
 Rows m01, m02, m16, m17, m19, m23, m26, m27, m30 and m32 left the table
 because reworked RTL removed their lines or left their text on more than one
 line. Rows m31 to m40 were drawn to replace them. The other rows point at the
 lines their text moved to.
 
-Rows m39 and m40 are equivalent faults. The reset value of
-``cnt_rd_region_q`` in m39 is never read, because every read loads the flag
-in ``RdSample`` before ``RdMux`` uses it. For m40 a Yosys equivalence check
-(``equiv_make``, ``equiv_simple`` and ``equiv_status``) proved the faulty
-``klt_parser_position`` equal to the original, because the length step is
-sign-extended from 8 bits and fits the narrower cast. The same check reports a
-difference when the cast is cut to 7 bits. No proof was run for m39. Both
-rows are listed as known issues because the two waivers are taken by m04 and
-m15.
+The m15 fault widens the cast of ``MaxOctave`` (30) from 5 to 15 bits, and
+the unsigned compare with the 5-bit octave gives the same result for every
+input. The proof compares ``klt_convert`` at the default configuration, with
+its FIFO and result memory as black boxes. In m40 the step of ``u_field_end`` is
+cast to ``OffW - 1`` bits instead of ``OffW + 1``. The step is an adjustment
+sign-extended from 8 bits or a minimum length below 256, so it fits the
+narrower cast and sign-extends back to the same value. The proof compares
+``klt_parser_position`` with its ``klt_parser_advance`` instances at the
+default ``RingWords`` (8). The m40 proof reads the position unit as it stands,
+so it must be run again whenever that file changes. As a check that the
+proofs can fail, the m40 script fails when the cast is cut to ``OffW - 9``
+bits, and the m15 script when the constant is lowered to 29.
+
+The reset value of ``cnt_rd_region_q`` in m39 is never read, because every
+read loads the flag in ``RdSample`` before ``RdMux`` uses it, but no proof or
+test covers the row yet.
 
 Waived rows
 -----------
@@ -252,13 +278,8 @@ Waived rows
        on host results only. The value differs only in cycles where
        ``host_rsp_valid_o`` is low, and the register block takes it only with
        ``host_rsp_valid_o``, so no read of ``CONV_VALUE`` can differ.
-   * - m15
-     - The cast of ``MaxOctave`` (30) widens from 5 to 15 bits. The unsigned
-       compare with the 5-bit octave gives the same result for every input.
 
-The equivalence check proved m15 equal: the conversion unit synthesized with
-the fault is identical to the unit without it, and both were proven equal to
-the fault-free RTL (``make eqcheck``'s flow, run on a copy). For m04 the check
-of the conversion unit alone reports ``host_rsp_o`` as different, which is
-what the waiver describes. A proof that includes the register block was not
-completed, so the m04 waiver rests on the argument above.
+For m04 an equivalence check of the conversion unit alone reports
+``host_rsp_o`` as different, which is what the waiver describes. A proof that
+includes the register block was not completed, so the m04 waiver rests on the
+argument above.

@@ -4,11 +4,14 @@
 These are deliberate test bugs. Each row is written into its own copy of
 rtl/, include/ and dv/ under build/mutants/<id>/, never into the design.
 A fault is killed when its test fails, including by the testbench's cycle
-watchdog. A build error or a wall-clock time-out is not a kill.
+watchdog. A build error or a wall-clock time-out is not a kill. A row whose
+test reads proven runs the Yosys script proofs/<id>.ys instead, which compares
+the faulty copy (gate/) with an unchanged one (gold/) and must pass.
 """
 import argparse
 import concurrent.futures as cf
 import fnmatch
+import os
 import pathlib
 import shutil
 import subprocess
@@ -17,17 +20,7 @@ import sys
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = pathlib.Path(__file__).with_name("mutants.tsv")
 WAIVERS = pathlib.Path(__file__).with_name("waivers.txt")
-KNOWN = pathlib.Path(__file__).resolve().parents[1] / "known_issues.txt"
-
-
-def read_known():
-    # survivors without a killing test yet, listed as known issues by mutant-<id>
-    known = set()
-    if KNOWN.exists():
-        for raw in KNOWN.read_text().splitlines():
-            if raw.startswith("mutant-"):
-                known.add(raw.split()[0][len("mutant-"):])
-    return known
+PROOFS = pathlib.Path(__file__).with_name("proofs")
 WORK = ROOT / "build" / "mutants"
 MAX_WAIVED = 2
 
@@ -87,7 +80,8 @@ def make_copy(name, row, base):
 def run_suite(copy, args, jobs, simulator):
     proc = subprocess.run([sys.executable, str(copy / "dv" / "run_tests.py"), "-j", str(jobs),
                            "--simulator", simulator] + args,
-                          cwd=copy, capture_output=True, text=True)
+                          cwd=copy, env=dict(os.environ, CCACHE_DIR=str(WORK / "ccache")),
+                          capture_output=True, text=True)
     (copy / "run.log").write_text(proc.stdout + proc.stderr)
     build_failed = any(l.startswith("build ") and ": FAILED" in l for l in proc.stdout.splitlines())
     return proc, build_failed
@@ -98,15 +92,31 @@ def timed_out(copy, test):
     return log.exists() and "wall-clock time-out" in log.read_text()
 
 
+def prove(row, base):
+    mid, path, line = row[:3]
+    script = PROOFS / f"{mid}.ys"
+    if not script.exists():
+        return f"{mid} NO-PROOF {script.relative_to(ROOT)}", "error"
+    make_copy(f"{mid}/gold", None, base)
+    _, problem = make_copy(f"{mid}/gate", row, base)
+    if problem:
+        return f"{mid} {problem} {path}:{line}", "error"
+    proc = subprocess.run(["yosys", "-q", "-l", "proof.log", "-s", str(script)],
+                          cwd=WORK / mid, capture_output=True, text=True)
+    if proc.returncode != 0:
+        return f"{mid} NOT PROVEN, see {WORK / mid / 'proof.log'}", "error"
+    return f"{mid} PROVEN equivalent by {script.relative_to(ROOT)}", "proven"
+
+
 def check(row, waivers, jobs, base, simulator):
     mid, path, line, _, _, _, _, test = row
     if test == "waived":
         if waivers.get(mid):
             return f"{mid} WAIVED ({waivers[mid]})", "waived"
         return f"{mid} WAIVED without a reason", "error"
+    if test == "proven":
+        return prove(row, base)
     if test == "-":
-        if mid in read_known():
-            return f"{mid} SURVIVED, no killing test yet (known issue)", "known"
         return f"{mid} NO-TEST {path}:{line}", "error"
     copy, problem = make_copy(mid, row, base)
     if problem:
@@ -212,7 +222,7 @@ def main():
         jobs = rows
         work = lambda row: check(row, waivers, opts.jobs, opts.base, opts.simulator)
 
-    tally = {"killed": 0, "survived": 0, "waived": 0, "error": 0, "clean": 0, "known": 0}
+    tally = {"killed": 0, "proven": 0, "survived": 0, "waived": 0, "error": 0, "clean": 0}
     with cf.ThreadPoolExecutor(max_workers=max(1, opts.rows)) as pool:
         for text, result in pool.map(work, jobs):
             print(text, flush=True)
@@ -221,8 +231,8 @@ def main():
     if opts.clean:
         print(f"{tally['clean']} clean copies passed, {tally['error']} failed")
         return 0 if tally["error"] == 0 else 1
-    print(f"{tally['killed']} killed, {tally['survived']} survived, "
-          f"{tally['known']} known survivors, {tally['waived']} waived, {tally['error']} not run")
+    print(f"{tally['killed']} killed, {tally['proven']} proven, {tally['survived']} survived, "
+          f"{tally['waived']} waived, {tally['error']} not run or not proven")
     if opts.find is not None:
         return 0
     if tally["waived"] > MAX_WAIVED:
