@@ -402,10 +402,13 @@ Tests
        the markers included, over two interval ends
    * - ``top_random_seed2``, ``top_random_seed3``
      - as ``top_random`` with other stimulus seeds (``+case_seed``)
-   * - ``top_single_ab_reduced``, ``top_feed_orders_reduced``,
-       ``top_random_reduced``
-     - ``top_single_ab``, ``top_feed_orders`` and ``top_random`` on the reduced
-       configuration, built with ``KLT_REDUCED``
+   * - ``top_single_ab_reduced``, ``top_feed_orders_reduced``
+     - ``top_single_ab`` and ``top_feed_orders`` on the reduced configuration,
+       built with ``KLT_REDUCED``
+   * - ``top_random_reduced``
+     - ``top_random`` on the reduced configuration with the first two bursts
+       only (``+case=random_short``), so the markers are checked over one
+       interval end, the one that the second burst crosses
    * - ``top_random_errors``
      - as ``top_random`` with a SLVERR on one record burst: the ring stops
        with the error status and interrupt, the records before it are

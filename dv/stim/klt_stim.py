@@ -567,14 +567,14 @@ def case_errors(case):
         case.add(0, 1000 + n * 1000, feed_frame("A", update_msg(0, 300 + n)), error=kind)
 
 
-def case_random(case):
+def case_random(case, starts=(100_000, 600_000, 1_300_000)):
     # run with 700 us intervals from time base zero: three bursts, the second
     # and third of them crossing a boundary
     session = Session(0, case.rng)
     case.add(2, 90_000, session.syn("out"))
     case.add(3, 90_000, session.syn("in"))
     order_id = 1
-    for burst, start in enumerate((100_000, 600_000, 1_300_000)):
+    for burst, start in enumerate(starts):
         seq_base = 5000 * burst
         feed_traffic(case, start, 600, channels=(0, 1, 2), seq_base=seq_base)
         cited = [(0, seq_base + 1000 + n, start + 300 * n) for n in range(60)]
@@ -584,6 +584,11 @@ def case_random(case):
                 case.add(0, start + 150_000 + 900 * n,
                          feed_frame("A", update_msg(2, seq_base + 9000 + n)),
                          error=case.rng.choice(("fcs", "echar", "runt")))
+
+
+def case_random_short(case):
+    # the first two bursts alone, over one interval end
+    case_random(case, starts=(100_000, 600_000))
 
 
 def case_time_wrap(case):

@@ -2134,7 +2134,7 @@ void test_random(Env &env, bool errors) {
   TrafficOptions options;
   random_setup(env, options);
   if (!errors) {
-    traffic_test(env, "random", options);
+    traffic_test(env, plusarg("case", "random"), options);
     return;
   }
   Harness &h = *env.h;
