@@ -31,23 +31,25 @@ lint-slang:
 	slang -f $(FILELIST) --top $(TOP) $(SLANG_FLAGS) -DKLT_REDUCED
 
 # COVERAGE=1 builds with line and branch coverage and writes one data file per test;
-# SIM names the simulator (tools/tools.mk lists the others), and only Verilator counts coverage
+# SIM names the simulator (tools/tools.mk lists the others), and only Verilator counts coverage;
+# KLT_BUILD moves the build folder
 SIM ?= verilator
 SIM_COMMAND_verilator := verilator
 SIM_BUILD_verilator := build/test
+KLT_BUILD ?= $(SIM_BUILD_$(SIM))
 
 test:
 	@test -n "$(SIM_COMMAND_$(SIM))" || { echo "unknown simulator $(SIM)"; exit 1; }
 	@test -z "$(COVERAGE)" || test "$(SIM)" = verilator || { echo "coverage is collected by Verilator only"; exit 1; }
-	$(if $(COVERAGE),rm -rf build/test/cov)
-	KLT_BUILD=$(SIM_BUILD_$(SIM)) python3 dv/run_tests.py --simulator '$(SIM_COMMAND_$(SIM))' --seed $(SEED) -k '$(TESTS)' $(addprefix --area ,$(AREA)) $(if $(COVERAGE),--coverage)
+	$(if $(COVERAGE),rm -rf $(KLT_BUILD)/cov)
+	KLT_BUILD=$(KLT_BUILD) python3 dv/run_tests.py --simulator '$(SIM_COMMAND_$(SIM))' --seed $(SEED) -k '$(TESTS)' $(addprefix --area ,$(AREA)) $(if $(COVERAGE),--coverage)
 
 coverage:
 	$(MAKE) test COVERAGE=1
 	$(MAKE) coverage-report
 
 coverage-report:
-	python3 dv/coverage_report.py build/test/cov
+	python3 dv/coverage_report.py $(KLT_BUILD)/cov
 
 elab:
 	$(ELAB_CMD)
@@ -82,9 +84,12 @@ formal:
 .PHONY: mutants
 
 # planted faults, each on its own copy of the design against the test named in its row,
-# built by the simulator that MUTANT_SIM names (tools/tools.mk), which builds in seconds
+# built by the simulator that MUTANT_SIM names (tools/tools.mk), which builds in seconds;
+# rows whose test reads proven run their equivalence proof instead, and MUTANTS=ids
+# selects rows
+MUTANTS ?=
 mutants:
-	python3 dv/mutants/run.py --rows 4 -j 1 --simulator '$(SIM_COMMAND_$(MUTANT_SIM))'
+	python3 dv/mutants/run.py --rows 4 -j 1 --simulator '$(SIM_COMMAND_$(MUTANT_SIM))' $(MUTANTS)
 
 .PHONY: pnr pnr-unit
 

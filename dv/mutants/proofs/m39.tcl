@@ -1,4 +1,4 @@
-# yosys -c m39.tcl, with GOLD and GATE naming the unchanged and the faulty copy
+# run by make mutants with GOLD and GATE naming the unchanged and the faulty copy
 #
 # The fault changes the reset value of cnt_rd_region_q. The flag and the read data built from it
 # are left unmatched, because they differ until the first read loads the flag. Every other
