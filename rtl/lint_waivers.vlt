@@ -43,6 +43,8 @@ lint_off -rule PINCONNECTEMPTY -file "*rtl/tracker/klt_pct_tracker.sv"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/tracker/klt_pct_host.sv"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/tracker/klt_pct_records.sv"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/tracker/klt_pct_probe.sv"
+// threshold stores: the active store's pick is taken from its register alone, since a shadow lookup clears it
+lint_off -rule PINCONNECTEMPTY -file "*rtl/tracker/klt_pct_cfg.sv"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/convert/klt_convert.sv"
 // conversion unit: a job takes only the fields its division needs, and the rotation result is truncated to 16 fraction bits
 lint_off -rule UNUSEDSIGNAL -file "*rtl/convert/klt_convert.sv" -match "*'host_i'*"

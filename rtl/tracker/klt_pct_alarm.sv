@@ -1,10 +1,11 @@
 module klt_pct_alarm
   import klt_pkg::*;
+  import klt_pct_pkg::*;
 #(
     parameter  int unsigned NumStreams = 64,
     localparam int unsigned NumPct     = NumPctFmt,
     localparam int unsigned IndexW     = (NumStreams > 1) ? $clog2(NumStreams) : 1,
-    localparam int unsigned NumSources = klt_pct_pkg::klt_pct_thresh_sources(NumStreams)
+    localparam int unsigned NumSources = klt_pct_thresh_sources(NumStreams)
 ) (
     input  logic                                     clk_i,
     input  logic                                     rst_ni,
@@ -33,7 +34,6 @@ module klt_pct_alarm
     output logic        [    CountW-1:0]             host_count_o
 );
 
-  localparam int unsigned RankIntW = RankW - QFracW;
 
   typedef logic [CountW-1:0] count_t;
 
@@ -58,10 +58,28 @@ module klt_pct_alarm
   rank_t [NumPct-1:0] s1_rank;
   logic [NumPct-1:0][RankIntW-1:0] s1_whole_less;
 
+  // ranks are written a cycle after the add, from a register, to keep the add off the
+  // fanout of the state; reads take that pending write in its place
+  logic rank_we_q;
+  logic [IndexW-1:0] rank_waddr_q;
+  rank_t [NumPct-1:0] rank_wdata_q;
+  rank_t [NumPct-1:0] rank_row;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) rank_we_q <= 1'b0;
+    else rank_we_q <= s1_update_i;
+  end
+
+  always_ff @(posedge clk_i) begin
+    rank_waddr_q <= s1_stream_i;
+    rank_wdata_q <= s1_rank;
+  end
+
   always_ff @(posedge clk_i) begin
     logic same;
     same = s1_update_i && (s1_stream_i == in_stream_i);
-    look_rank_q <= rank_q[in_stream_i];
+    if (rank_we_q && rank_waddr_q == in_stream_i) look_rank_q <= rank_wdata_q;
+    else look_rank_q <= rank_q[in_stream_i];
     rank_same_q <= same;
     rank_look_fresh_q <= apply_now_i || s1_swap_i || (rank_fresh_q[in_stream_i] && !same);
     prev_rank_q <= s1_rank;
@@ -97,10 +115,8 @@ module klt_pct_alarm
   end
 
   always_ff @(posedge clk_i) begin
-    if (s1_update_i) begin
-      rank_q[s1_stream_i] <= s1_rank;
-      stream_count_q[s1_stream_i] <= s1_count_i;
-    end
+    if (rank_we_q) rank_q[rank_waddr_q] <= rank_wdata_q;
+    if (s1_update_i) stream_count_q[s1_stream_i] <= s1_count_i;
   end
 
   // stage 2, threshold counts with the configuration read for this update, and the decision
@@ -125,12 +141,29 @@ module klt_pct_alarm
     else apply_now_q <= apply_now_i;
   end
 
+  // the counts are written a cycle after the decision, from a register, to keep the decision
+  // off the fanout of the state; the read takes that pending write in its place
+  logic below_we_q;
+  logic [IndexW-1:0] below_waddr_q;
+  below_t [NumPct-1:0] below_wdata_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) below_we_q <= 1'b0;
+    else below_we_q <= s2_update_i;
+  end
+
+  always_ff @(posedge clk_i) begin
+    below_waddr_q <= s2_stream_i;
+    below_wdata_q <= s2_below;
+  end
+
   // the same read one stage later, restarted one cycle later, so both halves of the state
   // start the new regime with the same item
   always_ff @(posedge clk_i) begin
     logic same;
     same = s2_update_i && (s2_stream_i == s1_stream_i);
-    look_below_q <= below_q[s1_stream_i];
+    if (below_we_q && below_waddr_q == s1_stream_i) look_below_q <= below_wdata_q;
+    else look_below_q <= below_q[s1_stream_i];
     below_same_q <= same;
     below_look_fresh_q <= apply_now_q || s2_swap_i ||
         (below_fresh_q[s1_stream_i] && !same) || s1_outside_i;
@@ -183,19 +216,19 @@ module klt_pct_alarm
       whole_nz = (rank.whole != '0);
       under_thr = s2_update_i && s2_under_thr[p];
       under_hys = s2_update_i && s2_under_hys[p];
-      thr_lt = base.thr_below < rank.whole;
+      thr_lt = klt_pct_less(base.thr_below, rank.whole);
       thr_eq = base.thr_below == rank.whole;
-      thr_lt_less = base.thr_below < less;
+      thr_lt_less = klt_pct_less(base.thr_below, less);
       thr_eq_less = base.thr_below == less;
-      hys_lt = base.hys_below < rank.whole;
+      hys_lt = klt_pct_less(base.hys_below, rank.whole);
       hys_eq = base.hys_below == rank.whole;
       hys_eq_less = base.hys_below == less;
       if (under_thr) reached = whole_nz && (thr_lt_less || (thr_eq_less && frac_nz));
       else reached = thr_lt || (thr_eq && frac_nz);
       if (under_hys) s2_rearm[p] = !hys_lt || (whole_nz && hys_eq_less && !frac_nz);
       else s2_rearm[p] = !hys_lt && !(hys_eq && frac_nz);
-      thr_next = base.thr_below + 1'b1;
-      hys_next = base.hys_below + 1'b1;
+      thr_next = klt_pct_add(base.thr_below, '0, 1'b1);
+      hys_next = klt_pct_add(base.hys_below, '0, 1'b1);
       s2_below[p].thr_below = under_thr ? thr_next : base.thr_below;
       s2_below[p].hys_below = under_hys ? hys_next : base.hys_below;
       fire_o[p] = s2_update_i && armed_q[s2_stream_i][p] && s2_armable[p] && reached;
@@ -214,7 +247,7 @@ module klt_pct_alarm
   end
 
   always_ff @(posedge clk_i) begin
-    if (s2_update_i) below_q[s2_stream_i] <= s2_below;
+    if (below_we_q) below_q[below_waddr_q] <= below_wdata_q;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -239,9 +272,10 @@ module klt_pct_alarm
   always_comb begin
     host_fresh_o = rank_fresh_q[host_stream_i];
     host_count_o = stream_count_q[host_stream_i];
-    host_rank_o  = '0;
+    host_rank_o = '0;
+    rank_row = (rank_we_q && rank_waddr_q == host_stream_i) ? rank_wdata_q : rank_q[host_stream_i];
     for (int p = 0; p < NumPct; p++) begin
-      if (host_pct_i == PctIdxW'(p)) host_rank_o = rank_q[host_stream_i][p];
+      if (host_pct_i == PctIdxW'(p)) host_rank_o = rank_row[p];
     end
   end
 
@@ -250,11 +284,13 @@ module klt_pct_alarm
   a_rank_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       s1_update_i && !s1_outside_i |-> rank_look_fresh_q == rank_fresh_q[s1_stream_i] &&
-      (rank_look_fresh_q || (rank_same_q ? prev_rank_q : look_rank_q) == rank_q[s1_stream_i]));
+      (rank_look_fresh_q || (rank_same_q ? prev_rank_q : look_rank_q) ==
+      ((rank_we_q && rank_waddr_q == s1_stream_i) ? rank_wdata_q : rank_q[s1_stream_i])));
   a_below_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       s2_update_i |-> below_look_fresh_q == below_fresh_q[s2_stream_i] &&
-      (below_look_fresh_q || (below_same_q ? prev_below_q : look_below_q) == below_q[s2_stream_i]));
+      (below_look_fresh_q || (below_same_q ? prev_below_q : look_below_q) ==
+      ((below_we_q && below_waddr_q == s2_stream_i) ? below_wdata_q : below_q[s2_stream_i])));
 
   // the count below the threshold never passes the stream's count
   a_below_bounded :

@@ -37,14 +37,12 @@ module klt_pct_cfg
 
   typedef klt_thresh_t [NumPct-1:0] row_t;
   typedef logic [RamLatency+1:0] pick_t;
-  typedef row_t [RamLatency:1] hist_rows_t;
 
   typedef struct packed {
     logic host_read;
     logic host_write;
     logic copy;
     logic lookup;
-    logic word_valid;
     logic [IndexW-1:0] stream;
     klt_cfg_addr_t addr;
     logic [31:0] data;
@@ -95,26 +93,10 @@ module klt_pct_cfg
     return entry == '0 && 32'(word) < NumPct;
   endfunction
 
-  // where a returned row comes from: the write register (bit 0), a write issued since the
-  // read (bit k, the newest lowest), or the ram word itself (top bit)
-  function automatic pick_t row_pick(
-      logic we, logic [IndexW-1:0] waddr, logic [RamLatency:1] hist_valid,
-      logic [RamLatency:1][IndexW-1:0] hist_addr, logic word_valid, logic [IndexW-1:0] stream);
-    pick_t pick;
-    pick = '0;
-    pick[RamLatency+1] = word_valid;
-    for (int k = RamLatency; k >= 1; k--) begin
-      if (hist_valid[k] && hist_addr[k] == stream) pick = pick_t'(1) << k;
-    end
-    if (we && waddr == stream) pick = pick_t'(1);
-    return pick;
-  endfunction
-
-  function automatic row_t picked_row(pick_t pick, row_t wdata, hist_rows_t hist, row_t word);
+  function automatic row_t picked_row(pick_t pick, row_t [RamLatency+1:0] src);
     row_t row;
-    row = pick[0] ? wdata : '0;
-    for (int k = 1; k <= RamLatency; k++) row |= pick[k] ? hist[k] : '0;
-    row |= pick[RamLatency+1] ? word : '0;
+    row = '0;
+    for (int k = 0; k <= RamLatency + 1; k++) row |= pick[k] ? src[k] : '0;
     return row;
   endfunction
 
@@ -214,19 +196,19 @@ module klt_pct_cfg
     end
   end
 
-  // shadow ram: host reads and read-modify-writes, the copy and shadow lookups share its port
-  logic [NumStreams-1:0] shadow_valid_q;
+  // shadow store: host reads and read-modify-writes, the copy and shadow lookups share its port
   logic shadow_re;
   logic [IndexW-1:0] shadow_raddr;
-  logic [RowW-1:0] shadow_rdata;
   shadow_read_t shadow_req;
   shadow_read_t [RamLatency:1] shadow_pipe_q;
-  logic shadow_we_q;
-  logic [IndexW-1:0] shadow_waddr_q;
-  row_t shadow_wdata_q;
-  logic [RamLatency:1] shadow_hist_valid_q;
-  logic [RamLatency:1][IndexW-1:0] shadow_hist_addr_q;
-  row_t [RamLatency:1] shadow_hist_data_q;
+  shadow_read_t shadow_ret;
+  logic ahead_lookup;
+  pick_t shadow_pick_next;
+  pick_t shadow_pick_q;
+  row_t [RamLatency+1:0] shadow_src;
+  row_t shadow_row;
+  logic ret_write;
+  row_t merged_row;
 
   always_comb begin
     shadow_req = '0;
@@ -239,23 +221,25 @@ module klt_pct_cfg
     shadow_req.strb = cfg_wr_i.strb;
     shadow_req.q_word = q_read;
     shadow_req.stream = copying_q ? copy_stream : IndexW'(shadow_req.addr.entry);
-    shadow_req.word_valid = shadow_valid_q[shadow_req.stream];
   end
 
   assign shadow_re = copying_q || ((host_read || host_write) && !shadow_req.addr.space);
   assign shadow_raddr = shadow_req.stream;
 
-  klt_ram_1r1w #(
-      .Depth(NumStreams),
-      .Width(RowW)
-  ) u_shadow_ram (
-      .clk_i  (clk_i),
-      .we_i   (shadow_we_q),
-      .waddr_i(shadow_waddr_q),
-      .wdata_i(RowW'(shadow_wdata_q)),
-      .re_i   (shadow_re),
-      .raddr_i(shadow_raddr),
-      .rdata_o(shadow_rdata)
+  klt_pct_thresh_store #(
+      .NumStreams(NumStreams)
+  ) u_shadow (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .re_i       (shadow_re),
+      .raddr_i    (shadow_raddr),
+      .we_i       (ret_write),
+      .waddr_i    (shadow_ret.stream),
+      .wdata_i    (merged_row),
+      .clear_i    (1'b0),
+      .pick_next_o(shadow_pick_next),
+      .pick_o     (shadow_pick_q),
+      .src_o      (shadow_src)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -267,56 +251,20 @@ module klt_pct_cfg
     end
   end
 
-  // the returned row, with the writes issued since its read laid over it, oldest first
-  // the forwarding pick is registered in the cycle before the row returns, from the addresses
-  // in flight then, to keep the address compare out of the threshold decision
-  shadow_read_t shadow_ret;
-  logic ahead_lookup;
-  logic ahead_word_valid;
-  logic [IndexW-1:0] ahead_stream;
-  pick_t shadow_pick_next;
-  pick_t shadow_pick_q;
-  row_t shadow_row;
-  logic ret_write;
-
+  // the returned row, with the writes issued since its read laid over it
   assign shadow_ret = shadow_pipe_q[RamLatency];
 
   if (RamLatency > 1) begin : g_shadow_next_pipe
     assign ahead_lookup = shadow_pipe_q[RamLatency-1].lookup;
-    assign ahead_word_valid = shadow_pipe_q[RamLatency-1].word_valid;
-    assign ahead_stream = shadow_pipe_q[RamLatency-1].stream;
   end else begin : g_shadow_next_req
     assign ahead_lookup = shadow_req.lookup;
-    assign ahead_word_valid = shadow_req.word_valid;
-    assign ahead_stream = shadow_req.stream;
   end
 
-  assign shadow_pick_next = row_pick(
-      ret_write,
-      shadow_ret.stream,
-      RamLatency'({
-        shadow_hist_valid_q, shadow_we_q
-      }),
-      (RamLatency * IndexW)'({
-        shadow_hist_addr_q, shadow_waddr_q
-      }),
-      ahead_word_valid,
-      ahead_stream
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) shadow_pick_q <= '0;
-    else shadow_pick_q <= shadow_pick_next;
-  end
-
-  assign shadow_row = picked_row(
-      shadow_pick_q, shadow_wdata_q, shadow_hist_data_q, row_t'(shadow_rdata)
-  );
+  assign shadow_row = picked_row(shadow_pick_q, shadow_src);
 
   // host write: merge the strobed bytes into its field and write the row a cycle later
   logic [PctIdxW-1:0] ret_pct;
   logic ret_min_word;
-  row_t merged_row;
 
   assign ret_write = shadow_ret.host_write && !shadow_ret.addr.space && stream_mapped(
       shadow_ret.addr.entry
@@ -335,29 +283,6 @@ module klt_pct_cfg
             field_word(shadow_row[p], ret_min_word), shadow_ret.data, shadow_ret.strb)
         );
       end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      shadow_we_q <= 1'b0;
-      shadow_hist_valid_q <= '0;
-      shadow_valid_q <= '0;
-    end else begin
-      shadow_we_q <= ret_write;
-      shadow_hist_valid_q <= RamLatency'({shadow_hist_valid_q, shadow_we_q});
-      if (shadow_we_q) shadow_valid_q[shadow_waddr_q] <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    shadow_waddr_q <= shadow_ret.stream;
-    shadow_wdata_q <= merged_row;
-    shadow_hist_addr_q[1] <= shadow_waddr_q;
-    shadow_hist_data_q[1] <= shadow_wdata_q;
-    for (int k = 2; k <= RamLatency; k++) begin
-      shadow_hist_addr_q[k] <= shadow_hist_addr_q[k-1];
-      shadow_hist_data_q[k] <= shadow_hist_data_q[k-1];
     end
   end
 
@@ -383,123 +308,47 @@ module klt_pct_cfg
     end
   end
 
-  // active ram: written by the copy, read by every update
-  logic [NumStreams-1:0] active_valid_q;
-  logic active_we_q;
-  logic [IndexW-1:0] active_waddr_q;
-  row_t active_wdata_q;
-  logic [RamLatency:1] active_hist_valid_q;
-  logic [RamLatency:1][IndexW-1:0] active_hist_addr_q;
-  row_t [RamLatency:1] active_hist_data_q;
-  logic [RowW-1:0] active_rdata;
+  // active store: written by the copy, read by every update
   logic active_re;
+  pick_t active_pick_q;
+  row_t [RamLatency+1:0] active_src;
 
   assign active_re = lookup_valid_i && !lookup_shadow;
 
-  klt_ram_1r1w #(
-      .Depth(NumStreams),
-      .Width(RowW)
-  ) u_active_ram (
-      .clk_i  (clk_i),
-      .we_i   (active_we_q),
-      .waddr_i(active_waddr_q),
-      .wdata_i(RowW'(active_wdata_q)),
-      .re_i   (active_re),
-      .raddr_i(lookup_stream_i),
-      .rdata_o(active_rdata)
+  klt_pct_thresh_store #(
+      .NumStreams(NumStreams)
+  ) u_active (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .re_i       (active_re),
+      .raddr_i    (lookup_stream_i),
+      .we_i       (shadow_ret.copy),
+      .waddr_i    (shadow_ret.stream),
+      .wdata_i    (shadow_row),
+      .clear_i    (ahead_lookup),
+      .pick_next_o(),
+      .pick_o     (active_pick_q),
+      .src_o      (active_src)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      active_we_q <= 1'b0;
-      active_hist_valid_q <= '0;
-      active_valid_q <= '0;
-    end else begin
-      active_we_q <= shadow_ret.copy;
-      active_hist_valid_q <= RamLatency'({active_hist_valid_q, active_we_q});
-      if (active_we_q) active_valid_q[active_waddr_q] <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    active_waddr_q <= shadow_ret.stream;
-    active_wdata_q <= shadow_row;
-    active_hist_addr_q[1] <= active_waddr_q;
-    active_hist_data_q[1] <= active_wdata_q;
-    for (int k = 2; k <= RamLatency; k++) begin
-      active_hist_addr_q[k] <= active_hist_addr_q[k-1];
-      active_hist_data_q[k] <= active_hist_data_q[k-1];
-    end
-  end
-
-  // lookups, the row from the active ram with the copy writes it missed, or from the shadow
+  // lookups, the row from the active store with the copy writes it missed, or from the shadow
   logic [RamLatency:1] lookup_valid_q;
-  logic [RamLatency:1] lookup_word_valid_q;
-  logic [RamLatency:1][IndexW-1:0] lookup_stream_q;
-  logic lookup_word_valid_next;
-  logic [IndexW-1:0] lookup_stream_next;
-  pick_t active_pick_next;
+  pick_t lookup_shadow_pick_q;
   logic [1:0][RamLatency+1:0] lookup_pick_q;
   row_t [1:0][RamLatency+1:0] lookup_src;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lookup_valid_q <= '0;
+      lookup_shadow_pick_q <= '0;
     end else begin
       lookup_valid_q <= RamLatency'({lookup_valid_q, active_re});
+      lookup_shadow_pick_q <= ahead_lookup ? shadow_pick_next : '0;
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    lookup_word_valid_q[1] <= active_valid_q[lookup_stream_i];
-    lookup_stream_q[1] <= lookup_stream_i;
-    for (int k = 2; k <= RamLatency; k++) begin
-      lookup_word_valid_q[k] <= lookup_word_valid_q[k-1];
-      lookup_stream_q[k] <= lookup_stream_q[k-1];
-    end
-  end
-
-  if (RamLatency > 1) begin : g_lookup_next_pipe
-    assign lookup_word_valid_next = lookup_word_valid_q[RamLatency-1];
-    assign lookup_stream_next = lookup_stream_q[RamLatency-1];
-  end else begin : g_lookup_next_req
-    assign lookup_word_valid_next = active_valid_q[lookup_stream_i];
-    assign lookup_stream_next = lookup_stream_i;
-  end
-
-  assign active_pick_next = row_pick(
-      shadow_ret.copy,
-      shadow_ret.stream,
-      RamLatency'({
-        active_hist_valid_q, active_we_q
-      }),
-      (RamLatency * IndexW)'({
-        active_hist_addr_q, active_waddr_q
-      }),
-      lookup_word_valid_next,
-      lookup_stream_next
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lookup_pick_q <= '0;
-    end else if (ahead_lookup) begin
-      lookup_pick_q <= {pick_t'(0), shadow_pick_next};
-    end else begin
-      lookup_pick_q <= {active_pick_next, pick_t'(0)};
-    end
-  end
-
-  always_comb begin
-    lookup_src[0][0] = shadow_wdata_q;
-    lookup_src[1][0] = active_wdata_q;
-    for (int k = 1; k <= RamLatency; k++) begin
-      lookup_src[0][k] = shadow_hist_data_q[k];
-      lookup_src[1][k] = active_hist_data_q[k];
-    end
-    lookup_src[0][RamLatency+1] = row_t'(shadow_rdata);
-    lookup_src[1][RamLatency+1] = row_t'(active_rdata);
-  end
+  assign lookup_pick_q = {active_pick_q, lookup_shadow_pick_q};
+  assign lookup_src = {active_src, shadow_src};
 
   // thresholds reach the pipeline two cycles after the lookup, at either ram latency. The
   // sources go out unselected with their pick, so the decision compares each in parallel.
@@ -548,26 +397,6 @@ module klt_pct_cfg
   a_lookup_one_source :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(lookup_valid_q[RamLatency] && shadow_ret.lookup));
-  // the picks registered a cycle early give what a decision on the returned row would
-  a_shadow_pick :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) shadow_pick_q == row_pick(
-      shadow_we_q,
-      shadow_waddr_q,
-      shadow_hist_valid_q,
-      shadow_hist_addr_q,
-      shadow_ret.word_valid,
-      shadow_ret.stream
-  ));
-  a_active_pick :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !shadow_ret.lookup |-> lookup_pick_q[1] == row_pick(
-      active_we_q,
-      active_waddr_q,
-      active_hist_valid_q,
-      active_hist_addr_q,
-      lookup_word_valid_q[RamLatency],
-      lookup_stream_q[RamLatency]
-  ));
   a_pick_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(thresh_pick_o));
   a_copy_bounded :

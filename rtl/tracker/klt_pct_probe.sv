@@ -32,11 +32,58 @@ module klt_pct_probe
 
   localparam int unsigned FlightW = $clog2(InFlight + 1);
   localparam int unsigned SlotW = IndexW + PctIdxW;
-  localparam int unsigned NumSlots = NumStreams << PctIdxW;
+  localparam int unsigned GroupIdxW = SlotW / 2;
+  localparam int unsigned MemberW = SlotW - GroupIdxW;
+  localparam int unsigned NumGroups = 1 << GroupIdxW;
+  localparam int unsigned GroupSize = 1 << MemberW;
   localparam int unsigned OutDepth = 4;
   localparam int unsigned OutCountW = $clog2(OutDepth + 1);
 
   typedef logic [WordIdxW-1:0] word_t;
+  typedef logic [GroupSize-1:0] group_t;
+  typedef logic [NumGroups-1:0] groups_t;
+
+  // lowest set bit of a vector, and the bits above it
+  function automatic group_t lowest_member(group_t bits);
+    group_t below;
+    for (int i = 0; i < GroupSize; i++) below[i] = (bits & ((group_t'(1) << i) - 1'b1)) != '0;
+    return bits & ~below;
+  endfunction
+
+  function automatic group_t above_member(group_t bits);
+    group_t below;
+    for (int i = 0; i < GroupSize; i++) below[i] = (bits & ((group_t'(1) << i) - 1'b1)) != '0;
+    return below;
+  endfunction
+
+  function automatic groups_t lowest_group(groups_t bits);
+    groups_t below;
+    for (int i = 0; i < NumGroups; i++) below[i] = (bits & ((groups_t'(1) << i) - 1'b1)) != '0;
+    return bits & ~below;
+  endfunction
+
+  function automatic groups_t above_group(groups_t bits);
+    groups_t below;
+    for (int i = 0; i < NumGroups; i++) below[i] = (bits & ((groups_t'(1) << i) - 1'b1)) != '0;
+    return below;
+  endfunction
+
+  // at least two bits set, by a tree of pairs
+  function automatic logic two_set(group_t bits);
+    logic [MemberW:0][GroupSize-1:0] any;
+    logic [MemberW:0][GroupSize-1:0] two;
+    any = '0;
+    two = '0;
+    any[0] = bits;
+    for (int level = 1; level <= MemberW; level++) begin
+      for (int k = 0; k < (GroupSize >> level); k++) begin
+        any[level][k] = any[level-1][2*k] || any[level-1][2*k+1];
+        two[level][k] = two[level-1][2*k] || two[level-1][2*k+1] ||
+            (any[level-1][2*k] && any[level-1][2*k+1]);
+      end
+    end
+    return two[MemberW][0];
+  endfunction
 
   // per marker: a run of probes in one direction, the last word it asked for, and the
   // answers still owed
@@ -46,88 +93,171 @@ module klt_pct_probe
   word_t [NumStreams-1:0][NumPct-1:0] last_q;
   logic [NumStreams-1:0][NumPct-1:0][FlightW-1:0] flight_q;
 
-  // first stage, round robin over every marker that may send
-  logic [NumSlots-1:0] eligible;
-  logic [SlotW-1:0] rr_q;
-  logic [SlotW-1:0] pick;
-  logic pick_valid;
-  logic [OutCountW-1:0] out_count;
-  logic room;
-  logic select;
-
+  logic pick_valid_q;
+  logic [SlotW-1:0] pick_q;
   logic sel_valid_q;
   logic [IndexW-1:0] sel_stream_q;
   logic [PctIdxW-1:0] sel_pct_q;
   word_t sel_last_q;
   logic sel_up_q;
 
+  // markers that may send, grouped by the upper bits of their slot
+  group_t [NumGroups-1:0] eligible;
+
   always_comb begin
     eligible = '0;
     for (int s = 0; s < NumStreams; s++) begin
       for (int p = 0; p < NumPct; p++) begin
         logic held;
-        // a marker in the second stage sits out a cycle, because its last word is not yet updated
-        held = sel_valid_q && (sel_stream_q == IndexW'(s)) && (sel_pct_q == PctIdxW'(p));
+        int unsigned slot;
+        slot = s * (1 << PctIdxW) + p;
+        // a marker further on in the pipeline sits out, because its last word is not yet updated
+        held = (pick_valid_q && pick_q == SlotW'(slot)) ||
+            (sel_valid_q && (sel_stream_q == IndexW'(s)) && (sel_pct_q == PctIdxW'(p)));
         // one probe at a time until a taken answer leaves the percentile still beyond the window
-        eligible[s*(1<<PctIdxW)+p] = run_q[s][p] && !held &&
+        eligible[slot>>MemberW][slot%GroupSize] = run_q[s][p] && !held &&
             (flight_q[s][p] < (burst_q[s][p] ? FlightW'(InFlight) : FlightW'(1)));
       end
     end
   end
 
-  // lowest eligible marker at or after the pointer, else the lowest of all, by trees of pairs
-  logic [SlotW:0][NumSlots-1:0] after_valid;
-  logic [SlotW:0][NumSlots-1:0] any_valid;
-  logic [SlotW:0][NumSlots-1:0][SlotW-1:0] after_index;
-  logic [SlotW:0][NumSlots-1:0][SlotW-1:0] any_index;
+  // round robin in two levels. The mask holds every slot above the last pick. The first
+  // level registers the group of the next pick, the second picks the member a cycle later.
+  group_t [NumGroups-1:0] mask_q;
+  logic group_valid_q;
+  logic group_wrap_q;
+  groups_t group_hot_q;
+  groups_t group_above_q;
+  logic [GroupIdxW-1:0] group_q;
+  logic [OutCountW-1:0] out_count;
+  logic room;
+  logic slot_active;
+  logic pick_valid;
+
+  assign room = (out_count + OutCountW'(pick_valid_q) + OutCountW'(sel_valid_q)) <
+      OutCountW'(OutDepth);
+
+  assign slot_active = group_valid_q && room;
+
+  // first level, with the mask as the second level will leave it
+  groups_t group_any;
+  groups_t group_after;
+  groups_t group_next;
+  groups_t group_hot;
+  logic group_wrap;
+  logic [GroupIdxW-1:0] group_index;
 
   always_comb begin
-    after_valid = '0;
-    any_valid   = '0;
-    for (int level = 0; level <= SlotW; level++) begin
-      for (int k = 0; k < NumSlots; k++) begin
-        after_index[level][k] = '0;
-        any_index[level][k]   = '0;
+    for (int g = 0; g < NumGroups; g++) begin
+      logic after_one;
+      logic after_two;
+      logic any_two;
+      group_any[g] = eligible[g] != '0;
+      after_one = (eligible[g] & mask_q[g]) != '0;
+      after_two = two_set(eligible[g] & mask_q[g]);
+      any_two = two_set(eligible[g]);
+      if (slot_active) begin
+        if (group_above_q[g]) group_after[g] = group_any[g];
+        else if (group_hot_q[g]) group_after[g] = group_wrap_q ? any_two : after_two;
+        else group_after[g] = 1'b0;
+      end else begin
+        group_after[g] = after_one;
       end
     end
-    for (int k = 0; k < NumSlots; k++) begin
-      after_valid[0][k] = eligible[k] && (SlotW'(k) >= rr_q);
-      any_valid[0][k]   = eligible[k];
-      after_index[0][k] = SlotW'(k);
-      any_index[0][k]   = SlotW'(k);
+    group_wrap  = group_after == '0;
+    group_next  = group_wrap ? group_any : group_after;
+    group_hot   = lowest_group(group_next);
+    group_index = '0;
+    for (int g = 0; g < NumGroups; g++) begin
+      if (group_hot[g]) group_index = group_index | GroupIdxW'(g);
     end
-    for (int level = 1; level <= SlotW; level++) begin
-      for (int k = 0; k < (NumSlots >> level); k++) begin
-        after_valid[level][k] = after_valid[level-1][2*k] || after_valid[level-1][2*k+1];
-        any_valid[level][k] = any_valid[level-1][2*k] || any_valid[level-1][2*k+1];
-        after_index[level][k] = after_valid[level-1][2*k] ? after_index[level-1][2*k] :
-            after_index[level-1][2*k+1];
-        any_index[level][k] = any_valid[level-1][2*k] ? any_index[level-1][2*k] :
-            any_index[level-1][2*k+1];
-      end
-    end
-    pick_valid = any_valid[SlotW][0];
-    pick = after_valid[SlotW][0] ? after_index[SlotW][0] : any_index[SlotW][0];
   end
-
-  assign room   = (out_count + OutCountW'(sel_valid_q)) < OutCountW'(OutDepth);
-  assign select = pick_valid && room;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sel_valid_q <= 1'b0;
-      rr_q <= '0;
+      group_valid_q <= 1'b0;
+      group_wrap_q <= 1'b0;
+      group_hot_q <= '0;
+      group_above_q <= '0;
+      group_q <= '0;
     end else begin
-      sel_valid_q <= select;
-      if (select) rr_q <= pick + 1'b1;
+      group_valid_q <= group_any != '0;
+      group_wrap_q <= group_wrap;
+      group_hot_q <= group_hot;
+      group_above_q <= above_group(group_next);
+      group_q <= group_index;
     end
   end
 
+  // second level, within the registered group
+  group_t member_any;
+  group_t member_mask;
+  group_t member_hot;
+  group_t member_above;
+  logic [MemberW-1:0] member_index;
+  logic [SlotW-1:0] pick;
+
+  always_comb begin
+    group_t candidates;
+    member_any  = '0;
+    member_mask = '0;
+    for (int g = 0; g < NumGroups; g++) begin
+      if (group_hot_q[g]) begin
+        member_any  = member_any | eligible[g];
+        member_mask = member_mask | mask_q[g];
+      end
+    end
+    candidates   = group_wrap_q ? member_any : member_any & member_mask;
+    member_hot   = lowest_member(candidates);
+    member_above = above_member(candidates);
+    member_index = '0;
+    for (int i = 0; i < GroupSize; i++) begin
+      if (member_hot[i]) member_index = member_index | MemberW'(i);
+    end
+    pick_valid = slot_active && (candidates != '0);
+    pick = (SlotW'(group_q) << MemberW) | SlotW'(member_index);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_valid_q <= 1'b0;
+      pick_q <= '0;
+      mask_q <= '1;
+    end else begin
+      pick_valid_q <= pick_valid;
+      if (pick_valid) pick_q <= pick;
+
+      // a group that gives no pick still moves the pointer to its start, as the first level
+      // has assumed
+      if (slot_active) begin
+        for (int g = 0; g < NumGroups; g++) begin
+          if (group_above_q[g]) mask_q[g] <= '1;
+          else if (group_hot_q[g] && pick_valid) mask_q[g] <= member_above;
+          else if (group_hot_q[g] && group_wrap_q) mask_q[g] <= '1;
+          else if (!group_hot_q[g]) mask_q[g] <= '0;
+        end
+      end
+    end
+  end
+
+  // the picked marker's last word, read from the registered pick; a run stopped meanwhile
+  // sends nothing
+  logic [ IndexW-1:0] pick_stream;
+  logic [PctIdxW-1:0] pick_pct;
+
+  assign pick_stream = pick_q[SlotW-1:PctIdxW];
+  assign pick_pct = pick_q[PctIdxW-1:0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) sel_valid_q <= 1'b0;
+    else sel_valid_q <= pick_valid_q && run_q[pick_stream][32'(pick_pct)%NumPct];
+  end
+
   always_ff @(posedge clk_i) begin
-    sel_stream_q <= pick[SlotW-1:PctIdxW];
-    sel_pct_q <= pick[PctIdxW-1:0];
-    sel_last_q <= last_q[pick[SlotW-1:PctIdxW]][32'(pick[PctIdxW-1:0])%NumPct];
-    sel_up_q <= up_q[pick[SlotW-1:PctIdxW]][32'(pick[PctIdxW-1:0])%NumPct];
+    sel_stream_q <= pick_stream;
+    sel_pct_q <= pick_pct;
+    sel_last_q <= last_q[pick_stream][32'(pick_pct)%NumPct];
+    sel_up_q <= up_q[pick_stream][32'(pick_pct)%NumPct];
   end
 
   // second stage, the nearest word beyond the last one that holds a sample
@@ -256,6 +386,17 @@ module klt_pct_probe
       answer_valid_i |-> 32'(answer_pct_i) < NumPct);
   a_out_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) send |-> 32'(out_count) < OutDepth);
+  a_mask_thermometer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ((~mask_q) & ((~mask_q) + 1'b1)) == '0);
+  a_pick_eligible :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pick_valid |-> eligible[pick>>MemberW][32'(pick)%GroupSize]);
+  a_pick_one_stage :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pick_valid_q && sel_valid_q |-> pick_q != {sel_stream_q, sel_pct_q});
+  a_pick_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pick_valid_q |-> 32'(pick_stream) < NumStreams && 32'(pick_pct) < NumPct);
   a_target_beyond :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       send |-> (sel_up_q ? target > sel_last_q : target < sel_last_q));

@@ -261,7 +261,7 @@ module klt_pct_tracker
     s4_sum_less_q <= s3_quads_q[0] + s3_quads_q[1] - 1'b1;
   end
 
-  // stage 4, marker windows, with the state of every stream in a ram
+  // stages 4 and 5, marker windows, with the state of every stream in a ram
   localparam int unsigned RowW = NumPct * $bits(window_state_t);
   localparam int unsigned RamLatency = klt_ram_latency(NumStreams, RowW);
   localparam int unsigned ReadStage = 4 - RamLatency;
@@ -271,23 +271,24 @@ module klt_pct_tracker
   logic [NumStreams-1:0][NumPct-1:0] placed_q;
   logic [NumStreams-1:0] window_fresh_q;
   logic [NumStreams-1:0][WordsPerStream-1:0] occupied_q;
-  logic [NumPct-1:0] replace_now;
+  word_t [NumPct-1:0] prev_window_q;
+  logic [HostFwdDepth:1] fwd_valid_q;
+  logic [HostFwdDepth:1][IndexW-1:0] fwd_stream_q;
+  row_t [HostFwdDepth:1] fwd_row_q;
   logic [NumPct-1:0] replace;
   logic restart;
-  logic ram_re;
-  logic [IndexW-1:0] ram_raddr;
-  logic [RowW-1:0] ram_rdata;
-  row_t s4_read;
   window_state_t [NumPct-1:0] s4_state;
   word_t [NumPct-1:0] s4_window;
-  logic [NumPct-1:0] s4_place;
-  logic [NumPct-1:0] s4_take;
   logic s4_update;
   logic s4_probe;
   logic s4_write;
   logic [IndexW-1:0] s4_stream;
   logic [PctIdxW-1:0] s4_tag;
-  logic [NumPct-1:0] s4_skip;
+  logic s5_stop;
+  logic s5_go;
+  logic [IndexW-1:0] s5_stream;
+  logic [PctIdxW-1:0] s5_tag;
+  logic s5_up;
 
   assign s4_update = valid_q[4] && item_q[4].kind == ItemUpdate;
   assign s4_probe = valid_q[4] && item_q[4].kind == ItemProbe;
@@ -295,304 +296,46 @@ module klt_pct_tracker
   assign s4_stream = item_q[4].stream[IndexW-1:0];
   assign s4_tag = item_q[4].tag;
 
-  // a new percentile fraction drops the marker, and the next sample places it again
-  always_comb begin
-    for (int p = 0; p < NumPct; p++) begin
-      replace_now[p] = apply_now_i && q_change[p];
-      replace[p] = replace_now[p] ||
-          (valid_q[4] && item_q[4].kind == ItemSwap && item_q[4].replace[p]);
-    end
-  end
-
-  assign ram_re = valid_q[ReadStage] && item_q[ReadStage].kind != ItemSwap;
-  assign ram_raddr = item_q[ReadStage].stream[IndexW-1:0];
-
-  klt_ram_1r1w #(
-      .Depth(NumStreams),
-      .Width(RowW)
-  ) u_window_ram (
-      .clk_i  (clk_i),
-      .we_i   (s4_write),
-      .waddr_i(s4_stream),
-      .wdata_i(RowW'(s4_state)),
-      .re_i   (ram_re),
-      .raddr_i(ram_raddr),
-      .rdata_o(ram_rdata)
+  klt_pct_marker #(
+      .NumStreams(NumStreams)
+  ) u_marker (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .apply_now_i    (apply_now_i),
+      .q_change_i     (q_change),
+      .read_valid_i   (valid_q[ReadStage] && item_q[ReadStage].kind != ItemSwap),
+      .read_stream_i  (item_q[ReadStage].stream[IndexW-1:0]),
+      .look_stream_i  (item_q[3].stream[IndexW-1:0]),
+      .update_i       (s4_update),
+      .probe_i        (s4_probe),
+      .swap_i         (valid_q[4] && item_q[4].kind == ItemSwap),
+      .swap_replace_i (item_q[4].replace),
+      .stream_i       (s4_stream),
+      .bin_i          (item_q[4].bin),
+      .word_i         (item_q[4].word),
+      .tag_i          (s4_tag),
+      .sum_i          (s4_sum_q),
+      .sum_less_i     (s4_sum_less_q),
+      .counts_i       (s4_counts_q),
+      .rank_i         (rank_q[4]),
+      .state_o        (s4_state),
+      .window_o       (s4_window),
+      .replace_o      (replace),
+      .restart_o      (restart),
+      .windows_o      (window_q),
+      .placed_o       (placed_q),
+      .fresh_o        (window_fresh_q),
+      .occupied_o     (occupied_q),
+      .prev_window_o  (prev_window_q),
+      .fwd_valid_o    (fwd_valid_q),
+      .fwd_stream_o   (fwd_stream_q),
+      .fwd_row_o      (fwd_row_q),
+      .stop_o         (s5_stop),
+      .go_o           (s5_go),
+      .answer_stream_o(s5_stream),
+      .answer_tag_o   (s5_tag),
+      .answer_up_o    (s5_up)
   );
-
-  // read-modify-write forwarding of the writes a read can miss, one deeper for the host lane
-  logic [HostFwdDepth:1] fwd_valid_q;
-  logic [HostFwdDepth:1][IndexW-1:0] fwd_stream_q;
-  row_t [HostFwdDepth:1] fwd_row_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) fwd_valid_q <= '0;
-    else fwd_valid_q <= HostFwdDepth'({fwd_valid_q, s4_write});
-  end
-
-  always_ff @(posedge clk_i) begin
-    fwd_stream_q[1] <= s4_stream;
-    fwd_row_q[1] <= s4_state;
-    for (int k = 2; k <= HostFwdDepth; k++) begin
-      fwd_stream_q[k] <= fwd_stream_q[k-1];
-      fwd_row_q[k] <= fwd_row_q[k-1];
-    end
-  end
-
-  // stage 3, the forwarding matches and the stream's flop state are found a cycle early,
-  // to keep the compares and wide muxes out of stage 4
-  logic same_prev_q;
-  logic [RamLatency:0] source_q;
-  word_t [NumPct-1:0] look_window_q;
-  logic [NumPct-1:0] look_placed_q;
-  logic [WordsPerStream-1:0] look_occupied_q;
-  logic [IndexW-1:0] s3_stream;
-
-  assign s3_stream = item_q[3].stream[IndexW-1:0];
-
-  always_ff @(posedge clk_i) begin
-    logic [RamLatency:1] hit;
-    logic fresh;
-    hit[1] = s4_write && (s4_stream == s3_stream);
-    for (int k = 2; k <= RamLatency; k++) begin
-      hit[k] = fwd_valid_q[k-1] && (fwd_stream_q[k-1] == s3_stream);
-    end
-    fresh = restart || (window_fresh_q[s3_stream] && !hit[1]);
-
-    // one-hot source of the stage 4 state: the ram, a forwarded write, or none for zero
-    source_q <= '0;
-    if (!fresh) begin
-      source_q[0] <= 1'b1;
-      for (int k = RamLatency; k >= 1; k--) begin
-        if (hit[k]) source_q <= (RamLatency + 1)'(1) << k;
-      end
-    end
-    same_prev_q <= hit[1];
-    look_window_q <= window_q[s3_stream];
-    look_placed_q <= placed_q[s3_stream];
-    look_occupied_q <= occupied_q[s3_stream];
-  end
-
-  // what the previous cycle changed after that read
-  logic restart_q;
-  logic [NumPct-1:0] replaced_q;
-  logic prev_update_q;
-  word_t prev_word_q;
-  word_t [NumPct-1:0] prev_window_q;
-  logic [NumPct-1:0] prev_placed_q;
-  logic same_prev;
-  word_t [NumPct-1:0] cur_window;
-  logic [NumPct-1:0] cur_placed;
-  logic [WordsPerStream-1:0] cur_occupied;
-
-  assign restart = apply_now_i || (valid_q[4] && item_q[4].kind == ItemSwap);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      restart_q  <= 1'b0;
-      replaced_q <= '0;
-    end else begin
-      restart_q  <= restart;
-      replaced_q <= replace;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    prev_update_q <= s4_update;
-    prev_word_q   <= item_q[4].bin[BinW-1:LaneW];
-    prev_window_q <= s4_window;
-    prev_placed_q <= cur_placed | s4_place;
-  end
-
-  assign same_prev = same_prev_q;
-
-  always_comb begin
-    s4_read = source_q[0] ? row_t'(ram_rdata) : '0;
-    for (int k = 1; k <= RamLatency; k++) begin
-      if (source_q[k]) s4_read = s4_read | fwd_row_q[k];
-    end
-  end
-
-  always_comb begin
-    for (int p = 0; p < NumPct; p++) begin
-      cur_window[p] = same_prev ? prev_window_q[p] : look_window_q[p];
-      cur_placed[p] = (same_prev ? prev_placed_q[p] : look_placed_q[p]) && !replaced_q[p];
-    end
-    cur_occupied = look_occupied_q;
-    if (same_prev && prev_update_q) cur_occupied[prev_word_q] = 1'b1;
-    if (restart_q) cur_occupied = '0;
-  end
-
-  // every word a taken answer or update passes over must be empty in this interval
-  always_comb begin
-    for (int p = 0; p < NumPct; p++) begin
-      logic [WordsPerStream-1:0] between;
-      for (int k = 0; k < WordsPerStream; k++) begin
-        between[k] = (word_t'(k) > cur_window[p] && word_t'(k) < item_q[4].word) ||
-            (word_t'(k) < cur_window[p] && word_t'(k) > item_q[4].word);
-      end
-      s4_skip[p] = (cur_occupied & between) == '0;
-    end
-  end
-
-  // the two shifted counts of the answered percentile, ahead of the decision
-  window_state_t [NumPct-1:0] s4_base;
-  count_t shift_up_end;
-  count_t shift_down_below;
-
-  always_comb begin
-    s4_base = s4_read;
-    shift_up_end = s4_base[32'(s4_tag)%NumPct].below_end + s4_sum_q;
-    shift_down_below = s4_base[32'(s4_tag)%NumPct].below - s4_sum_q;
-  end
-
-  always_comb begin
-    word_t bin_word;
-    lane_t bin_lane;
-    bin_word = item_q[4].bin[BinW-1:LaneW];
-    bin_lane = item_q[4].bin[LaneW-1:0];
-    for (int p = 0; p < NumPct; p++) begin
-      rank_t rank;
-      logic  rank_nz;
-      logic  beyond_up;
-      logic  beyond_down;
-      logic  beyond_down_after;
-      logic  pass_up;
-      logic  pass_down;
-      logic  jump_up;
-      logic  jump_down;
-      rank = rank_q[4][p];
-      rank_nz = (rank.whole != '0) || (rank.frac != '0);
-      s4_state[p] = s4_base[p];
-      s4_window[p] = cur_window[p];
-      s4_place[p] = s4_update && !cur_placed[p];
-      s4_take[p] = 1'b0;
-
-      // the percentile lies above the window, or below it
-      beyond_up = (s4_base[p].below_end < rank.whole) ||
-          (s4_base[p].below_end == rank.whole && rank.frac != '0);
-      beyond_down = rank_nz && ((s4_base[p].below > rank.whole) ||
-          (s4_base[p].below == rank.whole && rank.frac == '0));
-      pass_up = s4_skip[p] && (item_q[4].word > cur_window[p]);
-      pass_down = s4_skip[p] && (item_q[4].word < cur_window[p]);
-
-      // an update below the window raises the count below by one before the compare
-      beyond_down_after = rank_nz && ((s4_base[p].below >= rank.whole) ||
-          (s4_base[p].below + 1'b1 == rank.whole && rank.frac == '0));
-      jump_up = cur_placed[p] && pass_up && beyond_up;
-      jump_down = cur_placed[p] && pass_down && beyond_down_after;
-
-      if (s4_place[p]) begin
-        // the stream's only sample, so the window is exact at its word
-        s4_state[p] = '0;
-        s4_state[p].lanes[bin_lane] = CountW'(1);
-        s4_state[p].below_end = CountW'(1);
-        s4_window[p] = bin_word;
-      end else if (s4_update && (jump_up || jump_down)) begin
-        // the update's own word is the next occupied one toward the percentile, so the window
-        // moves there at once, counted from the word the engine sends with the update
-        if (jump_down) begin
-          s4_state[p].below = s4_base[p].below - s4_sum_less_q;
-          s4_state[p].below_end = s4_base[p].below + 1'b1;
-        end else begin
-          s4_state[p].below = s4_base[p].below_end;
-          s4_state[p].below_end = s4_base[p].below_end + s4_sum_q;
-        end
-        s4_state[p].lanes = s4_counts_q;
-        s4_window[p] = bin_word;
-      end else if (s4_update) begin
-        if (bin_word < cur_window[p]) begin
-          s4_state[p].below = s4_base[p].below + 1'b1;
-          s4_state[p].below_end = s4_base[p].below_end + 1'b1;
-        end else if (bin_word == cur_window[p]) begin
-          s4_state[p].lanes[bin_lane] = s4_base[p].lanes[bin_lane] + 1'b1;
-          s4_state[p].below_end = s4_base[p].below_end + 1'b1;
-        end
-      end else if (s4_probe && s4_tag == PctIdxW'(p)) begin
-        // only the next occupied word toward the percentile is taken, the rest of a run is dropped
-        s4_take[p] = cur_placed[p] && ((pass_up && beyond_up) || (pass_down && beyond_down));
-        if (s4_take[p] && pass_down) begin
-          s4_state[p].below_end = s4_base[p].below;
-          s4_state[p].below = shift_down_below;
-        end else if (s4_take[p]) begin
-          s4_state[p].below = s4_base[p].below_end;
-          s4_state[p].below_end = shift_up_end;
-        end
-        if (s4_take[p]) begin
-          s4_state[p].lanes = s4_counts_q;
-          s4_window[p] = item_q[4].word;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      window_fresh_q <= '1;
-      window_q <= '0;
-      placed_q <= '0;
-      occupied_q <= '0;
-    end else begin
-      if (restart) begin
-        window_fresh_q <= '1;
-        occupied_q <= '0;
-      end else begin
-        if (s4_write) window_fresh_q[s4_stream] <= 1'b0;
-        if (s4_update) occupied_q[s4_stream][item_q[4].bin[BinW-1:LaneW]] <= 1'b1;
-      end
-      if (s4_write) window_q[s4_stream] <= s4_window;
-      for (int p = 0; p < NumPct; p++) begin
-        if (replace[p]) begin
-          for (int s = 0; s < NumStreams; s++) placed_q[s][p] <= 1'b0;
-        end else if (s4_place[p]) begin
-          placed_q[s4_stream][p] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  // stage 5, whether a taken answer leaves the percentile still beyond the window
-  logic s5_answer_q;
-  logic s5_take_q;
-  logic s5_down_q;
-  logic [IndexW-1:0] s5_stream_q;
-  logic [PctIdxW-1:0] s5_tag_q;
-  count_t s5_below_q;
-  count_t s5_below_end_q;
-  rank_t s5_rank_q;
-  logic s5_stop;
-  logic s5_go;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) s5_answer_q <= 1'b0;
-    else s5_answer_q <= s4_probe;
-  end
-
-  always_ff @(posedge clk_i) begin
-    int unsigned p;
-    p = 32'(s4_tag) % NumPct;
-    s5_take_q <= s4_take[p];
-    s5_down_q <= (item_q[4].word < cur_window[p]);
-    s5_stream_q <= s4_stream;
-    s5_tag_q <= s4_tag;
-    s5_below_q <= shift_down_below;
-    s5_below_end_q <= shift_up_end;
-    s5_rank_q <= rank_q[4][p];
-  end
-
-  always_comb begin
-    logic still;
-    if (s5_down_q) begin
-      still = (s5_rank_q.whole != '0 || s5_rank_q.frac != '0) &&
-          ((s5_below_q > s5_rank_q.whole) ||
-          (s5_below_q == s5_rank_q.whole && s5_rank_q.frac == '0));
-    end else begin
-      still = (s5_below_end_q < s5_rank_q.whole) ||
-          (s5_below_end_q == s5_rank_q.whole && s5_rank_q.frac != '0);
-    end
-    s5_stop = s5_answer_q && (!s5_take_q || !still);
-    s5_go   = s5_answer_q && s5_take_q && still;
-  end
 
   // stages 5 to 9: cumulative counts across each window, compared with the rank
   word_t [NumPct-1:0] s9_window;
@@ -660,12 +403,12 @@ module klt_pct_tracker
       .answer_stream_i(s4_stream),
       .answer_pct_i   (s4_tag),
       .stop_valid_i   (s5_stop),
-      .stop_stream_i  (s5_stream_q),
-      .stop_pct_i     (s5_tag_q),
-      .stop_up_i      (!s5_down_q),
+      .stop_stream_i  (s5_stream),
+      .stop_pct_i     (s5_tag),
+      .stop_up_i      (s5_up),
       .go_valid_i     (s5_go),
-      .go_stream_i    (s5_stream_q),
-      .go_pct_i       (s5_tag_q),
+      .go_stream_i    (s5_stream),
+      .go_pct_i       (s5_tag),
       .cancel_i       (replace),
       .probe_valid_o  (probe_valid_o),
       .probe_ready_i  (probe_ready_i),
@@ -780,28 +523,13 @@ module klt_pct_tracker
   a_answer_tag :
   assert property (@(posedge clk_i) disable iff (!rst_ni) s4_probe |-> 32'(s4_tag) < NumPct);
 
-  // the early reads and the forwarding give what a direct read would
+  // the host lane's reads of the state, checked against a reference of every write
   row_t [NumStreams-1:0] shadow_rows;
 
   always_ff @(posedge clk_i) begin
     if (s4_write) shadow_rows[s4_stream] <= s4_state;
   end
 
-  a_source_onehot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(source_q));
-  a_window_read :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      valid_q[4] && item_q[4].kind != ItemSwap && source_q != '0 |->
-      s4_base == shadow_rows[s4_stream]);
-  a_fresh_read :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      valid_q[4] |-> (source_q == '0) == window_fresh_q[s4_stream]);
-  a_flops_read :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      valid_q[4] |-> cur_window == window_q[s4_stream] && cur_placed == placed_q[s4_stream] &&
-      cur_occupied == occupied_q[s4_stream]);
-
-  // the host lane's reads of the same state, checked against the same reference
   a_host_window_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       u_host.valid_q[4] && u_host.source_q != '0 |-> u_host.s4_read == shadow_rows[u_host.s4_stream]);
