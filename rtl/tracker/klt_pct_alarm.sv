@@ -47,22 +47,30 @@ module klt_pct_alarm
     count_t hys_below;
   } below_t;
 
+  // a rank whose fraction carry is not yet added to the whole part
+  typedef struct packed {
+    logic [RankIntW-1:0] whole;
+    logic                carry;
+    logic [QFracW-1:0]   frac;
+  } split_t;
+
   // stage 1, the rank of every stream, read in stage 0 beside the write of the item ahead
   rank_t [NumStreams-1:0][NumPct-1:0] rank_q;
   logic [NumStreams-1:0] rank_fresh_q;
   count_t [NumStreams-1:0] stream_count_q;
   rank_t [NumPct-1:0] look_rank_q;
-  rank_t [NumPct-1:0] prev_rank_q;
+  split_t [NumPct-1:0] prev_rank_q;
   logic rank_same_q;
   logic rank_look_fresh_q;
-  rank_t [NumPct-1:0] s1_rank;
+  split_t [NumPct-1:0] s1_rank;
+  logic [NumPct-1:0][RankIntW-1:0] s1_whole_more;
   logic [NumPct-1:0][RankIntW-1:0] s1_whole_less;
 
-  // ranks are written a cycle after the add, from a register, to keep the add off the
-  // fanout of the state; reads take that pending write in its place
+  // ranks are written in stage 2, once the carry is added, and reads take that pending
+  // write in its place
   logic rank_we_q;
   logic [IndexW-1:0] rank_waddr_q;
-  rank_t [NumPct-1:0] rank_wdata_q;
+  rank_t [NumPct-1:0] s2_rank;
   rank_t [NumPct-1:0] rank_row;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -72,35 +80,36 @@ module klt_pct_alarm
 
   always_ff @(posedge clk_i) begin
     rank_waddr_q <= s1_stream_i;
-    rank_wdata_q <= s1_rank;
   end
 
   always_ff @(posedge clk_i) begin
     logic same;
     same = s1_update_i && (s1_stream_i == in_stream_i);
-    if (rank_we_q && rank_waddr_q == in_stream_i) look_rank_q <= rank_wdata_q;
+    if (rank_we_q && rank_waddr_q == in_stream_i) look_rank_q <= s2_rank;
     else look_rank_q <= rank_q[in_stream_i];
     rank_same_q <= same;
     rank_look_fresh_q <= apply_now_i || s1_swap_i || (rank_fresh_q[in_stream_i] && !same);
     prev_rank_q <= s1_rank;
   end
 
-  // the whole part less one goes with the rank, so that stage 2 compares without adding
+  // The carry of the fraction add is kept beside the whole part and added by the next add
+  // or in stage 2, so the whole part's carry chain never follows the fraction's in one
+  // cycle. The whole part plus and less one go with it, so that stage 2 only selects.
   always_comb begin
     logic fresh;
     fresh = rank_look_fresh_q || s1_outside_i;
     for (int p = 0; p < NumPct; p++) begin
       logic [QFracW:0] frac_sum;
-      rank_t base;
-      base = fresh ? '0 : (rank_same_q ? prev_rank_q[p] : look_rank_q[p]);
+      split_t base;
+      if (fresh) base = '0;
+      else if (rank_same_q) base = prev_rank_q[p];
+      else base = {look_rank_q[p].whole, 1'b0, look_rank_q[p].frac};
       frac_sum = {1'b0, base.frac} + {1'b0, step_i[p]};
-      s1_rank[p] = base;
-      s1_whole_less[p] = base.whole - 1'b1;
-      if (s1_update_i) begin
-        s1_rank[p].frac  = frac_sum[QFracW-1:0];
-        s1_rank[p].whole = base.whole + RankIntW'(frac_sum[QFracW]);
-        if (frac_sum[QFracW]) s1_whole_less[p] = base.whole;
-      end
+      s1_rank[p].whole = base.whole + RankIntW'(base.carry);
+      s1_rank[p].carry = s1_update_i && frac_sum[QFracW];
+      s1_rank[p].frac = s1_update_i ? frac_sum[QFracW-1:0] : base.frac;
+      s1_whole_more[p] = base.whole + (base.carry ? RankIntW'(2) : RankIntW'(1));
+      s1_whole_less[p] = base.carry ? base.whole : base.whole - 1'b1;
     end
   end
 
@@ -115,7 +124,7 @@ module klt_pct_alarm
   end
 
   always_ff @(posedge clk_i) begin
-    if (rank_we_q) rank_q[rank_waddr_q] <= rank_wdata_q;
+    if (rank_we_q) rank_q[rank_waddr_q] <= s2_rank;
     if (s1_update_i) stream_count_q[s1_stream_i] <= s1_count_i;
   end
 
@@ -127,8 +136,10 @@ module klt_pct_alarm
   below_t [NumPct-1:0] prev_below_q;
   logic below_same_q;
   logic below_look_fresh_q;
-  rank_t [NumPct-1:0] s2_rank_q;
+  split_t [NumPct-1:0] s2_rank_q;
+  logic [NumPct-1:0][RankIntW-1:0] s2_whole_more_q;
   logic [NumPct-1:0][RankIntW-1:0] s2_whole_less_q;
+  logic [NumPct-1:0][RankIntW-1:0] s2_less;
   below_t [NumPct-1:0] s2_below;
   logic [NumStreams-1:0][NumPct-1:0] armed_q;
   logic [NumPct-1:0] s2_rearm;
@@ -169,7 +180,22 @@ module klt_pct_alarm
         (below_fresh_q[s1_stream_i] && !same) || s1_outside_i;
     prev_below_q <= s2_below;
     s2_rank_q <= s1_rank;
+    s2_whole_more_q <= s1_whole_more;
     s2_whole_less_q <= s1_whole_less;
+  end
+
+  // the registered carry picks the whole part and the whole part less one
+  always_comb begin
+    for (int p = 0; p < NumPct; p++) begin
+      s2_rank[p].frac = s2_rank_q[p].frac;
+      if (s2_rank_q[p].carry) begin
+        s2_rank[p].whole = s2_whole_more_q[p];
+        s2_less[p] = s2_rank_q[p].whole;
+      end else begin
+        s2_rank[p].whole = s2_rank_q[p].whole;
+        s2_less[p] = s2_whole_less_q[p];
+      end
+    end
   end
 
   // every threshold source is compared with the update, and the pick takes one result
@@ -209,8 +235,8 @@ module klt_pct_alarm
       count_t hys_next;
       rank_t rank;
       logic [RankIntW-1:0] less;
-      rank = s2_rank_q[p];
-      less = s2_whole_less_q[p];
+      rank = s2_rank[p];
+      less = s2_less[p];
       base = below_look_fresh_q ? '0 : (below_same_q ? prev_below_q[p] : look_below_q[p]);
       frac_nz = (rank.frac != '0);
       whole_nz = (rank.whole != '0);
@@ -273,24 +299,47 @@ module klt_pct_alarm
     host_fresh_o = rank_fresh_q[host_stream_i];
     host_count_o = stream_count_q[host_stream_i];
     host_rank_o = '0;
-    rank_row = (rank_we_q && rank_waddr_q == host_stream_i) ? rank_wdata_q : rank_q[host_stream_i];
+    rank_row = (rank_we_q && rank_waddr_q == host_stream_i) ? s2_rank : rank_q[host_stream_i];
     for (int p = 0; p < NumPct; p++) begin
       if (host_pct_i == PctIdxW'(p)) host_rank_o = rank_row[p];
     end
   end
 
 `ifndef SYNTHESIS
+  function automatic rank_t resolve(split_t split);
+    rank_t rank;
+    rank.whole = split.whole + RankIntW'(split.carry);
+    rank.frac  = split.frac;
+    return rank;
+  endfunction
+
+  rank_t [NumPct-1:0] prev_rank;
+
+  always_comb begin
+    for (int p = 0; p < NumPct; p++) prev_rank[p] = resolve(prev_rank_q[p]);
+  end
+
   // the early reads give what a direct read would
   a_rank_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       s1_update_i && !s1_outside_i |-> rank_look_fresh_q == rank_fresh_q[s1_stream_i] &&
-      (rank_look_fresh_q || (rank_same_q ? prev_rank_q : look_rank_q) ==
-      ((rank_we_q && rank_waddr_q == s1_stream_i) ? rank_wdata_q : rank_q[s1_stream_i])));
+      (rank_look_fresh_q || (rank_same_q ? prev_rank : look_rank_q) ==
+      ((rank_we_q && rank_waddr_q == s1_stream_i) ? s2_rank : rank_q[s1_stream_i])));
   a_below_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       s2_update_i |-> below_look_fresh_q == below_fresh_q[s2_stream_i] &&
       (below_look_fresh_q || (below_same_q ? prev_below_q : look_below_q) ==
       ((below_we_q && below_waddr_q == s2_stream_i) ? below_wdata_q : below_q[s2_stream_i])));
+
+  // the selected whole parts are the rank's own and that less one
+  for (genvar p = 0; p < NumPct; p++) begin : g_split
+    a_split_rank :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) s2_rank[p] == resolve(
+        s2_rank_q[p]
+    ) && s2_less[p] == resolve(
+        s2_rank_q[p]
+    ).whole - 1'b1);
+  end
 
   // the count below the threshold never passes the stream's count
   a_below_bounded :
