@@ -293,7 +293,13 @@ module klt_pct_probe
     target = tree_index[WordIdxW][0];
   end
 
-  assign send = sel_valid_q && found;
+  // a marker stopped or turned around since its pick sends nothing, and its run goes on
+  logic sel_live;
+
+  assign sel_live = run_q[sel_stream_q][32'(sel_pct_q)%NumPct] &&
+      (up_q[sel_stream_q][32'(sel_pct_q)%NumPct] == sel_up_q);
+
+  assign send = sel_valid_q && sel_live && found;
 
   klt_probe_t out_probe;
 
@@ -339,7 +345,8 @@ module klt_pct_probe
           logic stopped;
           logic went_on;
           logic started;
-          mine = sel_valid_q && (sel_stream_q == IndexW'(s)) && (sel_pct_q == PctIdxW'(p));
+          mine = sel_valid_q && sel_live && (sel_stream_q == IndexW'(s)) &&
+              (sel_pct_q == PctIdxW'(p));
           sent = mine && found;
           empty = mine && !found;
           answered = answer_valid_i && (answer_stream_i == IndexW'(s)) &&
@@ -397,6 +404,11 @@ module klt_pct_probe
   a_pick_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       pick_valid_q |-> 32'(pick_stream) < NumStreams && 32'(pick_pct) < NumPct);
+  // a run starts with a single probe
+  a_first_probe_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      send && !burst_q[sel_stream_q][32'(sel_pct_q)%NumPct] |->
+      flight_q[sel_stream_q][32'(sel_pct_q)%NumPct] == '0);
   a_target_beyond :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       send |-> (sel_up_q ? target > sel_last_q : target < sel_last_q));

@@ -1,0 +1,190 @@
+module tb_klt_pct_probe;
+  import klt_pkg::*;
+
+  localparam int NumStreams = 64;
+  localparam int NumPct = NumPctFmt;
+  localparam int IndexW = $clog2(NumStreams);
+  localparam int InFlight = 4;
+  localparam int Stream = 37;
+  localparam int Pct = 1;
+  localparam int Window = 40;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1.28 clk = ~clk;
+
+  logic [NumStreams-1:0][WordsPerStream-1:0] occupied;
+  logic wish_valid;
+  logic [NumPct-1:0] wish;
+  logic answer_valid;
+  logic stop_valid;
+  logic go_valid;
+  logic [NumPct-1:0] cancel;
+  logic probe_valid;
+  klt_probe_t probe;
+
+  klt_pct_probe #(
+      .NumStreams(NumStreams),
+      .InFlight  (InFlight)
+  ) dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .occupied_i     (occupied),
+      .wish_valid_i   (wish_valid),
+      .wish_stream_i  (IndexW'(Stream)),
+      .wish_i         (wish),
+      .wish_up_i      ('1),
+      .wish_window_i  ({NumPct{WordIdxW'(Window)}}),
+      .answer_valid_i (answer_valid),
+      .answer_stream_i(IndexW'(Stream)),
+      .answer_pct_i   (PctIdxW'(Pct)),
+      .stop_valid_i   (stop_valid),
+      .stop_stream_i  (IndexW'(Stream)),
+      .stop_pct_i     (PctIdxW'(Pct)),
+      .stop_up_i      (1'b1),
+      .go_valid_i     (go_valid),
+      .go_stream_i    (IndexW'(Stream)),
+      .go_pct_i       (PctIdxW'(Pct)),
+      .cancel_i       (cancel),
+      .probe_valid_o  (probe_valid),
+      .probe_ready_i  (1'b1),
+      .probe_o        (probe)
+  );
+
+  // probes taken, answers owed and the last cycle a probe may still arrive
+  int cycle = 0;
+  int taken = 0;
+  int owed = 0;
+  int most_owed = 0;
+  int last_allowed = -1;
+  int errors = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rst_n && probe_valid) begin
+      if (probe.stream != StreamW'(Stream) || probe.tag != PctIdxW'(Pct)) begin
+        $error("probe for stream %0d tag %0d", probe.stream, probe.tag);
+        errors++;
+      end
+      if (last_allowed >= 0 && cycle > last_allowed) begin
+        $error("probe in cycle %0d after the run was withdrawn (last %0d)", cycle, last_allowed);
+        errors++;
+      end
+      taken++;
+    end
+    if (rst_n) owed <= owed + int'(probe_valid) - int'(answer_valid);
+    if (owed > most_owed) most_owed = owed;
+    if (owed > InFlight) begin
+      $error("%0d probes outstanding", owed);
+      errors++;
+    end
+  end
+
+  task automatic quiet();
+    wish_valid   = 1'b0;
+    wish         = '0;
+    answer_valid = 1'b0;
+    stop_valid   = 1'b0;
+    go_valid     = 1'b0;
+    cancel       = '0;
+  endtask
+
+  task automatic tick(int n = 1);
+    repeat (n) begin
+      @(negedge clk);
+      quiet();
+    end
+  endtask
+
+  task automatic start_run();
+    @(negedge clk);
+    quiet();
+    wish_valid = 1'b1;
+    wish[Pct]  = 1'b1;
+  endtask
+
+  // end the run, then answer every probe still owed
+  task automatic drain();
+    @(negedge clk);
+    quiet();
+    cancel[Pct] = 1'b1;
+    tick(8);
+    while (owed > 0) begin
+      @(negedge clk);
+      quiet();
+      answer_valid = 1'b1;
+      @(negedge clk);
+      quiet();
+    end
+    tick(4);
+    last_allowed = -1;
+  endtask
+
+  function automatic void expect_taken(int expected, string what);
+    if (taken != expected) begin
+      $error("%s: %0d probes, %0d expected", what, taken, expected);
+      errors++;
+    end
+  endfunction
+
+  initial begin
+    occupied = '0;
+    occupied[Stream] = '1;
+    quiet();
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    tick(2);
+
+    // a run with no answer sends one probe
+    taken = 0;
+    start_run();
+    tick(30);
+    expect_taken(1, "single start");
+    drain();
+
+    // a withdrawal in each cycle of the pick pipeline; a probe pushed in the cycle of the
+    // stop itself arrives a cycle later and is allowed
+    for (int delay = 1; delay <= 6; delay++) begin
+      int stop_cycle;
+      taken = 0;
+      start_run();
+      tick(delay);
+      stop_valid   = 1'b1;
+      stop_cycle   = cycle;
+      last_allowed = stop_cycle + 1;
+      tick(20);
+      if (taken > 1) begin
+        $error("stop after %0d cycles: %0d probes", delay, taken);
+        errors++;
+      end
+      drain();
+    end
+
+    // once the run goes on, four are outstanding and an answer frees exactly one more
+    taken = 0;
+    start_run();
+    tick(30);
+    expect_taken(1, "before the answer");
+    answer_valid = 1'b1;
+    go_valid = 1'b1;
+    tick(30);
+    expect_taken(1 + InFlight, "after the first answer");
+    answer_valid = 1'b1;
+    tick(30);
+    expect_taken(2 + InFlight, "at three outstanding");
+    if (most_owed != InFlight) begin
+      $error("%0d outstanding at most, %0d expected", most_owed, InFlight);
+      errors++;
+    end
+    drain();
+
+    if (errors == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("TEST FAILED, %0d errors", errors);
+      $fatal(1);
+    end
+  end
+
+endmodule
