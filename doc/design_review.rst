@@ -9,7 +9,11 @@ added the findings SR-1 to SR-6. The move of the flow rules, profiles,
 percentiles and thresholds from the register block into the flow table and the
 tracker was reviewed the same way, by two reviewers working from the
 requirements, the interface specification and the proposed change, and added
-the findings CR-1 to CR-10.
+the findings CR-1 to CR-10. The timing rework (a hold for the slew, a
+registered head for the parser's answers, a registered probe pick, counters
+and statistics sums with registered carries, forwarding decided a stage early)
+and the move of the large queues into register files were reviewed by one
+reviewer from the same documents, and added the findings TR-1 to TR-13.
 
 .. list-table::
    :header-rows: 1
@@ -291,3 +295,127 @@ the findings CR-1 to CR-10.
      - minor
      - Stated in the histogram specification and followed by the model.
      - klt_hist_engine tests, top_random
+   * - TR-1
+     - A slew fires and is active for 1,000 cycles, and a second slew is
+       armed 10 cycles later for a time 1 s ahead. With one copy of the slew
+       fields the active slew takes the second offset and count at once.
+     - major
+     - The armed slew and the active slew keep separate registers. An arm has
+       no effect on an active slew, which the time base section states.
+     - timebase_slew_overlap, timebase_slew_replace, top_slew_hold
+   * - TR-2
+     - The increment changes while a slew is active. If only the slewed sum
+       takes an extra registered stage, the change reaches the time a cycle
+       later during a slew than outside one.
+     - minor
+     - The rule E(m) = I(m-2) + s(m) is kept. The slewed sum is split at its
+       first slice, whose carry is registered, so every candidate takes the
+       same two cycles.
+     - timebase_random, timebase_clamp, top_slew_clamp
+   * - TR-3
+     - A backward step makes the time fall below a slew's scheduled time one
+       cycle after it had passed it. A compare registered from the earlier
+       time fires the slew a cycle early.
+     - minor
+     - No change needed. The reach compare is registered from the
+       time that is published in the next cycle, as the step's compare is,
+       so it decides on the time of the firing cycle.
+     - timebase_random, timebase_step_random (slews and steps at random,
+       every cycle checked against the testbench's model). No directed test
+       puts a slew time across a backward step.
+   * - TR-4
+     - A slew is armed, its time corrected and armed again inside the hold,
+       or in the cycle before it would fire. The outcome of an arm inside the
+       hold and of a zero-cycle slew over an active one was not specified.
+     - minor
+     - Another arm replaces a pending slew and starts the 4-cycle hold again,
+       also in the cycle before the firing. A zero-cycle slew ends an active
+       one. The time base section states both.
+     - timebase_slew_rearm, timebase_slew_overlap, top_slew_hold
+   * - TR-5
+     - A counter split into halves with a registered carry is read with the
+       carry pending, or takes a subtract-on-write that borrows from the high
+       half, or saturates through the pending carry, and returns or keeps a
+       value that differs from the exact clamped count.
+     - major
+     - The read adds the pending carry after the read mux, a borrow is taken
+       in the same cycle by choosing between two high-half sums, and the
+       clamp is decided on the whole count every cycle.
+     - regs_counters_model (reads and subtracts with a carry pending,
+       subtracts beside increments, saturation at both ends)
+   * - TR-6
+     - A slot is the only requester and starts a run. Its group is picked in
+       one cycle and the slot in the next, and the probe issues a cycle later.
+       If the slot stayed eligible until the issue it would be picked twice,
+       and a marker could pass the limit of four outstanding probes.
+     - major
+     - No double pick: a picked slot is masked at both levels until its
+       outstanding count shows at the issue. The live request is checked at
+       the issue, so a marker stopped or turned after its pick sends nothing.
+     - klt_pct_tracker_probe_pick (one requester, a stop 1 to 6 cycles after
+       the run starts, at most four outstanding checked every cycle), the
+       assertion a_first_probe_alone
+   * - TR-7
+     - Two updates of one bin, an interval token, then a third update of that
+       bin. A forwarding decision taken before the token could add the third
+       update to the old copy's pending word.
+     - critical
+     - No change needed. Every slot takes its copy bit when it is issued,
+       and both forwarding compares use the copy bits the slots carry, so an
+       update behind the token never matches one ahead of it.
+     - hist_swap_forward (same word at distances 1 to 4 on each side of a
+       token, also a token held for the scan, both copies checked lane by
+       lane), the histogram proof
+   * - TR-8
+     - An update decides to forward from the update ahead of it, and the queue
+       is then held for a cycle, so the decision is used a cycle late.
+     - critical
+     - No change needed. The decision is taken on slots already issued and
+       the pipeline behind the issue slot never stalls, so a held head only
+       inserts an empty slot and issue distance equals pipeline distance.
+     - hist_forward_hold (forced live reads, held tokens and the end of the
+       init sweep between same-word updates at distances 1 to 4)
+   * - TR-9
+     - A register-file queue with read latency 2 and one head register pops
+       at most every other cycle, so the histogram engine's queue never drains
+       at full load.
+     - critical
+     - The head holds one entry more than the RAM's read latency, and a read
+       is issued whenever a head slot is free, so pops run one per cycle.
+     - fifo_ram_tiled, fifo_ram_behavioral (random push, pop and flush in
+       lockstep with a queue model and a flop FIFO), top_full_load
+   * - TR-10
+     - A push into a queue with a read in flight overtakes the older entry if
+       it bypasses the RAM, and a bypass that waits for an empty RAM adds two
+       cycles of latency.
+     - critical
+     - A push goes straight into the head only when the RAM holds no entry
+       and a head slot is free, and head slots are filled in queue order, so
+       an idle queue keeps the flop FIFO's latency and order holds.
+     - fifo_ram_tiled, fifo_ram_behavioral, the FIFO proof (one-cycle read)
+   * - TR-11
+     - The histogram engine drops what it cannot queue by the queue's count.
+       A count of the RAM alone admits entries that the head already holds
+       and loses the entry kept for the token.
+     - major
+     - count_o counts the RAM, the reads in flight and the head, and equals
+       the flop FIFO's count for every push and pop sequence, which an
+       assertion checks.
+     - fifo_ram_tiled, fifo_ram_behavioral (count and ready compared with a
+       flop FIFO every cycle), the FIFO proof
+   * - TR-12
+     - A ring is disabled and its queue flushed while a read is in flight.
+       The read lands in the head after the flush and a discarded record is
+       written once the ring is enabled again.
+     - major
+     - A flush drops every read in flight and clears the head.
+     - fifo_ram_tiled, fifo_ram_behavioral (flushes with reads in flight),
+       top_path_ring_restart
+   * - TR-13
+     - The parser's event queue is far above 4,096 bits. A flop FIFO
+       refusing such sizes stops the build unless every such queue is listed.
+     - minor
+     - The parser's event queue is already a RAM behind the wrapper. The
+       only flop FIFO above 4,096 bits was the histogram engine's queue,
+       which moved to the register-file FIFO with the export's two queues.
+     - make lint and make elab on both configurations
