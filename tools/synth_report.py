@@ -98,7 +98,7 @@ def read_estimate(path):
     if not clock:
         raise ReportError("synth.log: no layout estimate of the clock (FLOW-040)")
     slack = float(clock.group(2)) if clock.group(2) is not None else -float(clock.group(3))
-    path_note = re.search(r"\[FLOW-046\] the latest path runs from (\S+) to (\S+?)[,;]", text)
+    path_note = re.search(r"\[FLOW-046\] the latest path runs from (\S+) to (\S+?)(?:[,;]| in module)", text)
     if not path_note:
         raise ReportError("synth.log: no latest path of the layout estimate (FLOW-046)")
     return slack, path_note.group(1), path_note.group(2)
