@@ -101,21 +101,25 @@ module klt_pct_probe
   word_t sel_last_q;
   logic sel_up_q;
 
-  // markers that may send, grouped by the upper bits of their slot
+  // markers that may send, grouped by the upper bits of their slot. The pick and the select
+  // stage are held as per-slot masks, so no slot compares an index here.
   group_t [NumGroups-1:0] eligible;
+  group_t [NumGroups-1:0] running;
+  group_t [NumGroups-1:0] pick_hot_q;
+  group_t [NumGroups-1:0] sel_hot_q;
 
   always_comb begin
+    running  = '0;
     eligible = '0;
     for (int s = 0; s < NumStreams; s++) begin
       for (int p = 0; p < NumPct; p++) begin
-        logic held;
         int unsigned slot;
         slot = s * (1 << PctIdxW) + p;
-        // a marker further on in the pipeline sits out, because its last word is not yet updated
-        held = (pick_valid_q && pick_q == SlotW'(slot)) ||
-            (sel_valid_q && (sel_stream_q == IndexW'(s)) && (sel_pct_q == PctIdxW'(p)));
-        // one probe at a time until a taken answer leaves the percentile still beyond the window
-        eligible[slot>>MemberW][slot%GroupSize] = run_q[s][p] && !held &&
+        running[slot>>MemberW][slot%GroupSize] = run_q[s][p];
+        // a marker further on in the pipeline sits out, because its last word is not yet updated,
+        // and one probe goes at a time until a taken answer leaves the percentile still beyond
+        eligible[slot>>MemberW][slot%GroupSize] = run_q[s][p] &&
+            !pick_hot_q[slot>>MemberW][slot%GroupSize] && !sel_hot_q[slot>>MemberW][slot%GroupSize] &&
             (flight_q[s][p] < (burst_q[s][p] ? FlightW'(InFlight) : FlightW'(1)));
       end
     end
@@ -222,10 +226,16 @@ module klt_pct_probe
     if (!rst_ni) begin
       pick_valid_q <= 1'b0;
       pick_q <= '0;
+      pick_hot_q <= '0;
+      sel_hot_q <= '0;
       mask_q <= '1;
     end else begin
       pick_valid_q <= pick_valid;
       if (pick_valid) pick_q <= pick;
+      for (int g = 0; g < NumGroups; g++) begin
+        pick_hot_q[g] <= (pick_valid && group_hot_q[g]) ? member_hot : '0;
+      end
+      sel_hot_q <= pick_hot_q & running;
 
       // a group that gives no pick still moves the pointer to its start, as the first level
       // has assumed
@@ -345,8 +355,9 @@ module klt_pct_probe
           logic stopped;
           logic went_on;
           logic started;
-          mine = sel_valid_q && sel_live && (sel_stream_q == IndexW'(s)) &&
-              (sel_pct_q == PctIdxW'(p));
+          int unsigned slot;
+          slot = s * (1 << PctIdxW) + p;
+          mine = sel_hot_q[slot>>MemberW][slot%GroupSize] && sel_live;
           sent = mine && found;
           empty = mine && !found;
           answered = answer_valid_i && (answer_stream_i == IndexW'(s)) &&
@@ -401,6 +412,19 @@ module klt_pct_probe
   a_pick_one_stage :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       pick_valid_q && sel_valid_q |-> pick_q != {sel_stream_q, sel_pct_q});
+  a_sel_hot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sel_valid_q |-> sel_hot_q[{sel_stream_q, sel_pct_q}>>MemberW][32'({sel_stream_q, sel_pct_q})%GroupSize]
+      && $onehot(
+      sel_hot_q
+  ));
+  a_sel_hot_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !sel_valid_q |-> sel_hot_q == '0);
+  a_pick_hot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pick_valid_q ? (pick_hot_q[pick_q>>MemberW][32'(pick_q)%GroupSize] && $onehot(
+      pick_hot_q
+  )) : pick_hot_q == '0);
   a_pick_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       pick_valid_q |-> 32'(pick_stream) < NumStreams && 32'(pick_pct) < NumPct);
