@@ -216,15 +216,17 @@ module klt_pct_marker
     end
   end
 
-  // the two shifted counts of the answered percentile, ahead of the decision
+  // the two shifted counts of every percentile, so the tag picks after the adds
   window_state_t [NumPct-1:0] s4_base;
-  count_t shift_up_end;
-  count_t shift_down_below;
+  count_t [NumPct-1:0] shift_up_end;
+  count_t [NumPct-1:0] shift_down_below;
 
   always_comb begin
     s4_base = s4_read;
-    shift_up_end = klt_pct_add(s4_base[32'(s4_tag)%NumPct].below_end, sum_i, 1'b0);
-    shift_down_below = klt_pct_add(s4_base[32'(s4_tag)%NumPct].below, ~sum_i, 1'b1);
+    for (int p = 0; p < NumPct; p++) begin
+      shift_up_end[p] = klt_pct_add(s4_base[p].below_end, sum_i, 1'b0);
+      shift_down_below[p] = klt_pct_add(s4_base[p].below, ~sum_i, 1'b1);
+    end
   end
 
   always_comb begin
@@ -244,6 +246,7 @@ module klt_pct_marker
       logic   jump_down;
       count_t below_up;
       count_t below_end_up;
+      count_t whole_less;
       rank = rank_i[p];
       rank_nz = (rank.whole != '0) || (rank.frac != '0);
       s4_state[p] = s4_base[p];
@@ -259,11 +262,13 @@ module klt_pct_marker
       pass_up = s4_skip[p] && (word_i > cur_window[p]);
       pass_down = s4_skip[p] && (word_i < cur_window[p]);
 
-      // an update below the window raises the count below by one before the compare
+      // an update below the window raises the count below by one before the compare. The rank
+      // is lowered by one instead, to keep the add off the read data.
       below_up = klt_pct_add(s4_base[p].below, '0, 1'b1);
       below_end_up = klt_pct_add(s4_base[p].below_end, '0, 1'b1);
+      whole_less = klt_pct_add(rank.whole, '1, 1'b0);
       beyond_down_after = rank_nz && (!klt_pct_less(s4_base[p].below, rank.whole) ||
-                                      (below_up == rank.whole && rank.frac == '0));
+                                      (s4_base[p].below == whole_less && rank.frac == '0));
       jump_up = cur_placed[p] && pass_up && beyond_up;
       jump_down = cur_placed[p] && pass_down && beyond_down_after;
 
@@ -298,10 +303,10 @@ module klt_pct_marker
         s4_take[p] = cur_placed[p] && ((pass_up && beyond_up) || (pass_down && beyond_down));
         if (s4_take[p] && pass_down) begin
           s4_state[p].below_end = s4_base[p].below;
-          s4_state[p].below = shift_down_below;
+          s4_state[p].below = shift_down_below[p];
         end else if (s4_take[p]) begin
           s4_state[p].below = s4_base[p].below_end;
-          s4_state[p].below_end = shift_up_end;
+          s4_state[p].below_end = shift_up_end[p];
         end
         if (s4_take[p]) begin
           s4_state[p].lanes = counts_i;
@@ -360,8 +365,8 @@ module klt_pct_marker
     s5_down_q <= (word_i < cur_window[p]);
     s5_stream_q <= s4_stream;
     s5_tag_q <= s4_tag;
-    s5_below_q <= shift_down_below;
-    s5_below_end_q <= shift_up_end;
+    s5_below_q <= shift_down_below[p];
+    s5_below_end_q <= shift_up_end[p];
     s5_rank_q <= rank_i[p];
   end
 
