@@ -4,8 +4,7 @@ Known issues
 This is the one list of failing tests, missed targets, features not yet built
 and weaknesses found by tests, probes or reasoning. Tests named here are also
 listed in ``dv/known_issues.txt``, so ``make test`` runs and reports them
-without failing the suite. Planted faults named ``mutant-<id>`` there are
-reported by ``make mutants`` without failing it.
+without failing the suite.
 
 Failing tests
 -------------
@@ -67,22 +66,23 @@ Missed targets and steps not passed
        netlists are done unit by unit, and the netlist simulation runs on the
        synthesized netlist of the whole reduced block.
    * - area
-     - ``make synth`` reports 416,740 flops at full size, with nearly as
-       many hold multiplexers (AO32 cells), because the library's flops have no
-       enable. A trial of the synthesis tool's clock gating, on an earlier
-       revision, cut the cells by a third but worsened the worst slack, so it is
-       not used. Flop arrays above 4,096 bits that remain: the flow table's two
-       banks of rules and profiles (13,360 bits each), because every rule is
-       matched every cycle and the outgoing bank serves frames keyed before
-       the boundary key; the register block's counter sums (about 11,300
-       bits), because every counter saturates with a same-cycle subtract; the
-       tracker's threshold-marker counts (64 streams, three percentiles, a
-       threshold and a hysteresis count of 32 bits), which every update
-       compares; the histogram engine's input queue (64 by 282 bits); the
-       export's record and snapshot queues (64 and 32 entries of 256 bits);
-       the tracker's word occupancy bits (8,192) and snapshot capture (1,920
-       bits of markers and 72 bits of percentiles, taken in one cycle at the
-       swap). The last four were not moved into RAM.
+     - ``make synth`` reports the flops at full size (see the README), with
+       nearly as many hold multiplexers (AO32 cells), because the library's
+       flops have no enable. A trial of the synthesis tool's clock gating, on an
+       earlier revision, cut the cells by a third but worsened the worst slack,
+       so it is not used. Flop arrays above 4,096 bits that remain: the flow
+       table's two banks of rules and profiles (13,360 bits each), because
+       every rule is matched every cycle and the outgoing bank serves frames
+       keyed before the boundary key; the register block's counters (two
+       16-bit halves and one pending carry each, about 11,000 bits), because
+       every counter saturates with a same-cycle subtract; the tracker's
+       threshold-marker counts (64 streams, three percentiles, a threshold and
+       a hysteresis count of 32 bits), which every update compares; the
+       tracker's word occupancy bits (8,192) and snapshot capture (1,920 bits
+       of markers and 72 bits of percentiles, taken in one cycle at the swap).
+       The histogram engine's input queue and the export's record and snapshot
+       queues are held in register files behind a registered head, and the
+       flop FIFO refuses any size above 4,096 bits.
    * - arrays across unit borders
      - After the configuration moved into the units that use it, the only
        per-stream or per-rule array that crosses a unit border is the
@@ -113,14 +113,6 @@ Weaknesses and limits
        cycle after an apply and the feed store a new age limit from the third,
        also for events already in the pipeline. The salt should only be changed
        with apply-now on an idle block.
-   * - table key window
-     - Aging by key assumes that every event reaches the order table within
-       32,768 columns of its key, which the scrub margin covers. The unit tests
-       tables_scrub_hazard, tables_order_scrub_hazard, tables_age_limit,
-       tables_scrub_margin, tables_random and tables_reset, with their reduced
-       and tile-model variants, present events up to about 444,000 columns
-       after their keys, although they pass. Only tables_aging, tables_wrap and
-       tables_overflow check the window.
    * - markers near the percentile
      - A moving marker follows a jump of its percentile by moving its window
        to an update's own word when no sample lies between. It cannot do so
@@ -153,26 +145,18 @@ Weaknesses and limits
    * - planted fault m04
      - Waived as unobservable at the register block, but its equivalence proof
        covers only the conversion unit, where the fault is visible.
-   * - planted fault m39
-     - The fault sets ``cnt_rd_region_q`` in the register block to 1 at reset.
-       It survives every register block test and cannot be caught, because
-       every read loads the flag in ``RdSample`` before ``RdMux`` uses it, and
-       ``rd_in_range_q`` is low until then. No formal proof was run. It is
-       listed here because both waivers are taken.
-   * - planted fault m40
-     - The fault narrows the cast of the length step of the parser's field end
-       from 17 to 15 bits. The step is sign-extended from 8 bits, so the value
-       is unchanged, and a Yosys equivalence check of ``klt_parser_position``
-       proved the faulty unit equal to the original. It is listed here
-       because both waivers are taken.
    * - configuration holds
      - A write of a rule, profile, percentile or threshold after an applying
        boundary is held while its owner serves the outgoing copy and reloads
-       its pending copy, up to about 2,350 cycles in the flow table with full
-       event queues (the register section gives the bounds, derived from the
-       merger's figures, not measured at that worst case). The one-entry write
-       buffer of each owner lets other register writes pass one held write,
-       but a second write to the same owner holds the write channel.
+       its pending copy, up to about 3,010 cycles in the flow table with full
+       event queues and payload buffers of six-byte messages, and about 6,310
+       cycles with one-byte messages (the register section derives the bounds
+       from the parser's and merger's figures, and ``top_rule_hold_full``
+       measures 2,497 cycles). The first derivation, 2,350 cycles, left out
+       the frames still waiting in the parser's payload buffers, and the test
+       measured above it. The one-entry write buffer of each owner lets other
+       register writes pass one held write, but a second write to the same
+       owner holds the write channel.
    * - configuration registers without reset
      - The front end, the tables and the export copy their settings from the
        register block into registers of their own every cycle, also during
