@@ -22,7 +22,7 @@ module klt_fifo_head #(
   logic [Width-1:0] head_q;
   logic [Width-1:0] body_q[BodyDepth];
   logic [PtrW-1:0] rd_ptr_q;
-  logic [PtrW-1:0] wr_ptr_q;
+  logic [BodyDepth-1:0] wr_onehot_q;
   logic [CountW-1:0] body_count_q;
   logic [Width-1:0] body_data;
   logic body_valid;
@@ -62,26 +62,29 @@ module klt_fifo_head #(
     if (!rst_ni) begin
       head_valid_q <= 1'b0;
       rd_ptr_q <= '0;
-      wr_ptr_q <= '0;
+      wr_onehot_q <= BodyDepth'(1);
       body_count_q <= '0;
     end else if (flush_i) begin
       head_valid_q <= 1'b0;
       rd_ptr_q <= '0;
-      wr_ptr_q <= '0;
+      wr_onehot_q <= BodyDepth'(1);
       body_count_q <= '0;
     end else begin
       if (head_load) head_valid_q <= body_valid || push;
-      if (body_push) wr_ptr_q <= next_ptr(wr_ptr_q);
+      if (body_push) wr_onehot_q <= BodyDepth'({wr_onehot_q, wr_onehot_q[BodyDepth-1]});
       if (body_pop) rd_ptr_q <= next_ptr(rd_ptr_q);
       if (body_push && !body_pop) body_count_q <= body_count_q + 1'b1;
       else if (body_pop && !body_push) body_count_q <= body_count_q - 1'b1;
     end
   end
 
-  // storage is not reset
+  // Storage is not reset. Every push writes the body slot under the write pointer, also one that
+  // goes straight to the head, so the write enables wait on no pop. That slot is free then.
   always_ff @(posedge clk_i) begin
     if (head_load) head_q <= body_valid ? body_data : push_data_i;
-    if (body_push) body_q[wr_ptr_q] <= push_data_i;
+    for (int unsigned i = 0; i < BodyDepth; i++) begin
+      if (push && wr_onehot_q[i]) body_q[i] <= push_data_i;
+    end
   end
 
 `ifndef SYNTHESIS
@@ -94,6 +97,8 @@ module klt_fifo_head #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) body_valid |-> head_valid_q);
   a_body_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) body_push |-> body_count_q != CountW'(BodyDepth));
+  a_write_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot(wr_onehot_q));
   a_pop_data_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       pop_valid_o && !pop_ready_i && !flush_i |=> pop_valid_o && $stable(
