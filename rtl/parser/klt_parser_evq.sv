@@ -30,7 +30,6 @@ module klt_parser_evq
   logic [AddrW:0] wr_commit_q;
   logic [AddrW:0] rd_q;
   logic full;
-  logic transit_room;
   logic write;
   logic read;
   logic [Latency-1:0] read_pipe_q;
@@ -59,26 +58,30 @@ module klt_parser_evq
   logic [AddrW:0] landed_next;
   logic [AddrW:0] commit_end;
   logic commit_events;
-  logic transit_push;
+  logic transit_room;
+  logic transit_move;
   logic transit_pop;
-  transit_t transit_head;
-  transit_t transit_in;
+  logic queue_valid;
+  transit_t queue_head;
   transit_t commit_entry;
 
-  // frames beyond the queue share one spill entry
-  logic spill_valid_q;
-  transit_t spill_q;
+  // Every committed frame enters the tail register first and moves into the queue a cycle later,
+  // so the queue write waits on no commit decision. The tail counts as the youngest entry. When
+  // the queue is full, later frames join the tail entry.
+  logic tail_valid_q;
+  transit_t tail_q;
 
   assign commit_end = wr_spec_q + (AddrW + 1)'(write);
   assign commit_events = commit_i && (commit_end != wr_commit_q);
   assign commit_entry = '{end_ptr: commit_end, key: commit_key_i};
-  assign transit_push = (spill_valid_q || commit_events) && transit_room;
-  assign transit_in = spill_valid_q ? spill_q : commit_entry;
+  assign transit_move = tail_valid_q && transit_room;
+
   // A frame leaves the list as its last event lands, not a cycle later. The watermark takes
   // three more registers, and the merger's quiet window allows no more than that.
   assign landed_next = landed_q + (AddrW + 1)'(read_pipe_q[Latency-1]);
-  assign transit_pop = transit_o && (landed_next == transit_head.end_ptr);
-  assign transit_key_o = transit_head.key;
+  assign transit_o = queue_valid || tail_valid_q;
+  assign transit_pop = queue_valid && (landed_next == queue_head.end_ptr);
+  assign transit_key_o = queue_valid ? queue_head.key : tail_q.key;
 
   klt_fifo #(
       .Width($bits(transit_t)),
@@ -87,28 +90,28 @@ module klt_parser_evq
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .flush_i     (1'b0),
-      .push_valid_i(transit_push),
+      .push_valid_i(tail_valid_q),
       .push_ready_o(transit_room),
-      .push_data_i (transit_in),
-      .pop_valid_o (transit_o),
+      .push_data_i (tail_q),
+      .pop_valid_o (queue_valid),
       .pop_ready_i (transit_pop),
-      .pop_data_o  (transit_head),
+      .pop_data_o  (queue_head),
       .count_o     ()
   );
 
-  // A spilled frame keeps the key of the oldest frame it absorbs, which only holds the
-  // watermark back. Such frames are deep in the queue, so the port shows events meanwhile.
+  // A joined frame keeps the key of the oldest frame in the tail, which only holds the watermark
+  // back. Such frames are deep in the queue, so the port shows events meanwhile.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      spill_valid_q <= 1'b0;
-      spill_q <= '0;
-    end else if (spill_valid_q) begin
-      if (commit_events && transit_room) spill_q <= commit_entry;
-      else if (commit_events) spill_q.end_ptr <= commit_end;
-      else if (transit_room) spill_valid_q <= 1'b0;
-    end else if (commit_events && !transit_room) begin
-      spill_valid_q <= 1'b1;
-      spill_q <= commit_entry;
+      tail_valid_q <= 1'b0;
+      tail_q <= '0;
+    end else if (commit_events && (transit_move || !tail_valid_q)) begin
+      tail_valid_q <= 1'b1;
+      tail_q <= commit_entry;
+    end else if (commit_events) begin
+      tail_q.end_ptr <= commit_end;
+    end else if (transit_move) begin
+      tail_valid_q <= 1'b0;
     end
   end
 
@@ -168,11 +171,15 @@ module klt_parser_evq
   a_occupancy :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ((wr_spec_q - rd_q) <= (AddrW + 1)'(Depth)) && ((wr_commit_q - rd_q) <= (wr_spec_q - rd_q)));
-  a_spill_behind_queue :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) spill_valid_q |-> transit_o);
+  a_tail_not_landed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tail_valid_q && !queue_valid |-> landed_next != tail_q.end_ptr);
   a_transit_ends_ahead :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      transit_o |-> (transit_head.end_ptr - landed_q) <= (wr_commit_q - landed_q));
+      queue_valid |-> (queue_head.end_ptr - landed_q) <= (wr_commit_q - landed_q));
+  a_tail_ends_ahead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tail_valid_q |-> (tail_q.end_ptr - landed_q) <= (wr_commit_q - landed_q));
   a_nothing_untracked :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !transit_o |-> landed_q == wr_commit_q);
   a_read_committed_only :
