@@ -42,7 +42,7 @@ module klt_timebase
   logic signed [TimeW-1:0] step_offset;
   klt_time_t step_at;
   logic step_restart;
-  logic step_in_flight;
+  logic step_in_flight_next;
   logic step_pending;
   logic slew_pending;
   logic slew_active;
@@ -50,24 +50,24 @@ module klt_timebase
   logic len_switch;
 
   klt_timebase_clock u_clock (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .cfg_i           (cfg_q),
-      .len_switch_i    (len_switch),
-      .slew_arm_next_i (cfg_i.slew_arm),
-      .now_o           (now),
-      .next_o          (next),
-      .tap_o           (tap),
-      .half_incr_o     (half_incr),
-      .step_cnt_o      (step_cnt),
-      .step_offset_o   (step_offset),
-      .step_at_o       (step_at),
-      .step_restart_o  (step_restart),
-      .step_in_flight_o(step_in_flight),
-      .step_pending_o  (step_pending),
-      .slew_pending_o  (slew_pending),
-      .slew_active_o   (slew_active),
-      .incr_clamped_o  (incr_clamped)
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .cfg_i                (cfg_q),
+      .len_switch_i         (len_switch),
+      .slew_arm_next_i      (cfg_i.slew_arm),
+      .now_o                (now),
+      .next_o               (next),
+      .tap_o                (tap),
+      .half_incr_o          (half_incr),
+      .step_cnt_o           (step_cnt),
+      .step_offset_o        (step_offset),
+      .step_at_o            (step_at),
+      .step_restart_o       (step_restart),
+      .step_in_flight_next_o(step_in_flight_next),
+      .step_pending_o       (step_pending),
+      .slew_pending_o       (slew_pending),
+      .slew_active_o        (slew_active),
+      .incr_clamped_o       (incr_clamped)
   );
 
   // boundary schedule
@@ -78,22 +78,22 @@ module klt_timebase
   klt_timebase_schedule #(
       .Cfg(Cfg)
   ) u_schedule (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .len_i           (cfg_q.interval_len),
-      .len_next_i      (cfg_i.interval_len),
-      .step_arm_i      (cfg_q.step_arm),
-      .step_offset_i   (step_offset),
-      .step_at_i       (step_at),
-      .now_i           (now[TimeW-1:TimeFracW]),
-      .now_prev_i      (now_prev_q),
-      .next_i          (next),
-      .step_restart_i  (step_restart),
-      .step_in_flight_i(step_in_flight),
-      .len_switch_o    (len_switch),
-      .boundary_o      (boundary),
-      .interval_o      (interval),
-      .skipped_o       (skipped)
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .len_i                (cfg_q.interval_len),
+      .len_next_i           (cfg_i.interval_len),
+      .step_arm_i           (cfg_q.step_arm),
+      .step_offset_i        (step_offset),
+      .step_at_i            (step_at),
+      .now_i                (now[TimeW-1:TimeFracW]),
+      .now_prev_i           (now_prev_q),
+      .next_i               (next),
+      .step_restart_i       (step_restart),
+      .step_in_flight_next_i(step_in_flight_next),
+      .len_switch_o         (len_switch),
+      .boundary_o           (boundary),
+      .interval_o           (interval),
+      .skipped_o            (skipped)
   );
 
   // pps capture, compensated for the synchronizer by a delayed copy of the time

@@ -14,7 +14,7 @@ module klt_timebase_clock
     output logic signed [        TimeW-1:0] step_offset_o,
     output klt_time_t                       step_at_o,
     output logic                            step_restart_o,
-    output logic                            step_in_flight_o,
+    output logic                            step_in_flight_next_o,
     output logic                            step_pending_o,
     output logic                            slew_pending_o,
     output logic                            slew_active_o,
@@ -95,7 +95,6 @@ module klt_timebase_clock
   logic step_reached_q;
   logic [HoldW-1:0] step_hold_q;
   logic [StepPublishDelay-1:0] step_delay_q;
-  logic step_in_flight_q;
   logic step_go;
 
   logic slew_pending_q;
@@ -204,7 +203,6 @@ module klt_timebase_clock
       step_reached_q <= 1'b0;
       step_hold_q <= '0;
       step_delay_q <= '0;
-      step_in_flight_q <= 1'b0;
     end else begin
       if (cfg_i.step_arm) begin
         step_pending_q <= 1'b1;
@@ -222,7 +220,6 @@ module klt_timebase_clock
       end
 
       step_delay_q <= {step_delay_q[StepPublishDelay-2:0], step_go};
-      step_in_flight_q <= step_go || (step_delay_q != '0);
     end
   end
 
@@ -393,7 +390,7 @@ module klt_timebase_clock
   assign step_offset_o = step_offset_q;
   assign step_at_o = step_at_q;
   assign step_restart_o = step_delay_q[StepPublishDelay-1];
-  assign step_in_flight_o = step_in_flight_q;
+  assign step_in_flight_next_o = step_go || (step_delay_q != '0);
   assign step_pending_o = (step_pending_q && !step_go) || cfg_i.step_arm;
   assign slew_pending_o = (slew_pending_q && !slew_go) || slew_arm;
   assign slew_active_o = slew_active;

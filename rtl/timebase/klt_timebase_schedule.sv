@@ -14,7 +14,7 @@ module klt_timebase_schedule
     input  klt_time_t                       now_prev_i,
     input  logic        [TimeW-1:TimeFracW] next_i,
     input  logic                            step_restart_i,
-    input  logic                            step_in_flight_i,
+    input  logic                            step_in_flight_next_i,
     output logic                            len_switch_o,
     output logic                            boundary_o,
     output logic        [    IntervalW-1:0] interval_o,
@@ -68,37 +68,43 @@ module klt_timebase_schedule
   // change, and takes effect only when they are ready. A step in flight starts the computation
   // again, because it moves the time the multiples were taken from. The length, the step flag
   // and the time all arrive one cycle late here, so the whole lead runs one cycle behind.
+  // The start and the switch are decided a cycle ahead and registered, because each of them
+  // loads a whole multiple or the length.
   logic [LenW-1:0] len_q;
-  logic len_changed_q;
   logic lead_active_q;
   logic [LeadW-1:0] lead_count_q;
-  logic lead_due_q;
   logic lead_active_next;
   logic [LeadW-1:0] lead_count_next;
-  logic lead_start;
-  logic len_switch;
+  logic lead_start_next;
+  logic len_switch_next;
+  logic lead_start_q;
+  logic len_switch_q;
   logic lead_ready;
   logic [LenW-1:0] lead_len;
   ns_t lead_first;
   ns_t lead_second;
-  logic lead_first_above_q;
-  logic lead_second_above_q;
+  logic lead_first_above;
+  logic lead_second_above;
+  logic lead_take_q;
+  logic lead_serial_q;
+  logic switch_reach_q;
+  ns_t lead_choice_q;
   logic lead_take;
-  ns_t lead_choice;
-
-  assign lead_start = len_changed_q || (lead_active_q && step_in_flight_i);
-  assign len_switch = lead_due_q && !lead_start;
 
   always_comb begin
     lead_active_next = lead_active_q;
-    if (lead_start) lead_active_next = 1'b1;
-    else if (len_switch) lead_active_next = 1'b0;
+    if (lead_start_q) lead_active_next = 1'b1;
+    else if (len_switch_q) lead_active_next = 1'b0;
     lead_count_next = lead_count_q;
-    if (lead_start) lead_count_next = LeadW'(LeadCycles);
+    if (lead_start_q) lead_count_next = LeadW'(LeadCycles);
     else if (lead_count_q != '0) lead_count_next = lead_count_q - 1'b1;
   end
-  assign lead_take = len_switch && (lead_len != '0) && (lead_first_above_q || lead_second_above_q);
-  assign lead_choice = lead_first_above_q ? lead_first : lead_second;
+
+  assign lead_first_above = above(lead_first, now_ns);
+  assign lead_second_above = above(lead_second, now_ns);
+  assign lead_start_next = (len_next_i != len_i) || (lead_active_next && step_in_flight_next_i);
+  assign len_switch_next = lead_active_next && (lead_count_next == '0) && !lead_start_next;
+  assign lead_take = lead_take_q;
 
   klt_timebase_multiple #(
       .NsW (NsW),
@@ -106,7 +112,7 @@ module klt_timebase_schedule
   ) u_lead (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
-      .start_i (lead_start),
+      .start_i (lead_start_q),
       .base_i  (prev_ns),
       .len_i   (len_i),
       .ready_o (lead_ready),
@@ -118,21 +124,29 @@ module klt_timebase_schedule
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       len_q <= '0;
-      len_changed_q <= 1'b0;
       lead_active_q <= 1'b0;
       lead_count_q <= '0;
-      lead_due_q <= 1'b0;
-      lead_first_above_q <= 1'b0;
-      lead_second_above_q <= 1'b0;
+      lead_start_q <= 1'b0;
+      len_switch_q <= 1'b0;
+      lead_take_q <= 1'b0;
+      lead_serial_q <= 1'b0;
+      switch_reach_q <= 1'b0;
+      lead_choice_q <= '0;
     end else begin
-      // compared on the way into the configuration register, to keep it off the lead start
-      len_changed_q <= (len_next_i != len_i);
-      if (len_switch) len_q <= lead_len;
+      if (len_switch_q) len_q <= lead_len;
       lead_active_q <= lead_active_next;
       lead_count_q <= lead_count_next;
-      lead_due_q <= lead_active_next && (lead_count_next == '0);
-      lead_first_above_q <= above(lead_first, now_ns);
-      lead_second_above_q <= above(lead_second, now_ns);
+      lead_start_q <= lead_start_next;
+      len_switch_q <= len_switch_next;
+      // The multiples are chosen and checked a cycle ahead, so the switch loads a register.
+      // They are steady by then, because the lead is ready three cycles before its switch.
+      // The switch is also split into the take of the lead, the serial start and a copy for the
+      // boundary compare, each a register of its own, to keep them off the switch fan-out.
+      lead_take_q <= len_switch_next && (lead_len != '0) && (lead_first_above || lead_second_above);
+      lead_serial_q <= len_switch_next && (lead_len != '0) && !lead_first_above &&
+          !lead_second_above;
+      switch_reach_q <= len_switch_next;
+      lead_choice_q <= lead_first_above ? lead_first : lead_second;
     end
   end
 
@@ -187,7 +201,7 @@ module klt_timebase_schedule
       pred_borrow_q <= 1'b0;
       pred_carry_q <= 1'b0;
       pred_base_q <= '0;
-    end else if (step_arm_i || len_switch) begin
+    end else if (step_arm_i || len_switch_q) begin
       pred_now_q   <= now_prev_i;
       pred_state_q <= PredCmpLow;
     end else if (step_restart_i) begin
@@ -245,7 +259,7 @@ module klt_timebase_schedule
   ns_t serial_second;
   logic serial_take;
 
-  assign serial_start = step_serial_q || (len_switch && !lead_take && (lead_len != '0));
+  assign serial_start = step_serial_q || lead_serial_q;
   assign serial_take  = serial_wait_q && serial_ready && !serial_start;
 
   klt_timebase_multiple #(
@@ -256,7 +270,7 @@ module klt_timebase_schedule
       .rst_ni  (rst_ni),
       .start_i (serial_start),
       .base_i  (prev_ns),
-      .len_i   (len_switch ? lead_len : len_q),
+      .len_i   (len_switch_q ? lead_len : len_q),
       .ready_o (serial_ready),
       .len_o   (serial_len),
       .first_o (serial_first),
@@ -281,8 +295,8 @@ module klt_timebase_schedule
   assign advance_high = {1'b0, next_boundary_q[NsW-1:WordW]} +
       (NsW - WordW + 1)'(len_q[LenW-1:WordW]) + (NsW - WordW + 1)'(advance_carry_q);
 
-  assign reach_next = next_valid_q && !len_switch && !above(next_boundary_q, next_ns);
-  assign reach_lead = lead_take && !above(lead_choice, next_ns);
+  assign reach_next = next_valid_q && !switch_reach_q && !above(next_boundary_q, next_ns);
+  assign reach_lead = lead_take && !above(lead_choice_q, next_ns);
   assign reach_serial = serial_take && !above(serial_first, next_ns);
   assign reached = !reached_q && (reach_next || reach_lead || reach_serial);
 
@@ -300,11 +314,11 @@ module klt_timebase_schedule
       step_serial_q <= 1'b0;
       fresh_q <= pred_take;
       if (lead_take) begin
-        next_boundary_q <= lead_choice;
+        next_boundary_q <= lead_choice_q;
         next_valid_q <= 1'b1;
         serial_wait_q <= 1'b0;
         advance_state_q <= AdvanceIdle;
-      end else if (len_switch) begin
+      end else if (len_switch_q) begin
         next_valid_q <= 1'b0;
         serial_wait_q <= serial_start;
         advance_state_q <= AdvanceIdle;
@@ -385,36 +399,44 @@ module klt_timebase_schedule
     end
   end
 
-  assign len_switch_o = len_switch;
+  assign len_switch_o = len_switch_q;
   assign boundary_o = boundary_q;
   assign interval_o = interval_q;
   assign skipped_o = skipped_q;
 
 `ifndef SYNTHESIS
   ns_t reached_boundary;
-  assign reached_boundary = reach_lead ? lead_choice : (reach_serial ? serial_first :
+  assign reached_boundary = reach_lead ? lead_choice_q : (reach_serial ? serial_first :
       next_boundary_q);
 
-  a_lead_due :
+  a_lead_switch :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      lead_due_q == (lead_active_q && lead_count_q == '0));
-  a_length_change :
+      len_switch_q == (lead_active_q && lead_count_q == '0 && !lead_start_q));
+  a_lead_start :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
       rst_ni
-  ) |-> len_changed_q == (len_i != $past(
+  ) |-> lead_start_q == ((len_i != $past(
       len_i
-  )));
+  )) || (lead_active_q && $past(
+      step_in_flight_next_i
+  ))));
   a_boundary_pulse :
   assert property (@(posedge clk_i) disable iff (!rst_ni) boundary_o |=> !boundary_o);
   a_boundary_needs_length :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      reached |-> (len_switch ? lead_len : len_q) != '0);
+      reached |-> (len_switch_q ? lead_len : len_q) != '0);
   a_boundary_at_multiple :
   assert property (@(posedge clk_i) disable iff (!rst_ni) accept |=> !above(
       $past(reached_boundary), now_ns
   ));
   a_lead_ready :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) len_switch |-> lead_ready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) len_switch_q |-> lead_ready);
+  a_lead_steady :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) len_switch_q |-> $stable(
+      lead_first
+  ) && $stable(
+      lead_second
+  ));
   a_serial_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni) serial_start |-> !serial_wait_q);
   a_serial_length :
