@@ -35,6 +35,7 @@ module klt_timebase_clock
   // late, so that its compare and increment sums are registered before the firing cycle
   localparam int unsigned SlewHoldW = 2;
   localparam int unsigned SlewHoldCycles = 2;
+  localparam int unsigned SlewHalfW = 16;
 
   // 2.56 ns in 8.32, rounded
   localparam logic [IncrW-1:0] IncrReset = 40'd10995116278;
@@ -258,7 +259,12 @@ module klt_timebase_clock
         slew_offset_q <= slew_armed_offset_q;
         slew_left_q   <= slew_armed_rest_q;
       end else if (slew_active_q) begin
-        slew_left_q <= slew_left_q - 1'b1;
+        // the count is decremented in halves, the upper one only on a borrow, to keep the
+        // active flag off a 32-bit carry chain
+        slew_left_q[SlewHalfW-1:0] <= slew_left_q[SlewHalfW-1:0] - 1'b1;
+        if (slew_left_q[SlewHalfW-1:0] == '0) begin
+          slew_left_q[31:SlewHalfW] <= slew_left_q[31:SlewHalfW] - 1'b1;
+        end
       end
     end
   end
