@@ -14,7 +14,7 @@ module klt_timebase_clock
     output logic signed [        TimeW-1:0] step_offset_o,
     output klt_time_t                       step_at_o,
     output logic                            step_restart_o,
-    output logic                            step_in_flight_o,
+    output logic                            step_in_flight_next_o,
     output logic                            step_pending_o,
     output logic                            slew_pending_o,
     output logic                            slew_active_o,
@@ -35,6 +35,7 @@ module klt_timebase_clock
   // late, so that its compare and increment sums are registered before the firing cycle
   localparam int unsigned SlewHoldW = 2;
   localparam int unsigned SlewHoldCycles = 2;
+  localparam int unsigned SlewHalfW = 16;
 
   // 2.56 ns in 8.32, rounded
   localparam logic [IncrW-1:0] IncrReset = 40'd10995116278;
@@ -95,7 +96,6 @@ module klt_timebase_clock
   logic step_reached_q;
   logic [HoldW-1:0] step_hold_q;
   logic [StepPublishDelay-1:0] step_delay_q;
-  logic step_in_flight_q;
   logic step_go;
 
   logic slew_pending_q;
@@ -204,7 +204,6 @@ module klt_timebase_clock
       step_reached_q <= 1'b0;
       step_hold_q <= '0;
       step_delay_q <= '0;
-      step_in_flight_q <= 1'b0;
     end else begin
       if (cfg_i.step_arm) begin
         step_pending_q <= 1'b1;
@@ -222,7 +221,6 @@ module klt_timebase_clock
       end
 
       step_delay_q <= {step_delay_q[StepPublishDelay-2:0], step_go};
-      step_in_flight_q <= step_go || (step_delay_q != '0);
     end
   end
 
@@ -261,7 +259,12 @@ module klt_timebase_clock
         slew_offset_q <= slew_armed_offset_q;
         slew_left_q   <= slew_armed_rest_q;
       end else if (slew_active_q) begin
-        slew_left_q <= slew_left_q - 1'b1;
+        // the count is decremented in halves, the upper one only on a borrow, to keep the
+        // active flag off a 32-bit carry chain
+        slew_left_q[SlewHalfW-1:0] <= slew_left_q[SlewHalfW-1:0] - 1'b1;
+        if (slew_left_q[SlewHalfW-1:0] == '0) begin
+          slew_left_q[31:SlewHalfW] <= slew_left_q[31:SlewHalfW] - 1'b1;
+        end
       end
     end
   end
@@ -393,7 +396,7 @@ module klt_timebase_clock
   assign step_offset_o = step_offset_q;
   assign step_at_o = step_at_q;
   assign step_restart_o = step_delay_q[StepPublishDelay-1];
-  assign step_in_flight_o = step_in_flight_q;
+  assign step_in_flight_next_o = step_go || (step_delay_q != '0);
   assign step_pending_o = (step_pending_q && !step_go) || cfg_i.step_arm;
   assign slew_pending_o = (slew_pending_q && !slew_go) || slew_arm;
   assign slew_active_o = slew_active;
