@@ -83,7 +83,8 @@ module klt_parser_evq
   assign transit_pop = queue_valid && (landed_next == queue_head.end_ptr);
   assign transit_key_o = queue_valid ? queue_head.key : tail_q.key;
 
-  klt_fifo #(
+  // the head is a register, because its key feeds the watermark compare
+  klt_fifo_head #(
       .Width($bits(transit_t)),
       .Depth(TransitDepth)
   ) u_transit (

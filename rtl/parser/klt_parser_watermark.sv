@@ -29,6 +29,7 @@ module klt_parser_watermark
   klt_key_t watermark_q;
   logic wm_primed_q;
   logic watermark_init_q;
+  klt_key_t tap_floor_q;
   klt_key_t leaving_key;
   logic leaving_valid;
 
@@ -89,6 +90,7 @@ module klt_parser_watermark
       wm_frames_valid_q <= 1'b0;
       wm_leaving_valid_q <= 1'b0;
       watermark_q <= '0 - KeyW'(2 * Cfg.FePipeDepth + 2);
+      tap_floor_q <= '0 - KeyW'(2 * Cfg.FePipeDepth + 2);
       wm_primed_q <= 1'b0;
       watermark_init_q <= 1'b0;
     end else begin
@@ -99,7 +101,10 @@ module klt_parser_watermark
       wm_leaving_valid_q <= leaving_valid;
       wm_primed_q <= 1'b1;
       watermark_init_q <= wm_primed_q;
-      if (!watermark_init_q) watermark_q <= tap_i - KeyW'(2 * Cfg.FePipeDepth + 2);
+      // The tap time advances by two columns every cycle, so the floor of the next cycle is
+      // registered one cycle ahead and the first watermark takes no subtract from the port.
+      tap_floor_q <= tap_i - KeyW'(2 * Cfg.FePipeDepth);
+      if (!watermark_init_q) watermark_q <= tap_floor_q;
       else if (candidate_ahead) watermark_q <= wm_candidate_q;
     end
   end
@@ -118,6 +123,10 @@ module klt_parser_watermark
   ) == ($signed(
       commit_key_i - transit_key_i
   ) < 0));
+  a_tap_step :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wm_primed_q |-> tap_i == $past(
+      tap_i
+  ) + KeyW'(2));
   a_watermark_monotonic :
   assert property (@(posedge clk_i) disable iff (!rst_ni) watermark_init_q && $past(
       watermark_init_q
