@@ -221,11 +221,6 @@ every test of their unit, and the test column holds the first test in
      - data
      - zero-to-one
      - killed by ``parser_basic``
-   * - m37
-     - tracker
-     - control
-     - lt-to-le
-     - killed by ``klt_pct_tracker_probe_hold``
    * - m38
      - merger
      - control
@@ -241,12 +236,24 @@ every test of their unit, and the test column holds the first test in
      - data
      - plus-to-minus
      - proven equivalent by ``proofs/m40.ys``
+   * - m41
+     - histogram engine
+     - control
+     - eq-to-ne
+     - killed by ``klt_hist_engine_basic``
+   * - m42
+     - parser
+     - data
+     - plus-to-minus
+     - killed by ``parser_tcp_random``
 
-Of the 30 rows, 26 are killed, 3 are proven equivalent and 1 is waived.
+Of the 31 rows, 27 are killed, 3 are proven equivalent and 1 is waived.
 Rows m01, m02, m16, m17, m19, m23, m26, m27, m30 and m32 left the table
 because reworked RTL removed their lines or left their text on more than one
-line. Rows m31 to m40 were drawn to replace them. The other rows point at the
-lines their text moved to.
+line. Rows m31 to m40 were drawn to replace them. Row m37 left the table when
+the probe arbiter was rebuilt and its line was rewritten, and m41 and m42 were
+drawn on the reworked RTL, one control and one datapath line as the draw
+takes them in pairs. The other rows point at the lines their text moved to.
 
 The m15 fault widens the cast of ``MaxOctave`` (30) from 5 to 15 bits, and
 the unsigned compare with the 5-bit octave gives the same result for every
