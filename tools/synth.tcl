@@ -15,6 +15,12 @@ if {[info exists ::env(SYNTH_THREADS)]} {
   set threads $::env(SYNTH_THREADS)
 }
 
+# SYNTH_EFFORT sets the effort of synthesize (low, medium, high or max)
+set effort medium
+if {[info exists ::env(SYNTH_EFFORT)] && $::env(SYNTH_EFFORT) ne ""} {
+  set effort $::env(SYNTH_EFFORT)
+}
+
 source tools/synth_inputs.tcl
 
 set read_args [list -define KLT_RAM_MACROS -top $top]
@@ -39,7 +45,7 @@ link_design $top
 read_sdc syn/klt.sdc
 set_thread_count $threads
 
-synthesize
+synthesize -effort $effort
 write_netlist $out_dir/$top.v
 
 # cell usage by unit, slack, and the ten worst endpoints of every unit;
