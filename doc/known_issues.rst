@@ -24,30 +24,38 @@ Missed targets and steps not passed
 
    * - Item
      - Reason
-   * - 2.56 ns not met at full size
-     - ``make synth`` at the revision named in the README: worst slack -290 ps
-       and total negative slack -46.0 ns by the path report, and a miss of
-       87 ps by the synthesis tool's layout estimate, with 1,733,087 cells and
-       2,155 register-file tiles. Worst slack per unit: time base -290 (the
-       slew choice into the low slice of the increment, ``u_clock.slew_late_q``
-       to ``low_incr_q``, and by the layout estimate the registered
-       configuration into ``idle_incr_q``), parser -207 (the answer pointer
-       through the length-byte select into ``u_extract.u_position.low_sel_q``),
-       tracker -183 (the probe arbiter, ``u_probe.rr_q`` to ``sel_last_q``),
-       register block -131 (the saturating counter's add and clamp loop, which
-       synthesis builds as a ripple chain although the RTL selects the carry in
-       three blocks) and histogram engine -81 (``u_stats.forward_new_q`` to
-       ``w_word_q``). The front end, flow table, merger, feed store, order
-       table, binner, conversion unit and export meet the clock. The named
-       paths of the last round were closed in the RTL (merger +208, export
-       +260, conversion unit +172, feed store +178, the parser's extractor
-       position and header stage, and the time base's length prediction), and
-       the time base, parser and tracker paths that remain each had two or
-       more redesigns at the unit level, where the time base reached -39 ps,
-       the parser +207 ps and the tracker +30 ps, so most of what remains is
-       the whole design's wire load and the synthesis tool's trade of spare
-       time for area. No timing exception beyond the PPS and reset false paths
-       was added. Hold is not timed at full size.
+   * - 2.56 ns not met at full size by the path report
+     - ``make synth`` at the revision named in the README meets the clock by
+       the synthesis tool's layout estimate (3 ps to spare, latest path in the
+       front end) but misses it by the path report: worst slack -132.8 ps and
+       total negative slack -10.6 ns, with 1,589,825 cells and 2,170
+       register-file tiles. Worst slack per unit: time base -132.8 (the
+       boundary schedule, ``u_clock.slice1_d2_q`` to
+       ``u_schedule.skipped_q``), parser -98.4 (the loop from the length-byte
+       select into the extractor position, ``u_extract.u_position.low_sel_q``
+       to ``u_pos.ahead_q``) and order table -31.9 (``write_q`` to
+       ``way_part_q``, a unit whose RTL did not change, which met by 118.8 ps
+       and 143.8 ps in the two runs before). Every other unit meets the clock
+       (merger +42.7, tracker +66.3, front end +81.4, register block +153.2,
+       the rest above +185). The five paths named before this round were
+       closed in the RTL: the time base's slew has a hold of 4 cycles and its
+       sums are registered, the parser's answer and transit queues have
+       registered heads, the tracker's probe pick is a registered one-hot mask,
+       the register block's counters carry between two 16-bit halves, and the
+       histogram engine chooses its forwarding source a stage early. Alone,
+       ``make synth-unit`` gave the time base +81 ps, the parser +136 ps, the
+       tracker +100.5 ps, the register block +126 ps and the histogram engine
+       +263 ps. The time base and the parser each had two redesigns in this
+       round after the first whole-design run showed new paths (time base
+       -192 ps at the lead choice of the schedule, parser -124 ps from the
+       forwarding compare into the transit queue and -186 ps from the transit
+       queue's read pointer into the watermark), and the remaining paths are
+       the next candidates. Whole-design runs move by up to 150 ps on paths
+       that did not change, because the synthesis tool trades spare time for
+       area. The tool's higher effort, which the synthesis script now takes
+       from ``SYNTH_EFFORT``, was not used for the figures above. No timing
+       exception beyond the PPS and reset false paths was added. Hold is not
+       timed at full size.
    * - CI time on two cores
      - .ci/run on a clean clone of b867988 with an empty HOME, pinned to two
        cores of an eight-core machine whose other cores were busy, passed
@@ -157,6 +165,26 @@ Weaknesses and limits
        measured above it. The one-entry write buffer of each owner lets other
        register writes pass one held write, but a second write to the same
        owner holds the write channel.
+   * - slew and step in the model
+     - The transaction-level model decides a slew's firing before a step's in
+       the same cycle, so a slew whose scheduled time lies across a step is
+       not modelled exactly. No top-level test schedules one, and no directed
+       unit test puts a slew's time across a backward step.
+   * - truncated UDP frames in the model
+     - For a UDP frame truncated before the end of its IPv4 total length the
+       parser section leaves ``messages`` and ``framing_err`` open, and the
+       model then leaves that port's ``messages``, ``unmapped`` and
+       ``framing_err`` out of its comparison for the whole run rather than
+       checking a range.
+   * - register-file FIFO proof
+     - The proof of the register-file FIFO covers a RAM with a one-cycle read
+       only, because a two-cycle read needs more than 4,096 bits and the
+       bounded check at that size was too slow. The two-cycle read is checked
+       by the unit tests fifo_ram_tiled and fifo_ram_behavioral.
+   * - tracker hold
+     - The tracker column of the register section's hold table is derived
+       only. top_rule_hold_full measures the flow table's hold, and no test
+       measures the tracker's at its worst case.
    * - configuration registers without reset
      - The front end, the tables and the export copy their settings from the
        register block into registers of their own every cycle, also during
