@@ -18,10 +18,11 @@ Results
 -------
 
 Over the whole RTL, with every unit testbench and proof twin at seed 1, the
-coverage pass of CI measured 99.1% of lines and 98.7% of branches (``make
-coverage``, through .ci/run on the final revision). The lowest units are the
-register block at 96.4% of lines and 93.7% of branches and the time base at
-96.0% of lines and 90.0% of branches.
+coverage pass of .ci/run measured 99.3% of lines and 99.2% of branches at
+revision 487f1cb (``make coverage``). At an earlier revision the lowest units
+were the register block at 96.4% of lines and 93.7% of branches and the time
+base at 96.0% of lines and 90.0% of branches. Those and the per-unit figures
+below were not measured again.
 
 The figures below come from the unit testbenches of these units alone, with
 the exclusions listed below applied. Of their 80 tests at seed 1, 78 passed

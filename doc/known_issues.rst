@@ -9,11 +9,11 @@ without failing the suite.
 Failing tests
 -------------
 
-No test of ``make test`` fails under Verilator at revision b867988.
-Under the team's simulator (``make test SIM=poppy``), which draws other random
-initial states from the same seed, all 230 tests passed at revision d12e261,
-whose RTL is that of b867988 except that four export settings registers there
-still had a reset.
+No test of ``make test`` fails under Verilator at revision 487f1cb (249
+passed in the coverage pass of .ci/run). Under the team's simulator
+(``make test SIM=poppy``), which draws other random initial states from the
+same seed, all 230 tests of that time passed at revision d12e261. The full run
+under it was not repeated on this revision.
 
 Missed targets and steps not passed
 -----------------------------------
@@ -53,21 +53,24 @@ Missed targets and steps not passed
        the next candidates. Whole-design runs move by up to 150 ps on paths
        that did not change, because the synthesis tool trades spare time for
        area. The tool's higher effort, which the synthesis script now takes
-       from ``SYNTH_EFFORT``, was not used for the figures above. No timing
+       from ``SYNTH_EFFORT``, was tried once on the same RTL and came out
+       worse (-208.4 ps by the path report, a miss of 33 ps by the layout
+       estimate), so the figures above use the default effort. No timing
        exception beyond the PPS and reset false paths was added. Hold is not
        timed at full size.
    * - CI time on two cores
-     - .ci/run on a clean clone of b867988 with an empty HOME, pinned to two
-       cores of an eight-core machine whose other cores were busy, passed
-       every step (230 passed, 0 failed, coverage 99.3% of lines and 99.2% of
-       branches, every proof, 26 planted faults killed and 2 waived) in 57
-       minutes, over the 45-minute budget. The testbench builds took 21
-       minutes of it before the first test ran. The time grew with the reduced
-       top-level build and its three tests, the configuration and wrap tests,
-       the histogram proof and a larger RTL. Building two testbenches at a
-       time, a shorter random run at the reduced configuration and coverage
-       builds only where coverage needs them are the candidates, none of them
-       tried yet.
+     - .ci/run on a clean clone of 487f1cb with an empty HOME, pinned to two
+       cores of an eight-core machine whose other cores ran layout and
+       synthesis, passed every step (249 passed, 0 failed, coverage 99.3% of
+       lines and 99.2% of branches, every proof, 27 planted faults killed, 3
+       proven and 1 waived) in 55 minutes (3,303 s), over the 45-minute
+       budget. The tests with coverage took about 49 minutes of it, the
+       proofs 4 and the planted faults under 2. Two builds at a time, a
+       compiler cache shared by the builds, builds and tests sharing the
+       workers and a shorter random run at the reduced configuration are in,
+       against 57 minutes for 230 tests before. The long top-level tests on
+       two workers are what remains, and no test, proof or planted fault was
+       taken out of CI to shorten it.
    * - whole block not laid out
      - The reduced block synthesizes to about 1.19 million cells with about
        200 register-file macros, so layout and the equivalence of routed
@@ -125,9 +128,11 @@ Weaknesses and limits
      - A moving marker follows a jump of its percentile by moving its window
        to an update's own word when no sample lies between. It cannot do so
        when the percentile falls back through a dense bulk, where a probe must
-       still move it. The tracker's random unit tests at seeds 1 to 5 under
-       both simulators ended 99.48% to 100% of interval ends within one bin,
-       and every remaining miss has the marker above the exact bin.
+       still move it. At revision b867988 the tracker's random unit tests at
+       seeds 1 to 5 under both simulators ended 99.48% to 100% of interval
+       ends within one bin, and every remaining miss had the marker above the
+       exact bin. They were not run at every seed after the tracker's rework,
+       where klt_pct_tracker_basic at seed 1 gives 100%.
    * - apply-now and the tracker
      - An apply-now restarts the tracker's counts but does not clear the
        histogram, so it is meant only for a block without traffic.
