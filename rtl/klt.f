@@ -2,7 +2,6 @@ rtl/pkg/klt_pkg.sv
 rtl/common/klt_ram_1r1w.sv
 rtl/common/klt_ram_1rw.sv
 rtl/common/klt_fifo.sv
-rtl/common/klt_fifo_head.sv
 rtl/common/klt_fifo_ram.sv
 rtl/common/klt_sync.sv
 rtl/common/klt_rst_sync.sv

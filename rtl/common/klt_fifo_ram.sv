@@ -1,7 +1,8 @@
 module klt_fifo_ram #(
-    parameter  int unsigned Width  = 256,
-    parameter  int unsigned Depth  = 64,
-    localparam int unsigned CountW = $clog2(Depth + 1)
+    parameter  int unsigned Width   = 256,
+    parameter  int unsigned Depth   = 64,
+    parameter  int unsigned Latency = klt_pkg::klt_ram_latency(Depth, Width),
+    localparam int unsigned CountW  = $clog2(Depth + 1)
 ) (
     input  logic              clk_i,
     input  logic              rst_ni,
@@ -16,7 +17,6 @@ module klt_fifo_ram #(
 );
 
   localparam int unsigned PtrW = (Depth > 1) ? $clog2(Depth) : 1;
-  localparam int unsigned Latency = klt_pkg::klt_ram_latency(Depth, Width);
   // one head slot per cycle of read latency plus the one being popped keeps pops back to back
   localparam int unsigned Slots = Latency + 1;
   localparam int unsigned SlotW = $clog2(Slots + 1);
@@ -67,8 +67,9 @@ module klt_fifo_ram #(
   endfunction
 
   klt_ram_1r1w #(
-      .Depth(Depth),
-      .Width(Width)
+      .Depth  (Depth),
+      .Width  (Width),
+      .Latency(Latency)
   ) u_ram (
       .clk_i  (clk_i),
       .we_i   (store),

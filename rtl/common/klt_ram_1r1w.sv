@@ -1,8 +1,8 @@
 module klt_ram_1r1w #(
     parameter  int unsigned Depth   = 64,
     parameter  int unsigned Width   = 32,
-    localparam int unsigned AddrW   = (Depth > 1) ? $clog2(Depth) : 1,
-    localparam int unsigned Latency = klt_pkg::klt_ram_latency(Depth, Width)
+    parameter  int unsigned Latency = klt_pkg::klt_ram_latency(Depth, Width),
+    localparam int unsigned AddrW   = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic             clk_i,
     input  logic             we_i,
@@ -18,6 +18,11 @@ module klt_ram_1r1w #(
 `else
   localparam bit Tiled = 1'b0;
 `endif
+
+  // A latency other than the size's own is meant for proofs at small sizes, on the flops.
+  if (Latency < 1 || Latency > 2 || (Tiled && Latency != 2)) begin : g_bad_latency
+    $error("klt_ram_1r1w of %0d x %0d bits cannot read in %0d cycles", Depth, Width, Latency);
+  end
 
   if (!Tiled) begin : g_flops
     logic [Width-1:0] mem_q[Depth];

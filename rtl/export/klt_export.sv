@@ -256,40 +256,21 @@ module klt_export
 
     logic [DepthW-1:0] count;
 
-    // queues above the flop limit are held in the register files
-    if (Depth * EntryW > RamFlopMaxBits) begin : g_ram_queue
-      klt_fifo_ram #(
-          .Width(EntryW),
-          .Depth(Depth)
-      ) u_entry_queue (
-          .clk_i       (clk_i),
-          .rst_ni      (rst_ni),
-          .flush_i     (fifo_flush[r]),
-          .push_valid_i(push[r]),
-          .push_ready_o(fifo_ready[r]),
-          .push_data_i (push_data[r]),
-          .pop_valid_o (fifo_valid[r]),
-          .pop_ready_i (fifo_pop[r]),
-          .pop_data_o  (fifo_data[r]),
-          .count_o     (count)
-      );
-    end else begin : g_flop_queue
-      klt_fifo #(
-          .Width(EntryW),
-          .Depth(Depth)
-      ) u_entry_queue (
-          .clk_i       (clk_i),
-          .rst_ni      (rst_ni),
-          .flush_i     (fifo_flush[r]),
-          .push_valid_i(push[r]),
-          .push_ready_o(fifo_ready[r]),
-          .push_data_i (push_data[r]),
-          .pop_valid_o (fifo_valid[r]),
-          .pop_ready_i (fifo_pop[r]),
-          .pop_data_o  (fifo_data[r]),
-          .count_o     (count)
-      );
-    end
+    klt_fifo #(
+        .Width(EntryW),
+        .Depth(Depth)
+    ) u_entry_queue (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .flush_i     (fifo_flush[r]),
+        .push_valid_i(push[r]),
+        .push_ready_o(fifo_ready[r]),
+        .push_data_i (push_data[r]),
+        .pop_valid_o (fifo_valid[r]),
+        .pop_ready_i (fifo_pop[r]),
+        .pop_data_o  (fifo_data[r]),
+        .count_o     (count)
+    );
 
     assign fifo_fill[r] = FillW'(count);
 

@@ -102,7 +102,7 @@ module klt_hist_engine
   assign queue_push = wanted && room;
   assign drop = wanted && !room;
 
-  klt_fifo_ram #(
+  klt_fifo #(
       .Width(EntryW),
       .Depth(QueueDepth)
   ) u_queue (

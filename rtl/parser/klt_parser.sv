@@ -245,9 +245,10 @@ module klt_parser
   assign answer_credit = answers_owed_q != AnswerCountW'(AnswerDepth);
 
   // the head is a register, since its profile feeds the extractor start directly
-  klt_fifo_head #(
+  klt_fifo #(
       .Width($bits(answer_t)),
-      .Depth(AnswerDepth)
+      .Depth(AnswerDepth),
+      .RegisteredHead(1'b1)
   ) u_answers (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),

@@ -84,9 +84,10 @@ module klt_parser_evq
   assign transit_key_o = queue_valid ? queue_head.key : tail_q.key;
 
   // the head is a register, because its key feeds the watermark compare
-  klt_fifo_head #(
+  klt_fifo #(
       .Width($bits(transit_t)),
-      .Depth(TransitDepth)
+      .Depth(TransitDepth),
+      .RegisteredHead(1'b1)
   ) u_transit (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
