@@ -1,8 +1,10 @@
 module klt_fifo_formal #(
-    parameter  int unsigned Width  = 3,
-    parameter  int unsigned Depth  = 3,
-    parameter  bit          Ram    = 1'b0,
-    localparam int unsigned CountW = $clog2(Depth + 1)
+    parameter  int unsigned Width          = 3,
+    parameter  int unsigned Depth          = 3,
+    parameter  bit          RegisteredHead = 1'b0,
+    parameter  bit          Ram            = 1'b0,
+    parameter  int unsigned Latency        = 1,
+    localparam int unsigned CountW         = $clog2(Depth + 1)
 ) (
     input  logic             clk_i,
     input  logic             rst_ni,
@@ -21,10 +23,13 @@ module klt_fifo_formal #(
   logic push;
   logic pop;
 
+  // The register-file FIFO is taken directly, since the flop limit keeps it out of klt_fifo at
+  // proof sizes. Its RAM reads in Latency cycles whatever the size.
   if (Ram) begin : g_ram
     klt_fifo_ram #(
-        .Width(Width),
-        .Depth(Depth)
+        .Width  (Width),
+        .Depth  (Depth),
+        .Latency(Latency)
     ) u_fifo (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
@@ -39,8 +44,9 @@ module klt_fifo_formal #(
     );
   end else begin : g_flops
     klt_fifo #(
-        .Width(Width),
-        .Depth(Depth)
+        .Width         (Width),
+        .Depth         (Depth),
+        .RegisteredHead(RegisteredHead)
     ) u_fifo (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),

@@ -1,6 +1,8 @@
 module tb_fifo_formal #(
-    parameter int unsigned Depth = 3,
-    parameter bit          Ram   = 1'b0
+    parameter int unsigned Depth          = 3,
+    parameter bit          RegisteredHead = 1'b0,
+    parameter bit          Ram            = 1'b0,
+    parameter int unsigned Latency        = 1
 );
 
   localparam int unsigned Width = 8;
@@ -21,9 +23,11 @@ module tb_fifo_formal #(
   always #5 clk = !clk;
 
   klt_fifo_formal #(
-      .Width(Width),
-      .Depth(Depth),
-      .Ram  (Ram)
+      .Width         (Width),
+      .Depth         (Depth),
+      .RegisteredHead(RegisteredHead),
+      .Ram           (Ram),
+      .Latency       (Latency)
   ) u_harness (
       .clk_i        (clk),
       .rst_ni       (rst_n),

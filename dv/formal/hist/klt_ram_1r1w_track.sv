@@ -3,8 +3,8 @@
 module klt_ram_1r1w #(
     parameter  int unsigned Depth   = 64,
     parameter  int unsigned Width   = 32,
-    localparam int unsigned AddrW   = (Depth > 1) ? $clog2(Depth) : 1,
-    localparam int unsigned Latency = klt_pkg::klt_ram_latency(Depth, Width)
+    parameter  int unsigned Latency = klt_pkg::klt_ram_latency(Depth, Width),
+    localparam int unsigned AddrW   = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic             clk_i,
     input  logic             we_i,
@@ -38,20 +38,10 @@ module klt_ram_1r1w #(
     assign cleared = '0;
   end
 
-  // the update queue keeps every entry, because the proof follows each measurement through it
-  if (Width == $bits(klt_pkg::klt_binned_t)) begin : g_queue
-    logic [Width-1:0] mem_q[Depth];
-
-    always_ff @(posedge clk_i) begin
-      if (we_i) mem_q[waddr_i] <= wdata_i;
-      if (re_i) rdata_q <= mem_q[raddr_i];
-    end
-  end else begin : g_tracked
-    always_ff @(posedge clk_i) begin
-      if (!klt_hist_formal.rst_ni) track_q <= cleared;
-      else if (we_i && waddr_i == track_addr) track_q <= wdata_i;
-      if (re_i) rdata_q <= (raddr_i == track_addr) ? track_q : other_word;
-    end
+  always_ff @(posedge clk_i) begin
+    if (!klt_hist_formal.rst_ni) track_q <= cleared;
+    else if (we_i && waddr_i == track_addr) track_q <= wdata_i;
+    if (re_i) rdata_q <= (raddr_i == track_addr) ? track_q : other_word;
   end
 
   if (Latency == 1) begin : g_lat1

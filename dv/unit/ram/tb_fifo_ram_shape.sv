@@ -26,6 +26,10 @@ module tb_fifo_ram_shape #(
   logic ref_pop_valid;
   logic [TagW-1:0] ref_pop_data;
   logic [CountW-1:0] ref_count;
+  logic head_push_ready;
+  logic head_pop_valid;
+  logic [TagW-1:0] head_pop_data;
+  logic [CountW-1:0] head_count;
   logic [Width-1:0] model[$];
   logic [32*Words-1:0] random_bits;
   int unsigned push_percent;
@@ -50,7 +54,7 @@ module tb_fifo_ram_shape #(
       .count_o     (count)
   );
 
-  // the flop FIFO in lockstep, narrow so that it stays within its size limit
+  // both flop forms in lockstep, narrow so that they stay within the flop limit
   klt_fifo #(
       .Width(TagW),
       .Depth(Depth)
@@ -65,6 +69,23 @@ module tb_fifo_ram_shape #(
       .pop_ready_i (pop_ready),
       .pop_data_o  (ref_pop_data),
       .count_o     (ref_count)
+  );
+
+  klt_fifo #(
+      .Width         (TagW),
+      .Depth         (Depth),
+      .RegisteredHead(1'b1)
+  ) u_head_reference (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (flush),
+      .push_valid_i(push_valid),
+      .push_ready_o(head_push_ready),
+      .push_data_i (push_data[TagW-1:0]),
+      .pop_valid_o (head_pop_valid),
+      .pop_ready_i (pop_ready),
+      .pop_data_o  (head_pop_data),
+      .count_o     (head_count)
   );
 
   function automatic int unsigned pick_percent();
@@ -116,25 +137,31 @@ module tb_fifo_ram_shape #(
       model.delete();
     end else begin
       checks_o <= checks_o + 1;
-      if (count != CountW'(model.size()) || count != ref_count) begin
+      if (count != CountW'(model.size()) || count != ref_count || count != head_count) begin
         errors_o <= errors_o + 1;
-        $display("%m: count %0d, model %0d, flop FIFO %0d", count, model.size(), ref_count);
+        $display("%m: count %0d, model %0d, flop FIFO %0d, registered head %0d", count,
+                 model.size(), ref_count, head_count);
       end
-      if (push_ready != ref_push_ready || push_ready != (model.size() != Depth)) begin
+      if (push_ready != ref_push_ready || push_ready != head_push_ready ||
+          push_ready != (model.size() != Depth)) begin
         errors_o <= errors_o + 1;
-        $display("%m: push_ready %0b, flop FIFO %0b", push_ready, ref_push_ready);
+        $display("%m: push_ready %0b, flop FIFO %0b, registered head %0b", push_ready,
+                 ref_push_ready, head_push_ready);
       end
-      if (pop_valid != ref_pop_valid || pop_valid != (model.size() != 0)) begin
+      if (pop_valid != ref_pop_valid || pop_valid != head_pop_valid ||
+          pop_valid != (model.size() != 0)) begin
         errors_o <= errors_o + 1;
-        $display("%m: pop_valid %0b, flop FIFO %0b", pop_valid, ref_pop_valid);
+        $display("%m: pop_valid %0b, flop FIFO %0b, registered head %0b", pop_valid, ref_pop_valid,
+                 head_pop_valid);
       end
 
       if (pop_valid && pop_ready) begin
         pops <= pops + 1;
-        if (model.size() == 0 || pop_data != model[0] || ref_pop_data != pop_data[TagW-1:0]) begin
+        if (model.size() == 0 || pop_data != model[0] || ref_pop_data != pop_data[TagW-1:0] ||
+            head_pop_data != pop_data[TagW-1:0]) begin
           errors_o <= errors_o + 1;
-          $display("%m: pop data %h, expected %h, flop FIFO %h", pop_data,
-                   (model.size() != 0) ? model[0] : '0, ref_pop_data);
+          $display("%m: pop data %h, expected %h, flop FIFO %h, registered head %h", pop_data,
+                   (model.size() != 0) ? model[0] : '0, ref_pop_data, head_pop_data);
         end
       end
       if (!push_ready) full_seen <= full_seen + 1;
