@@ -1,8 +1,8 @@
 Formal proofs
 =============
 
-The event merger, the export DMA, the flop and RAM FIFOs and the histogram
-engine's counting are proved with SymbiYosys at small sizes, where requests
+The event merger, the export DMA, the FIFOs and the histogram engine's
+counting are proved with SymbiYosys at small sizes, where requests
 meet after a few cycles. Each proof has a folder
 in ``dv/formal`` holding a harness module, its ``.sby`` file and a random
 testbench. The harness instantiates the unit with a reduced configuration,
@@ -41,10 +41,20 @@ Results
      - abc pdr
      - unbounded
      - proved
+   * - fifo (head2, head3, head4)
+     - ``klt_fifo`` with a registered head, 3-bit words and 2, 3 or 4 entries
+     - abc pdr
+     - unbounded
+     - proved
    * - fifo (ram4, ram5)
      - ``klt_fifo_ram`` with 3-bit words and 4 or 5 entries, one-cycle RAM
-       reads (the two-cycle read of larger arrays is covered by the RAM unit
-       testbench)
+       reads
+     - abc pdr
+     - unbounded
+     - proved
+   * - fifo (ram4_read2, ram5_read2, ram6_read2)
+     - ``klt_fifo_ram`` with 3-bit words and 4, 5 or 6 entries, two-cycle RAM
+       reads
      - abc pdr
      - unbounded
      - proved
@@ -88,11 +98,28 @@ within the depth after a mid-traffic reset is covered too.
 FIFO
 ----
 
-The flop FIFO and the RAM FIFO take the same harness and the same properties.
-The harness tracks one token. Its value is chosen while in reset, and the
-assumption is that it is pushed at most once until the next reset. When the
-token is pushed, the harness records how many entries are ahead of it and
-counts them down as they are popped.
+Every unit instantiates ``klt_fifo``, which holds up to 4,096 bits
+(``klt_pkg::RamFlopMaxBits``) in flops and builds ``klt_fifo_ram`` above
+that. The flop form reads its array through a multiplexer, or, with
+``RegisteredHead`` set, keeps the oldest entry in a register of its own and
+writes the rest through a one-hot pointer. ``klt_fifo_ram`` keeps one head
+register per cycle of RAM read latency plus one. Every shipped FIFO above
+4,096 bits reads its RAM in two cycles.
+
+The proofs cover the plain flop form, the registered head and the
+register-file FIFO. At proof sizes ``klt_fifo`` would choose flops, so the
+harness instantiates ``klt_fifo_ram`` directly and sets its ``Latency``
+parameter, which the RAM wrapper takes in place of the latency of its size.
+With a two-cycle read and 4 to 6 entries, the head has three slots and the RAM
+holds up to 3 entries, so pushes that bypass the RAM, reads in flight and
+flushes meet in every order. The choice by size within ``klt_fifo`` is not
+proved. It is exercised by the unit and top-level tests at the shipped sizes.
+
+All forms take the same harness and the same properties. The harness tracks
+one token. Its value is chosen while in reset, and the assumption is that it
+is pushed at most once until the next reset. When the token is pushed, the
+harness records how many entries are ahead of it and counts them down as they
+are popped.
 
 .. list-table::
    :header-rows: 1
@@ -278,8 +305,8 @@ The proof abstracts the following, and nothing else:
   the tracked address (the tracked counter word in both banks of both copies,
   the tracked stream in the statistics RAMs), with the wrapper's read
   latency and read-before-write behaviour. A read of any other address
-  returns a new free value. The RAM behind the update queue is kept whole,
-  so every queued measurement is followed.
+  returns a new free value. At the proof size the update queue is a flop
+  FIFO, so every queued measurement is followed.
 - The initialization sweep is skipped. The proof script gives the engine's
   initialization flag a reset value of 1, so ``init_done_o`` is set from
   reset, and the RAM model clears its word while reset is asserted. This is
@@ -313,8 +340,13 @@ Simulation twins
      - Harness and stimulus
    * - formal_fifo
      - 8-bit words, 3 entries, random push, pop and flush, 40 resets
+   * - formal_fifo_head
+     - as formal_fifo, with the registered head and 4 entries
    * - formal_fifo_ram
-     - as formal_fifo, with the RAM FIFO of 5 entries
+     - as formal_fifo, with the register-file FIFO of 5 entries and a
+       one-cycle read
+   * - formal_fifo_ram_read2
+     - as formal_fifo_ram, with 6 entries and a two-cycle read
    * - formal_merger
      - two ports, skew 8 cycles, frames committing 2 to 6 cycles after they
        start and one in ten up to 40 cycles, so ports lag and late events
