@@ -10,9 +10,9 @@ models the units around it, states their contract as assumptions and states
 every property as an assertion. ``make formal`` runs every proof and then every
 harness testbench under the second simulator, whose command is kept with the
 other tool commands in ``tools/``. It fails when a proof fails, ends with an
-error or is left undecided, or when a testbench fails. The whole run took 7
-minutes 30 seconds on two cores of a loaded machine, and the work folders go
-to ``build/formal``.
+error or is left undecided, or when a testbench fails. The whole run took 3
+minutes 47 seconds on two cores of a loaded machine, of which the FIFO proof
+took 30 seconds, and the work folders go to ``build/formal``.
 
 Yosys reads the sources with ``read_slang``, which takes immediate assertions
 and a clocked ``assert property`` of one expression. Each property is therefore
@@ -325,7 +325,7 @@ cycle 6 with updates of the bin before and after it, all in flight across the
 swap, and probes of the word answered around it. The first bins beat of a
 scan leaves 15 cycles after its token at the earliest, so 20 cycles reach the
 snapshot words 0 to 3 of stream 0 only. The two tasks run side by side and
-took 2 minutes 24 seconds on two cores of a loaded machine. With the newest
+took 1 minute 7 seconds on two cores of a loaded machine. With the newest
 write left out of the forwarding in a copy of the engine, the counts task
 fails at cycle 8.
 
