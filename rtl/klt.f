@@ -8,6 +8,7 @@ rtl/common/klt_sync.sv
 rtl/common/klt_rst_sync.sv
 rtl/common/klt_sat_counter.sv
 rtl/common/klt_table_walk.sv
+rtl/timebase/klt_timebase_pkg.sv
 rtl/timebase/klt_timebase_multiple.sv
 rtl/timebase/klt_timebase_clock.sv
 rtl/timebase/klt_timebase_schedule.sv

@@ -1,5 +1,6 @@
 module klt_timebase
   import klt_pkg::*;
+  import klt_timebase_pkg::*;
 #(
     parameter klt_cfg_t Cfg = KltCfgFull
 ) (
@@ -35,6 +36,7 @@ module klt_timebase
   // time, increment, steps and slews
   klt_time_t now;
   logic [TimeW-1:TimeFracW] next;
+  ahead_t ahead;
   klt_time_t now_prev_q;
   klt_key_t tap;
   logic [31:0] half_incr;
@@ -57,6 +59,7 @@ module klt_timebase
       .slew_arm_next_i      (cfg_i.slew_arm),
       .now_o                (now),
       .next_o               (next),
+      .ahead_o              (ahead),
       .tap_o                (tap),
       .half_incr_o          (half_incr),
       .step_cnt_o           (step_cnt),
@@ -88,6 +91,7 @@ module klt_timebase
       .now_i                (now[TimeW-1:TimeFracW]),
       .now_prev_i           (now_prev_q),
       .next_i               (next),
+      .ahead_i              (ahead),
       .step_restart_i       (step_restart),
       .step_in_flight_next_i(step_in_flight_next),
       .len_switch_o         (len_switch),

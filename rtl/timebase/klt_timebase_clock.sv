@@ -1,5 +1,6 @@
 module klt_timebase_clock
   import klt_pkg::*;
+  import klt_timebase_pkg::*;
 (
     input  logic                            clk_i,
     input  logic                            rst_ni,
@@ -8,6 +9,7 @@ module klt_timebase_clock
     input  logic                            slew_arm_next_i,
     output klt_time_t                       now_o,
     output logic        [TimeW-1:TimeFracW] next_o,
+    output ahead_t                          ahead_o,
     output klt_key_t                        tap_o,
     output logic        [             31:0] half_incr_o,
     output logic        [     StepCntW-1:0] step_cnt_o,
@@ -77,11 +79,34 @@ module klt_timebase_clock
     return part;
   endfunction
 
+  // A scheduled time is compared with the time two cycles ahead in three words, and the flags are
+  // registered, so that the reach is decided from registers a cycle later.
+  typedef struct packed {
+    logic   fraction_above;
+    logic   low_not_below;
+    reach_t reach;
+  } at_reach_t;
+
+  localparam at_reach_t AtReachLevel = '{
+      fraction_above: 1'b0,
+      low_not_below: 1'b1,
+      reach: ReachLevel
+  };
+
+  function automatic at_reach_t at_reach_of(klt_time_t at, ahead_t later,
+                                            logic [TimeFracW-1:0] fraction);
+    at_reach_t flags;
+    flags.fraction_above = at[TimeFracW-1:0] > fraction;
+    flags.low_not_below = at[TimeFracW+ReachWordW-1:TimeFracW] >= later.low;
+    flags.reach = reach_of(at[TimeW-1:TimeFracW], later);
+    return flags;
+  endfunction
+
   // scheduled times are reached when the time less the schedule is not negative
-  function automatic logic reaches(klt_time_t now, klt_time_t at);
-    klt_time_t diff;
-    diff = now - at;
-    return !diff[TimeW-1];
+  function automatic logic at_reached(at_reach_t flags);
+    logic borrow;
+    borrow = flags.fraction_above ? flags.low_not_below : flags.reach.low_above;
+    return !(borrow ? flags.reach.high_not_below : flags.reach.high_above);
   endfunction
 
   // increment, step and slew state
@@ -93,6 +118,8 @@ module klt_timebase_clock
   logic step_pending_q;
   logic signed [TimeW-1:0] step_offset_q;
   klt_time_t step_at_q;
+  klt_time_t step_at_next;
+  at_reach_t step_reach_q;
   logic step_reached_q;
   logic [HoldW-1:0] step_hold_q;
   logic [StepPublishDelay-1:0] step_delay_q;
@@ -103,6 +130,8 @@ module klt_timebase_clock
   logic slew_due_q;
   logic slew_reached_q;
   klt_time_t slew_at_q;
+  klt_time_t slew_at_next;
+  at_reach_t slew_reach_q;
   logic signed [31:0] slew_armed_offset_q;
   logic [31:0] slew_armed_rest_q;
   logic slew_armed_nonzero_q;
@@ -132,6 +161,8 @@ module klt_timebase_clock
   acc_t step_addend;
   logic clamped;
   klt_time_t coherent_time;
+  ahead_t ahead;
+  logic [TimeFracW-1:0] ahead_fraction;
 
   // The arms arrive registered, so a step is decided in the cycle it fires from a compare
   // registered one cycle before.
@@ -196,11 +227,14 @@ module klt_timebase_clock
   end
 
   // step scheduling
+  assign step_at_next = cfg_i.step_arm ? cfg_i.step_at : step_at_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       step_pending_q <= 1'b0;
       step_offset_q <= '0;
       step_at_q <= '0;
+      step_reach_q <= AtReachLevel;
       step_reached_q <= 1'b0;
       step_hold_q <= '0;
       step_delay_q <= '0;
@@ -212,7 +246,8 @@ module klt_timebase_clock
       end else if (step_go) begin
         step_pending_q <= 1'b0;
       end
-      step_reached_q <= reaches(coherent_time, step_at_q);
+      step_reach_q   <= at_reach_of(step_at_next, ahead, ahead_fraction);
+      step_reached_q <= at_reached(step_reach_q);
 
       if (cfg_i.step_arm || len_switch_i) begin
         step_hold_q <= HoldW'(StepHoldCycles);
@@ -225,6 +260,8 @@ module klt_timebase_clock
   end
 
   // slew scheduling
+  assign slew_at_next = slew_arm ? cfg_i.slew_at : slew_at_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       slew_pending_q <= 1'b0;
@@ -232,6 +269,7 @@ module klt_timebase_clock
       slew_due_q <= 1'b0;
       slew_reached_q <= 1'b0;
       slew_at_q <= '0;
+      slew_reach_q <= AtReachLevel;
       slew_armed_offset_q <= '0;
       slew_armed_rest_q <= '0;
       slew_armed_nonzero_q <= 1'b0;
@@ -252,7 +290,8 @@ module klt_timebase_clock
       slew_pending_q <= slew_pending_next;
       slew_hold_q <= slew_hold_next;
       slew_due_q <= slew_pending_next && (slew_hold_next == '0) && !slew_arm_next_i;
-      slew_reached_q <= reaches(coherent_time, slew_at_q);
+      slew_reach_q <= at_reach_of(slew_at_next, ahead, ahead_fraction);
+      slew_reached_q <= at_reached(slew_reach_q);
       slew_active_q <= slew_active_next;
 
       if (slew_go) begin
@@ -271,7 +310,7 @@ module klt_timebase_clock
 
   // split accumulator, each slice one cycle behind the one below, with the
   // increment and step delayed alike; 24-bit slices keep the three-input add
-  // and its carry within one cycle
+  // and its carry within one cycle, and the increment ends in the second slice
   logic [SliceW-1:0] slice0_q;
   logic [SliceW-1:0] slice1_q;
   logic [SliceW-1:0] slice2_q;
@@ -286,11 +325,6 @@ module klt_timebase_clock
   logic [SliceW-1:0] slice1_d2_q;
   logic [SliceW-1:0] slice2_d1_q;
   logic [SliceW-1:0] addend1_q;
-  logic [SliceW-1:0] addend2_d1_q;
-  logic [SliceW-1:0] addend2_q;
-  logic [SliceW-1:0] addend3_d1_q;
-  logic [SliceW-1:0] addend3_d2_q;
-  logic [SliceW-1:0] addend3_q;
   logic [SliceW-1:0] step1_q;
   logic [SliceW-1:0] step2_d1_q;
   logic [SliceW-1:0] step2_q;
@@ -306,11 +340,28 @@ module klt_timebase_clock
       (SliceW + 2)'(step_addend[SliceW-1:0]);
   assign sum1 = (SliceW + 2)'(slice1_q) + (SliceW + 2)'(addend1_q) + (SliceW + 2)'(step1_q) +
       (SliceW + 2)'(carry0_q);
-  assign sum2 = (SliceW + 2)'(slice2_q) + (SliceW + 2)'(addend2_q) + (SliceW + 2)'(step2_q) +
-      (SliceW + 2)'(carry1_q);
-  assign sum3 = slice3_q + addend3_q + step3_q + SliceW'(carry2_q);
+  assign sum2 = (SliceW + 2)'(slice2_q) + (SliceW + 2)'(step2_q) + (SliceW + 2)'(carry1_q);
+  assign sum3 = slice3_q + step3_q + SliceW'(carry2_q);
 
   assign coherent_time = {slice3_q, slice2_d1_q, slice1_d2_q, slice0_d3_q};
+
+  // The time two cycles ahead has every slice in a register but the top one, whose sum is still
+  // being formed, so its upper word is passed as one carry-save row over the sum's inputs.
+  logic [ReachWordW-1:0] upper_slices;
+  logic [ReachWordW-1:0] upper_step;
+  logic [ReachWordW-1:0] upper_carry;
+  logic [ReachWordW-2:0] upper_majority;
+
+  assign upper_slices = {slice3_q, slice2_q[SliceW-1:2*ReachWordW-2*SliceW]};
+  assign upper_step = {step3_q, (3 * SliceW - 2 * ReachWordW)'(0)};
+  assign upper_carry = ReachWordW'({carry2_q, (3 * SliceW - 2 * ReachWordW)'(0)});
+  assign upper_majority = (upper_slices[ReachWordW-2:0] & upper_step[ReachWordW-2:0]) |
+      (upper_slices[ReachWordW-2:0] & upper_carry[ReachWordW-2:0]) |
+      (upper_step[ReachWordW-2:0] & upper_carry[ReachWordW-2:0]);
+  assign ahead.high_sum = upper_slices ^ upper_step ^ upper_carry;
+  assign ahead.high_carry = {upper_majority, 1'b0};
+  assign ahead.low = {slice2_q[2*ReachWordW-2*SliceW-1:0], slice1_d1_q[SliceW-1:AccFracW-SliceW]};
+  assign ahead_fraction = {slice1_d1_q[AccFracW-SliceW-1:0], slice0_d2_q};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -328,11 +379,6 @@ module klt_timebase_clock
       slice1_d2_q <= '0;
       slice2_d1_q <= '0;
       addend1_q <= '0;
-      addend2_d1_q <= '0;
-      addend2_q <= '0;
-      addend3_d1_q <= '0;
-      addend3_d2_q <= '0;
-      addend3_q <= '0;
       step1_q <= '0;
       step2_d1_q <= '0;
       step2_q <= '0;
@@ -351,11 +397,6 @@ module klt_timebase_clock
       slice1_d2_q <= slice1_d1_q;
       slice2_d1_q <= slice2_q;
       addend1_q <= increment[2*SliceW-1:SliceW];
-      addend2_d1_q <= increment[3*SliceW-1:2*SliceW];
-      addend2_q <= addend2_d1_q;
-      addend3_d1_q <= increment[AccW-1:3*SliceW];
-      addend3_d2_q <= addend3_d1_q;
-      addend3_q <= addend3_d2_q;
       step1_q <= step_addend[2*SliceW-1:SliceW];
       step2_d1_q <= step_addend[3*SliceW-1:2*SliceW];
       step2_q <= step2_d1_q;
@@ -390,6 +431,7 @@ module klt_timebase_clock
 
   assign now_o = now_q;
   assign next_o = coherent_time[TimeW-1:TimeFracW];
+  assign ahead_o = ahead;
   assign tap_o = tap_q;
   assign half_incr_o = half_incr_q[3];
   assign step_cnt_o = step_cnt_q;
@@ -403,6 +445,32 @@ module klt_timebase_clock
   assign incr_clamped_o = clamp_count_q;
 
 `ifndef SYNTHESIS
+  klt_time_t ahead_time;
+  assign ahead_time = {ahead.high_sum + ahead.high_carry, ahead.low, ahead_fraction};
+
+  // scheduled times are reached when the time less the schedule is not negative
+  function automatic logic reaches(klt_time_t now, klt_time_t at);
+    klt_time_t diff;
+    diff = now - at;
+    return !diff[TimeW-1];
+  endfunction
+
+  a_ahead_time :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> coherent_time == $past(
+      ahead_time
+  ));
+  a_step_reached :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+      rst_ni
+  ) |-> step_reached_q == $past(
+      reaches(coherent_time, step_at_q)
+  ));
+  a_slew_reached :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+      rst_ni
+  ) |-> slew_reached_q == $past(
+      reaches(coherent_time, slew_at_q)
+  ));
   a_time_advances :
   assert property (@(posedge clk_i) disable iff (!rst_ni) increment != '0 && !increment[AccW-1]);
   a_slew_count :

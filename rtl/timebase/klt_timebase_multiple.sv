@@ -10,7 +10,8 @@ module klt_timebase_multiple #(
     output logic            ready_o,
     output logic [LenW-1:0] len_o,
     output logic [ NsW-1:0] first_o,
-    output logic [ NsW-1:0] second_o
+    output logic [ NsW-1:0] second_o,
+    output logic [ NsW-1:0] first_next_o
 );
 
   localparam int unsigned SplitW = 17;
@@ -35,6 +36,8 @@ module klt_timebase_multiple #(
   logic [LenW-1:0] remainder_q;
   logic [GapW-1:0] gap_q;
   logic [GapW-1:0] gap_twice_q;
+  logic gap_borrow_q;
+  logic gap_twice_borrow_q;
   logic [CountW-1:0] count_q;
   logic phase_q;
   logic [SplitW:0] low_q;
@@ -52,6 +55,9 @@ module klt_timebase_multiple #(
   logic [WordW:0] second_low;
   logic [NsW-WordW:0] first_high;
   logic [NsW-WordW:0] second_high;
+  logic [NsW-1:0] first_wrapped;
+  logic [NsW-1:0] second_wrapped;
+  logic wrap;
 
   assign partial = {remainder_q, dividend_q[NsW-1]};
   assign high = partial[LenW:SplitW] - (LenW - SplitW + 1)'(len_q[LenW-1:SplitW]) -
@@ -65,6 +71,11 @@ module klt_timebase_multiple #(
   assign second_high = {1'b0, base_q[NsW-1:WordW]} +
       (NsW - WordW + 1)'(gap_twice_q[GapW-1:WordW]) + (NsW - WordW + 1)'(second_carry_q);
 
+  // 2^64 counts as the multiple 0, and the one after it is the length itself
+  assign first_wrapped = first_wrap_q ? '0 : first_sum_q;
+  assign second_wrapped = first_wrap_q ? NsW'(len_q) : (second_wrap_q ? '0 : second_sum_q);
+  assign wrap = (state_q == StateWrap);
+
   // The top dividend bit is taken into the remainder at the start. It is below any length of
   // two or more, and a length of one leaves no remainder, so the first quotient step is skipped.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -76,6 +87,8 @@ module klt_timebase_multiple #(
       remainder_q <= '0;
       gap_q <= '0;
       gap_twice_q <= '0;
+      gap_borrow_q <= 1'b0;
+      gap_twice_borrow_q <= 1'b0;
       count_q <= '0;
       phase_q <= 1'b0;
       low_q <= '0;
@@ -85,8 +98,6 @@ module klt_timebase_multiple #(
       second_wrap_q <= 1'b0;
       first_sum_q <= '0;
       second_sum_q <= '0;
-      first_q <= '0;
-      second_q <= '0;
     end else if (start_i) begin
       len_q <= len_i;
       base_q <= base_i;
@@ -110,14 +121,21 @@ module klt_timebase_multiple #(
           end
           phase_q <= !phase_q;
         end
+        // the gaps are subtracted a word at a time, the upper bits only when they are added
         StateSubtract: begin
-          gap_q <= GapW'(len_q) - GapW'(remainder_q);
-          gap_twice_q <= {1'b0, len_q, 1'b0} - GapW'(remainder_q);
+          {gap_borrow_q, gap_q[WordW-1:0]} <= {1'b0, len_q[WordW-1:0]} -
+              {1'b0, remainder_q[WordW-1:0]};
+          {gap_twice_borrow_q, gap_twice_q[WordW-1:0]} <= {1'b0, len_q[WordW-2:0], 1'b0} -
+              {1'b0, remainder_q[WordW-1:0]};
           state_q <= StateAddLow;
         end
         StateAddLow: begin
           {first_carry_q, first_sum_q[WordW-1:0]} <= first_low;
           {second_carry_q, second_sum_q[WordW-1:0]} <= second_low;
+          gap_q[GapW-1:WordW] <= (GapW - WordW)'(len_q[LenW-1:WordW]) -
+              (GapW - WordW)'(remainder_q[LenW-1:WordW]) - (GapW - WordW)'(gap_borrow_q);
+          gap_twice_q[GapW-1:WordW] <= (GapW - WordW)'(len_q[LenW-1:WordW-1]) -
+              (GapW - WordW)'(remainder_q[LenW-1:WordW]) - (GapW - WordW)'(gap_twice_borrow_q);
           state_q <= StateAddHigh;
         end
         StateAddHigh: begin
@@ -125,12 +143,7 @@ module klt_timebase_multiple #(
           {second_wrap_q, second_sum_q[NsW-1:WordW]} <= second_high;
           state_q <= StateWrap;
         end
-        // 2^64 counts as the multiple 0, and the one after it is the length itself
-        StateWrap: begin
-          first_q  <= first_wrap_q ? '0 : first_sum_q;
-          second_q <= first_wrap_q ? NsW'(len_q) : (second_wrap_q ? '0 : second_sum_q);
-          state_q  <= StateReady;
-        end
+        StateWrap:  state_q <= StateReady;
         StateReady: ;
         StateIdle:  ;
         default:    ;
@@ -138,13 +151,30 @@ module klt_timebase_multiple #(
     end
   end
 
+  // The multiples are loaded on leaving the wrap state even when a start comes in that cycle,
+  // because they are read only when ready, and this keeps the start off the next value.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_q  <= '0;
+      second_q <= '0;
+    end else if (wrap) begin
+      first_q  <= first_wrapped;
+      second_q <= second_wrapped;
+    end
+  end
+
   assign ready_o  = (state_q == StateReady);
   assign len_o    = len_q;
   assign first_o  = first_q;
   assign second_o = second_q;
+  assign first_next_o = wrap ? first_wrapped : first_q;
 
 `ifndef SYNTHESIS
-  logic [NsW-1:0] first_gap;
+  logic [ NsW-1:0] first_gap;
+  logic [GapW-1:0] gap_expected;
+  logic [GapW-1:0] gap_twice_expected;
+  assign gap_expected = GapW'(len_q) - GapW'(remainder_q);
+  assign gap_twice_expected = {1'b0, len_q, 1'b0} - GapW'(remainder_q);
   assign first_gap = first_q - base_q;
 
   a_remainder_below_length :
@@ -156,6 +186,11 @@ module klt_timebase_multiple #(
   a_second_after_first :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ready_o && len_q != '0 && second_q != '0 |-> second_q - first_q == NsW'(len_q));
+  a_gap_split :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == StateAddHigh |-> gap_q == gap_expected && gap_twice_q == gap_twice_expected);
+  a_next_value :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> first_q == $past(first_next_o));
 `endif
 
 endmodule

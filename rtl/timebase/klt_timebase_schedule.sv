@@ -1,5 +1,6 @@
 module klt_timebase_schedule
   import klt_pkg::*;
+  import klt_timebase_pkg::*;
 #(
     parameter klt_cfg_t Cfg = KltCfgFull
 ) (
@@ -13,6 +14,7 @@ module klt_timebase_schedule
     input  logic        [TimeW-1:TimeFracW] now_i,
     input  klt_time_t                       now_prev_i,
     input  logic        [TimeW-1:TimeFracW] next_i,
+    input  ahead_t                          ahead_i,
     input  logic                            step_restart_i,
     input  logic                            step_in_flight_next_i,
     output logic                            len_switch_o,
@@ -34,8 +36,8 @@ module klt_timebase_schedule
 
   typedef enum logic [1:0] {
     AdvanceIdle,
-    AdvanceLow,
-    AdvanceHigh
+    AdvanceHigh,
+    AdvanceLoad
   } advance_state_e;
 
   typedef enum logic [2:0] {
@@ -48,13 +50,6 @@ module klt_timebase_schedule
     PredSumHigh,
     PredWait
   } pred_state_e;
-
-  // x lies above t when t - x is negative modulo 2^64
-  function automatic logic above(ns_t x, ns_t t);
-    ns_t diff;
-    diff = t - x;
-    return diff[NsW-1];
-  endfunction
 
   ns_t now_ns;
   ns_t prev_ns;
@@ -71,6 +66,7 @@ module klt_timebase_schedule
   // The start and the switch are decided a cycle ahead and registered, because each of them
   // loads a whole multiple or the length.
   logic [LenW-1:0] len_q;
+  logic len_nonzero_q;
   logic lead_active_q;
   logic [LeadW-1:0] lead_count_q;
   logic lead_active_next;
@@ -83,12 +79,19 @@ module klt_timebase_schedule
   logic [LenW-1:0] lead_len;
   ns_t lead_first;
   ns_t lead_second;
-  logic lead_first_above;
-  logic lead_second_above;
+  ns_t lead_first_next;
+  reach_t lead_first_reach;
+  reach_t lead_second_reach;
+  reach_t lead_first_reach_q;
+  reach_t lead_second_reach_q;
+  logic lead_first_above_q;
+  logic lead_second_above_q;
   logic lead_take_q;
   logic lead_serial_q;
   logic switch_reach_q;
   ns_t lead_choice_q;
+  reach_t lead_choice_reach_q;
+  logic lead_choice_first_q;
   logic lead_take;
 
   always_comb begin
@@ -100,8 +103,6 @@ module klt_timebase_schedule
     else if (lead_count_q != '0) lead_count_next = lead_count_q - 1'b1;
   end
 
-  assign lead_first_above = above(lead_first, now_ns);
-  assign lead_second_above = above(lead_second, now_ns);
   assign lead_start_next = (len_next_i != len_i) || (lead_active_next && step_in_flight_next_i);
   assign len_switch_next = lead_active_next && (lead_count_next == '0) && !lead_start_next;
   assign lead_take = lead_take_q;
@@ -110,20 +111,27 @@ module klt_timebase_schedule
       .NsW (NsW),
       .LenW(LenW)
   ) u_lead (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .start_i (lead_start_q),
-      .base_i  (prev_ns),
-      .len_i   (len_i),
-      .ready_o (lead_ready),
-      .len_o   (lead_len),
-      .first_o (lead_first),
-      .second_o(lead_second)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .start_i     (lead_start_q),
+      .base_i      (prev_ns),
+      .len_i       (len_i),
+      .ready_o     (lead_ready),
+      .len_o       (lead_len),
+      .first_o     (lead_first),
+      .second_o    (lead_second),
+      .first_next_o(lead_first_next)
   );
+
+  // Each multiple is compared with the time two cycles ahead, so that whether it lies above the
+  // time is known from registers once the multiple has been steady for two cycles.
+  assign lead_first_reach  = reach_of(lead_first, ahead_i);
+  assign lead_second_reach = reach_of(lead_second, ahead_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       len_q <= '0;
+      len_nonzero_q <= 1'b0;
       lead_active_q <= 1'b0;
       lead_count_q <= '0;
       lead_start_q <= 1'b0;
@@ -132,21 +140,38 @@ module klt_timebase_schedule
       lead_serial_q <= 1'b0;
       switch_reach_q <= 1'b0;
       lead_choice_q <= '0;
+      lead_first_reach_q <= ReachLevel;
+      lead_second_reach_q <= ReachLevel;
+      lead_first_above_q <= 1'b0;
+      lead_second_above_q <= 1'b0;
+      lead_choice_reach_q <= ReachLevel;
+      lead_choice_first_q <= 1'b0;
     end else begin
-      if (len_switch_q) len_q <= lead_len;
+      if (len_switch_q) begin
+        len_q <= lead_len;
+        len_nonzero_q <= (lead_len != '0);
+      end
       lead_active_q <= lead_active_next;
       lead_count_q <= lead_count_next;
       lead_start_q <= lead_start_next;
       len_switch_q <= len_switch_next;
       // The multiples are chosen and checked a cycle ahead, so the switch loads a register.
-      // They are steady by then, because the lead is ready three cycles before its switch.
+      // They are steady by then, because the lead is ready two cycles before its switch, just
+      // in time for the flags that tell whether each lies above the time of the switch cycle.
       // The switch is also split into the take of the lead, the serial start and a copy for the
       // boundary compare, each a register of its own, to keep them off the switch fan-out.
-      lead_take_q <= len_switch_next && (lead_len != '0) && (lead_first_above || lead_second_above);
-      lead_serial_q <= len_switch_next && (lead_len != '0) && !lead_first_above &&
-          !lead_second_above;
+      lead_first_reach_q <= lead_first_reach;
+      lead_second_reach_q <= lead_second_reach;
+      lead_first_above_q <= lies_above(lead_first_reach_q);
+      lead_second_above_q <= lies_above(lead_second_reach_q);
+      lead_take_q <= len_switch_next && (lead_len != '0) &&
+          (lead_first_above_q || lead_second_above_q);
+      lead_serial_q <= len_switch_next && (lead_len != '0) && !lead_first_above_q &&
+          !lead_second_above_q;
       switch_reach_q <= len_switch_next;
-      lead_choice_q <= lead_first_above ? lead_first : lead_second;
+      lead_choice_q <= lead_first_above_q ? lead_first : lead_second;
+      lead_choice_reach_q <= lead_first_above_q ? lead_first_reach : lead_second_reach;
+      lead_choice_first_q <= lead_first_above_q;
     end
   end
 
@@ -164,8 +189,14 @@ module klt_timebase_schedule
   logic [LenW-1:0] pred_len;
   ns_t pred_first;
   ns_t pred_second;
-  logic pred_first_above;
-  logic pred_second_above;
+  ns_t pred_first_next;
+  reach_t pred_first_reach;
+  reach_t pred_second_reach;
+  reach_t pred_first_reach_q;
+  reach_t pred_second_reach_q;
+  logic pred_first_above_q;
+  logic pred_second_above_q;
+  ns_t pred_choice_q;
   logic pred_take;
 
   assign pred_high = pred_at_q[TimeW-1:64] + step_offset_i[TimeW-1:64] +
@@ -175,21 +206,45 @@ module klt_timebase_schedule
       .NsW (NsW),
       .LenW(LenW)
   ) u_pred (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .start_i (pred_state_q == PredSumHigh),
-      .base_i  ({pred_high, pred_base_q}),
-      .len_i   (len_q),
-      .ready_o (pred_ready),
-      .len_o   (pred_len),
-      .first_o (pred_first),
-      .second_o(pred_second)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .start_i     (pred_state_q == PredSumHigh),
+      .base_i      ({pred_high, pred_base_q}),
+      .len_i       (len_q),
+      .ready_o     (pred_ready),
+      .len_o       (pred_len),
+      .first_o     (pred_first),
+      .second_o    (pred_second),
+      .first_next_o(pred_first_next)
   );
 
-  assign pred_first_above = above(pred_first, now_ns);
-  assign pred_second_above = above(pred_second, now_ns);
-  assign pred_take = step_restart_i && (len_q != '0) && (pred_state_q == PredWait) && pred_ready &&
-      (pred_first_above || pred_second_above);
+  assign pred_first_reach  = reach_of(pred_first, ahead_i);
+  assign pred_second_reach = reach_of(pred_second, ahead_i);
+
+  // the lead and the prediction are read two cycles or more after they are ready
+  logic unused_next;
+  assign unused_next = ^{lead_first_next, pred_first_next};
+
+  // The choice between the two multiples is made every cycle into a register, so the restart
+  // that takes it only enables the load.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pred_first_reach_q <= ReachLevel;
+      pred_second_reach_q <= ReachLevel;
+      pred_first_above_q <= 1'b0;
+      pred_second_above_q <= 1'b0;
+      pred_choice_q <= '0;
+    end else begin
+      pred_first_reach_q <= pred_first_reach;
+      pred_second_reach_q <= pred_second_reach;
+      pred_first_above_q <= lies_above(pred_first_reach_q);
+      pred_second_above_q <= lies_above(pred_second_reach_q);
+      pred_choice_q <= lies_above(pred_first_reach_q) ? pred_first : pred_second;
+    end
+  end
+
+  assign pred_take = step_restart_i && len_nonzero_q && (pred_state_q == PredWait) && pred_ready &&
+      (pred_first_above_q || pred_second_above_q);
 
   // An arm or a length switch restarts the prediction, from the time of the cycle it was
   // presented in, and a step restart ends it.
@@ -257,6 +312,9 @@ module klt_timebase_schedule
   logic [LenW-1:0] serial_len;
   ns_t serial_first;
   ns_t serial_second;
+  ns_t serial_first_next;
+  reach_t serial_first_reach;
+  reach_t serial_first_reach_q;
   logic serial_take;
 
   assign serial_start = step_serial_q || lead_serial_q;
@@ -266,25 +324,39 @@ module klt_timebase_schedule
       .NsW (NsW),
       .LenW(LenW)
   ) u_serial (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .start_i (serial_start),
-      .base_i  (prev_ns),
-      .len_i   (len_switch_q ? lead_len : len_q),
-      .ready_o (serial_ready),
-      .len_o   (serial_len),
-      .first_o (serial_first),
-      .second_o(serial_second)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .start_i     (serial_start),
+      .base_i      (prev_ns),
+      .len_i       (len_switch_q ? lead_len : len_q),
+      .ready_o     (serial_ready),
+      .len_o       (serial_len),
+      .first_o     (serial_first),
+      .second_o    (serial_second),
+      .first_next_o(serial_first_next)
   );
 
-  // next boundary, with a schedule that is taken in this cycle compared at once; each
-  // candidate has its own compare so that only the result is selected late
+  // the serial multiple can be taken in its first ready cycle, so it is compared as it is loaded
+  assign serial_first_reach = reach_of(serial_first_next, ahead_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) serial_first_reach_q <= ReachLevel;
+    else serial_first_reach_q <= serial_first_reach;
+  end
+
+  // Next boundary. Every candidate is decided from flags registered a cycle before, and each
+  // load of the boundary takes the flags of the value it loads, so that the reach of the next
+  // cycle is known from registers as well.
   advance_state_e advance_state_q;
   ns_t next_boundary_q;
+  reach_t next_reach_q;
+  reach_t hold_reach;
   logic next_valid_q;
   logic advance_carry_q;
   logic [WordW-1:0] advance_low_q;
   logic [NsW-WordW:0] advance_high;
+  ns_t advance_value_q;
+  reach_t advance_reach;
   logic fresh_q;
   logic reached;
   logic reached_q;
@@ -295,26 +367,33 @@ module klt_timebase_schedule
   assign advance_high = {1'b0, next_boundary_q[NsW-1:WordW]} +
       (NsW - WordW + 1)'(len_q[LenW-1:WordW]) + (NsW - WordW + 1)'(advance_carry_q);
 
-  assign reach_next = next_valid_q && !switch_reach_q && !above(next_boundary_q, next_ns);
-  assign reach_lead = lead_take && !above(lead_choice_q, next_ns);
-  assign reach_serial = serial_take && !above(serial_first, next_ns);
+  assign hold_reach = reach_of(next_boundary_q, ahead_i);
+  assign advance_reach = reach_of(advance_value_q, ahead_i);
+
+  assign reach_next = next_valid_q && !switch_reach_q && !lies_above(next_reach_q);
+  assign reach_lead = lead_take && !lies_above(lead_choice_reach_q);
+  assign reach_serial = serial_take && !lies_above(serial_first_reach_q);
   assign reached = !reached_q && (reach_next || reach_lead || reach_serial);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       advance_state_q <= AdvanceIdle;
       next_boundary_q <= '0;
+      next_reach_q <= ReachLevel;
       next_valid_q <= 1'b0;
       advance_carry_q <= 1'b0;
       advance_low_q <= '0;
+      advance_value_q <= '0;
       step_serial_q <= 1'b0;
       serial_wait_q <= 1'b0;
       fresh_q <= 1'b0;
     end else begin
       step_serial_q <= 1'b0;
       fresh_q <= pred_take;
+      next_reach_q <= hold_reach;
       if (lead_take) begin
         next_boundary_q <= lead_choice_q;
+        next_reach_q <= lead_choice_first_q ? lead_first_reach : lead_second_reach;
         next_valid_q <= 1'b1;
         serial_wait_q <= 1'b0;
         advance_state_q <= AdvanceIdle;
@@ -323,35 +402,39 @@ module klt_timebase_schedule
         serial_wait_q <= serial_start;
         advance_state_q <= AdvanceIdle;
       end else if (pred_take) begin
-        next_boundary_q <= pred_first_above ? pred_first : pred_second;
+        next_boundary_q <= pred_choice_q;
+        next_reach_q <= pred_first_above_q ? pred_first_reach : pred_second_reach;
         next_valid_q <= 1'b1;
         serial_wait_q <= 1'b0;
         advance_state_q <= AdvanceIdle;
       end else if (step_restart_i) begin
         next_valid_q <= 1'b0;
-        step_serial_q <= (len_q != '0);
+        step_serial_q <= len_nonzero_q;
         serial_wait_q <= 1'b0;
         advance_state_q <= AdvanceIdle;
       end else if (serial_start) begin
         serial_wait_q <= 1'b1;
       end else if (serial_take) begin
         next_boundary_q <= serial_first;
+        next_reach_q <= serial_first_reach;
         next_valid_q <= 1'b1;
         serial_wait_q <= 1'b0;
       end else if (reached_q && !fresh_q && !serial_wait_q && advance_state_q == AdvanceIdle) begin
         next_valid_q <= 1'b0;
-        advance_state_q <= AdvanceLow;
+        {advance_carry_q, advance_low_q} <= {1'b0, next_boundary_q[WordW-1:0]} +
+            {1'b0, len_q[WordW-1:0]};
+        advance_state_q <= AdvanceHigh;
       end else begin
         case (advance_state_q)
-          AdvanceLow: begin
-            {advance_carry_q, advance_low_q} <= {1'b0, next_boundary_q[WordW-1:0]} +
-                {1'b0, len_q[WordW-1:0]};
-            advance_state_q <= AdvanceHigh;
-          end
           // a carry out of the top word is the wrap, whose multiple is 0
           AdvanceHigh: begin
-            next_boundary_q <= advance_high[NsW-WordW] ? '0 :
+            advance_value_q <= advance_high[NsW-WordW] ? '0 :
                 {advance_high[NsW-WordW-1:0], advance_low_q};
+            advance_state_q <= AdvanceLoad;
+          end
+          AdvanceLoad: begin
+            next_boundary_q <= advance_value_q;
+            next_reach_q <= advance_reach;
             next_valid_q <= 1'b1;
             advance_state_q <= AdvanceIdle;
           end
@@ -362,8 +445,11 @@ module klt_timebase_schedule
     end
   end
 
-  // minimum spacing, counted in cycles since the last accepted boundary
+  // Minimum spacing, counted in cycles since the last accepted boundary. Whether the count has
+  // reached the spacing is kept as a flag of its own for the next cycle, to keep the compare off
+  // the accept.
   logic [SinceW-1:0] since_q;
+  logic since_ready_q;
   logic accept;
   logic boundary_q;
   logic [IntervalW-1:0] interval_q;
@@ -371,11 +457,12 @@ module klt_timebase_schedule
   logic [31:0] skipped_q;
   logic [31:0] skipped_next_q;
 
-  assign accept = reached && (since_q >= SinceW'(Cfg.MinBoundaryCycles - 1));
+  assign accept = reached && since_ready_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       since_q <= SinceW'(Cfg.MinBoundaryCycles);
+      since_ready_q <= 1'b1;
       reached_q <= 1'b0;
       boundary_q <= 1'b0;
       interval_q <= '0;
@@ -383,8 +470,9 @@ module klt_timebase_schedule
       skipped_q <= '0;
       skipped_next_q <= 32'd1;
     end else begin
-      reached_q  <= reached;
+      reached_q <= reached;
       boundary_q <= accept;
+      since_ready_q <= !accept && (since_q >= SinceW'(Cfg.MinBoundaryCycles - 2));
       if (accept) begin
         since_q <= '0;
         interval_q <= interval_next_q;
@@ -405,6 +493,13 @@ module klt_timebase_schedule
   assign skipped_o = skipped_q;
 
 `ifndef SYNTHESIS
+  // x lies above t when t - x is negative modulo 2^64
+  function automatic logic above(ns_t x, ns_t t);
+    ns_t diff;
+    diff = t - x;
+    return diff[NsW-1];
+  endfunction
+
   ns_t reached_boundary;
   assign reached_boundary = reach_lead ? lead_choice_q : (reach_serial ? serial_first :
       next_boundary_q);
@@ -448,6 +543,44 @@ module klt_timebase_schedule
   a_prediction_length :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       pred_state_q == PredWait |-> pred_len == len_q);
+  a_lead_above :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      len_switch_next |-> lead_first_above_q == above(
+      lead_first, now_ns
+  ) && lead_second_above_q == above(
+      lead_second, now_ns
+  ));
+  a_lead_reach :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lead_take |-> lies_above(
+      lead_choice_reach_q
+  ) == above(
+      lead_choice_q, next_ns
+  ));
+  a_prediction_above :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      step_restart_i && pred_state_q == PredWait |->
+      pred_first_above_q == above(
+      pred_first, now_ns
+  ) && pred_second_above_q == above(
+      pred_second, now_ns
+  ) && pred_choice_q == (pred_first_above_q ? pred_first : pred_second));
+  a_serial_reach :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lies_above(
+      serial_first_reach_q
+  ) == above(
+      serial_first, next_ns
+  ));
+  a_next_reach :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lies_above(
+      next_reach_q
+  ) == above(
+      next_boundary_q, next_ns
+  ));
+  a_since_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      since_ready_q == (since_q >= SinceW'(Cfg.MinBoundaryCycles - 1)));
+  a_length_nonzero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) len_nonzero_q == (len_q != '0));
   a_prediction_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       step_restart_i && pred_state_q != PredIdle |-> pred_state_q == PredWait && pred_ready);
