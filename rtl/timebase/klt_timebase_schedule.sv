@@ -243,11 +243,14 @@ module klt_timebase_schedule
     end
   end
 
-  assign pred_take = step_restart_i && len_nonzero_q && (pred_state_q == PredWait) && pred_ready &&
+  assign pred_take = step_restart_i && len_nonzero_q && pred_ready &&
       (pred_first_above_q || pred_second_above_q);
 
   // An arm or a length switch restarts the prediction, from the time of the cycle it was
-  // presented in, and a step restart ends it.
+  // presented in, and a step restart ends a prediction that waits. An arm that comes after its
+  // step has fired starts the prediction of the next step at once and is not ended by the
+  // restart. The fired step still takes its own multiples then, because a new start reaches the
+  // multiple no earlier than seven cycles after the arm, and the restart is five after the firing.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pred_state_q <= PredIdle;
@@ -259,7 +262,7 @@ module klt_timebase_schedule
     end else if (step_arm_i || len_switch_q) begin
       pred_now_q   <= now_prev_i;
       pred_state_q <= PredCmpLow;
-    end else if (step_restart_i) begin
+    end else if (step_restart_i && pred_state_q == PredWait) begin
       pred_state_q <= PredIdle;
     end else begin
       case (pred_state_q)
@@ -558,8 +561,7 @@ module klt_timebase_schedule
   ));
   a_prediction_above :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      step_restart_i && pred_state_q == PredWait |->
-      pred_first_above_q == above(
+      step_restart_i |-> pred_first_above_q == above(
       pred_first, now_ns
   ) && pred_second_above_q == above(
       pred_second, now_ns
@@ -582,8 +584,10 @@ module klt_timebase_schedule
   a_length_nonzero :
   assert property (@(posedge clk_i) disable iff (!rst_ni) len_nonzero_q == (len_q != '0));
   a_prediction_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) step_restart_i |-> pred_ready);
+  a_prediction_kept :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      step_restart_i && pred_state_q != PredIdle |-> pred_state_q == PredWait && pred_ready);
+      step_in_flight_next_i |-> pred_state_q != PredSumHigh);
 `endif
 
 endmodule
