@@ -50,7 +50,6 @@ module klt_parser_extract
     logic [8*WinBytes-1:0] bytes;
     klt_time_t ts;
     logic upper_lanes;
-    logic [MsgIdxLocW-1:0] index;
   } stage1_t;
 
   typedef struct packed {
@@ -58,8 +57,10 @@ module klt_parser_extract
     logic [63:0] chan_value;
     logic [63:0] seq_value;
     logic [63:0] oid_value;
-    logic [40:0] ts_low;
+    logic [20:0] ts_low;
+    logic [20:0] ts_mid;
     logic [39:0] ts_high;
+    logic [39:0] ts_high_next;
     logic [32:0] pkt_seq_low;
   } stage2_t;
 
@@ -213,11 +214,11 @@ module klt_parser_extract
   klt_widx_t win_end_q;
   logic [WinWords-1:0][63:0] win_view;
   logic [8*WinBytes-1:0] win_bytes;
-  klt_off_t pos;
+  logic [RingW+2:0] pos_low;
 
   always_comb begin
     for (int unsigned j = 0; j < WinWords; j++) begin
-      win_view[j] = ring_data_q[RingW'(pos[RingW+2:3]+RingW'(j))];
+      win_view[j] = ring_data_q[RingW'(pos_low[RingW+2:3]+RingW'(j))];
     end
   end
 
@@ -233,29 +234,38 @@ module klt_parser_extract
   logic [8*WinBytes-1:0] pkt_pair;
   logic [63:0] pkt_seq_value;
   int unsigned pkt_seq_first;
+  logic pkt_seq_take;
 
   assign pkt_seq_off = ctx_q.payload_start + klt_off_t'(ctx_q.profile.pkt_seq_offset);
   assign pkt_seq_last = klt_widx_t'((pkt_seq_off + klt_off_t'(ctx_q.profile.pkt_seq_width) - 1'b1) >> 3);
   assign pkt_pair = {{(8 * WinBytes - 128) {1'b0}}, in_word.word.data, pkt_prev_q};
   assign pkt_seq_first = 32'(pkt_seq_off[2:0]) +
       ((klt_widx_t'(pkt_seq_off >> 3) == in_word.idx) ? 32'd8 : 32'd0);
+  // The word is read as it waits, whether the window takes it or not, to keep the take off the
+  // field's enables. The word before it has been taken by then.
+  assign pkt_seq_take = active_q && in_valid && !skip_word && !pkt_seq_done_q &&
+      (in_word.idx == pkt_seq_last);
   assign pkt_seq_value = field_value(
       pkt_pair, pkt_seq_first, ctx_q.profile.pkt_seq_width, ctx_q.profile.pkt_seq_big_endian
   );
 
   // message loop: one message decided per cycle
   logic forced_first_q;
+  logic before_first_q;
+  logic end_fcs_q;
   logic [MsgIdxLocW-1:0] msg_idx_q;
-  klt_widx_t pos_word;
   logic limit_in;
   logic first_in;
-  klt_widx_t win_span;
   logic win_full;
   logic pkt_ok;
   logic ready;
+  logic rebase_pending;
+  logic rebase;
+  logic s1_valid_q;
   logic [2:0] s;
   klt_off_t avail;
-  logic len_upper_zero;
+  logic [CarryLenW-1:0] carry_len;
+  logic len_valid_field;
   klt_off_t len_value;
   logic len_known;
   logic len_valid;
@@ -269,43 +279,30 @@ module klt_parser_extract
   klt_ext_result_t result_d;
   logic [3:0] ts_pos;
   logic [8*WinBytes-1:0] msg_bytes;
+  logic past;
+  logic at;
+  logic field_in;
+  logic len_fits;
+  logic len_ends;
+  logic ends;
+  logic window_in;
+  logic window_limit;
 
-  // room checks
-  // Each check compares registers against both payload end candidates, and the candidate is
-  // picked after the compare, to keep the late select off the carry chains. The position one
-  // step ahead is the position plus the adjustment, or plus the minimum length without a
-  // length field.
+  // end checks that do not move with the position
+  // Each compares registers against both payload end candidates, and the candidate is picked
+  // after the compare, to keep the late select off the carry chains.
   typedef struct packed {
-    logic past;
-    logic at;
-    logic field_in;
-    logic len_fits;
-    logic len_ends;
-    logic step_fits;
-    logic step_ends;
     logic forced_fits;
     logic forced_ends;
     logic words_in;
   } room_t;
 
-  logic signed [OffW+1:0] pos_ahead;
-  logic [OffW:0] field_end;
-  logic signed [OffW+2:0] len_end_pos;
   room_t room_fcs;
   room_t room_header;
   room_t room;
 
-  assign len_end_pos = $signed({pos_ahead[OffW+1], pos_ahead}) + $signed({3'b000, len_value});
-
   function automatic room_t room_check(klt_off_t end_pos, klt_widx_t end_word);
     room_t check;
-    check.past = pos > end_pos;
-    check.at = pos == end_pos;
-    check.field_in = field_end <= {1'b0, end_pos};
-    check.len_fits = len_end_pos <= $signed({3'b000, end_pos});
-    check.len_ends = len_end_pos == $signed({3'b000, end_pos});
-    check.step_fits = pos_ahead <= $signed({2'b00, end_pos});
-    check.step_ends = pos_ahead == $signed({2'b00, end_pos});
     check.forced_fits = ctx_q.forced_end <= end_pos;
     check.forced_ends = ctx_q.forced_end == end_pos;
     check.words_in = end_word < win_end_q;
@@ -319,63 +316,42 @@ module klt_parser_extract
 
   assign room = fcs_first_i ? room_fcs : room_header;
 
-  assign pos_word = klt_widx_t'(pos >> 3);
+  // A frame that ends short of its IPv4 total length moves the payload end while it is
+  // extracted. Decisions wait while the position's distances are moved with it, which is done
+  // after a cycle without a decision so that no carry is pending.
+  assign rebase_pending = active_q && fcs_first_i && !end_fcs_q;
+  assign rebase = rebase_pending && !s1_valid_q;
+
   // The window must reach the payload end or 32 bytes past the position, whichever comes first,
-  // and the word of the first new byte, since a carried message takes its time. The span compare
-  // holds only with the position's word in, which first_in requires.
-  assign limit_in = (win_span > ((s == '0) ? klt_widx_t'(3) : klt_widx_t'(4))) || room.words_in;
-  assign first_in = (pos_word < win_end_q) && (ctx_q.first_word < win_end_q);
-  assign win_span = win_end_q - pos_word;
-  assign win_full = !win_span[FrameWordW-1] && (win_span >= klt_widx_t'(WinWords));
+  // and the word of the first new byte, since a carried message takes its time.
+  assign limit_in = window_limit || room.words_in;
+  assign first_in = window_in && (ctx_q.first_word < win_end_q);
   assign pkt_ok = !ctx_q.profile.seq_per_packet || pkt_seq_done_q || win_full || room.words_in;
   assign ready = limit_in && first_in && pkt_ok;
-  assign s = pos[2:0];
-  assign avail = payload_end - pos;
-
-  // Per-frame bounds are set at start so that the message decision compares the raw length
-  // field against them, with no adder before the compares.
-  logic signed [MsgLenW+1:0] len_low_q;
-  logic signed [MsgLenW+1:0] len_high_q;
-  logic signed [MsgLenW+1:0] len_raw_signed;
-  logic ends;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      len_low_q  <= '0;
-      len_high_q <= '0;
-    end else if (start_i) begin
-      len_low_q <= $signed(
-          {2'b00, 16'((ctx_i.profile.min_len == '0) ? 8'd1 : ctx_i.profile.min_len)}
-      ) - (MsgLenW + 2)'(ctx_i.profile.len_adjust);
-      len_high_q <= $signed(
-          (MsgLenW + 2)'(1 << MsgLenW)
-      ) - (MsgLenW + 2)'(ctx_i.profile.len_adjust);
-    end
-  end
+  assign s = pos_low[2:0];
 
   always_comb begin
-    len_raw_signed = $signed({2'b00, len_value});
     len_known = 1'b1;
     len_valid = 1'b1;
     msg_len = '0;
     fits = 1'b0;
     ends = 1'b0;
     if (forced_first_q) begin
-      msg_len = ctx_q.forced_end - pos;
+      msg_len = ctx_q.forced_end - ctx_q.start_pos;
       fits = room.forced_fits;
       ends = room.forced_ends;
     end else if (ctx_q.profile.len_field.width == '0) begin
       msg_len = klt_off_t'(ctx_q.profile.min_len);
       len_valid = ctx_q.profile.min_len != '0;
-      fits = room.step_fits;
-      ends = room.step_ends;
-    end else if (!room.field_in) begin
+      fits = len_fits;
+      ends = len_ends;
+    end else if (!field_in) begin
       len_known = 1'b0;
     end else begin
       msg_len = len_value + klt_off_t'(ctx_q.profile.len_adjust);
-      len_valid = len_upper_zero && (len_raw_signed >= len_low_q) && (len_raw_signed < len_high_q);
-      fits = room.len_fits;
-      ends = room.len_ends;
+      len_valid = len_valid_field;
+      fits = len_fits;
+      ends = len_ends;
     end
   end
 
@@ -384,22 +360,35 @@ module klt_parser_extract
   klt_parser_position #(
       .RingWords(RingWords)
   ) u_position (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .start_i         (start_i),
-      .start_pos_i     (ctx_i.start_pos),
-      .forced_i        (ctx_i.forced),
-      .forced_end_i    (ctx_i.forced_end),
-      .len_field_i     (ctx_i.profile.len_field),
-      .len_adjust_i    (ctx_i.profile.len_adjust),
-      .min_len_i       (ctx_i.profile.min_len),
-      .advance_i       (emit),
-      .ring_i          (ring_data_q),
-      .pos_o           (pos),
-      .pos_ahead_o     (pos_ahead),
-      .field_end_o     (field_end),
-      .len_o           (len_value),
-      .len_upper_zero_o(len_upper_zero)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_i       (start_i),
+      .start_pos_i   (ctx_i.start_pos),
+      .start_end_i   (payload_end),
+      .first_word_i  (ctx_i.first_word),
+      .forced_i      (ctx_i.forced),
+      .forced_end_i  (ctx_i.forced_end),
+      .len_field_i   (ctx_i.profile.len_field),
+      .len_adjust_i  (ctx_i.profile.len_adjust),
+      .min_len_i     (ctx_i.profile.min_len),
+      .advance_i     (emit),
+      .take_i        (take),
+      .rebase_i      (rebase),
+      .rebase_delta_i((OffW + 2)'(fcs_end_i) - (OffW + 2)'(header_end_i)),
+      .ring_i        (ring_data_q),
+      .pos_low_o     (pos_low),
+      .len_o         (len_value),
+      .len_valid_o   (len_valid_field),
+      .past_o        (past),
+      .at_o          (at),
+      .field_in_o    (field_in),
+      .fits_o        (len_fits),
+      .ends_o        (len_ends),
+      .avail_o       (avail),
+      .carry_len_o   (carry_len),
+      .window_in_o   (window_in),
+      .window_limit_o(window_limit),
+      .window_full_o (win_full)
   );
 
   always_comb begin
@@ -408,12 +397,12 @@ module klt_parser_extract
     ferr = 1'b0;
     chain_fail = 1'b0;
     cut = 1'b0;
-    if (active_q) begin
-      if (room.past) begin
+    if (active_q && !rebase_pending) begin
+      if (past) begin
         finish = 1'b1;
         if (ctx_q.tcp && ctx_q.resync) chain_fail = 1'b1;
         else ferr = 1'b1;
-      end else if (room.at) begin
+      end else if (at) begin
         finish = 1'b1;
       end else if (ready) begin
         if (len_known && len_valid && fits) begin
@@ -435,14 +424,14 @@ module klt_parser_extract
     result_d.framing_err = ferr;
     result_d.chain_fail = chain_fail;
     result_d.cut = cut;
-    result_d.carry_len = (avail < klt_off_t'(CarryMax)) ? CarryLenW'(avail) : CarryLenW'(CarryMax);
+    result_d.carry_len = carry_len;
     for (int unsigned i = 0; i < CarryMax; i++) begin
-      if (klt_off_t'(i) < avail) result_d.carry_bytes[8*i+:8] = win_bytes[8*(int'(s)+i)+:8];
+      if (CarryLenW'(i) < carry_len) result_d.carry_bytes[8*i+:8] = win_bytes[8*(int'(s)+i)+:8];
     end
   end
 
   // message view and the column of its first byte (first new byte for a carried message)
-  assign ts_pos = (pos < ctx_q.first_new) ? ctx_q.first_new[5:2] : pos[5:2];
+  assign ts_pos = before_first_q ? ctx_q.first_new[5:2] : pos_low[5:2];
 
   always_comb begin
     msg_bytes = '0;
@@ -488,7 +477,8 @@ module klt_parser_extract
       ctx_q <= '0;
       active_q <= 1'b0;
       forced_first_q <= 1'b0;
-      msg_idx_q <= '0;
+      before_first_q <= 1'b0;
+      end_fcs_q <= 1'b0;
       ring_data_q <= '0;
       ring_ts_q <= '0;
       win_end_q <= '0;
@@ -499,7 +489,8 @@ module klt_parser_extract
       ctx_q <= ctx_i;
       active_q <= 1'b1;
       forced_first_q <= ctx_i.forced;
-      msg_idx_q <= '0;
+      before_first_q <= ctx_i.start_pos < ctx_i.first_new;
+      end_fcs_q <= fcs_first_i;
       win_end_q <= ctx_i.first_word;
       ring_data_q <= preload_data;
       pkt_seq_q <= '0;
@@ -507,24 +498,24 @@ module klt_parser_extract
     end else if (active_q) begin
       if (emit) begin
         forced_first_q <= 1'b0;
-        msg_idx_q <= msg_idx_q + 1'b1;
+        before_first_q <= 1'b0;
       end
+      if (rebase) end_fcs_q <= 1'b1;
       if (finish) active_q <= 1'b0;
       if (take) begin
         ring_data_q[in_word.idx[RingW-1:0]] <= incoming;
         ring_ts_q[in_word.idx[RingW-1:0]] <= in_word.word.ts;
         win_end_q <= win_end_q + 1'b1;
         pkt_prev_q <= in_word.word.data;
-        if (!pkt_seq_done_q && (in_word.idx == pkt_seq_last)) begin
-          pkt_seq_q <= pkt_seq_value;
-          pkt_seq_done_q <= 1'b1;
-        end
+      end
+      if (pkt_seq_take) begin
+        pkt_seq_q <= pkt_seq_value;
+        pkt_seq_done_q <= 1'b1;
       end
     end
   end
 
   // stage 1: fields of the message
-  logic s1_valid_q;
   stage1_t s1_q;
   klt_ext_result_t s1_result_q;
   logic s1_len_known_q;
@@ -549,7 +540,6 @@ module klt_parser_extract
       s1_q.bytes <= msg_bytes;
       s1_q.ts <= ring_ts_q[ts_pos[3:1]];
       s1_q.upper_lanes <= ts_pos[0];
-      s1_q.index <= msg_idx_q;
       s1_result_q <= result_d;
       s1_len_known_q <= len_known;
       s1_msg_len_q <= msg_len;
@@ -570,13 +560,22 @@ module klt_parser_extract
     end
   end
 
+  // message index, counted as messages leave stage 1
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) msg_idx_q <= '0;
+    else if (start_i) msg_idx_q <= '0;
+    else if (s1_valid_q) msg_idx_q <= msg_idx_q + 1'b1;
+  end
+
   logic s2_valid_q;
   logic s2_done_q;
   logic s2_framing_err_q;
   stage2_t s2_q;
   klt_profile_t profile;
+  logic [31:0] half_incr;
 
-  assign profile = ctx_q.profile;
+  assign profile   = ctx_q.profile;
+  assign half_incr = s1_q.upper_lanes ? ctx_q.half_incr : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -613,12 +612,22 @@ module klt_parser_extract
             profile.oid_field.width,
             profile.oid_field.big_endian
         );
-        s2_q.ts_low <= {1'b0, s1_q.ts[39:0]} + (s1_q.upper_lanes ? 41'(ctx_q.half_incr) : '0);
+        s2_q.ts_low <= {1'b0, s1_q.ts[19:0]} + 21'(half_incr[19:0]);
+        s2_q.ts_mid <= {1'b0, s1_q.ts[39:20]} + 21'(half_incr[31:20]);
         s2_q.ts_high <= s1_q.ts[79:40];
-        s2_q.pkt_seq_low <= {1'b0, pkt_seq_q[31:0]} + 33'(s1_q.index);
+        s2_q.ts_high_next <= s1_q.ts[79:40] + 1'b1;
+        s2_q.pkt_seq_low <= {1'b0, pkt_seq_q[31:0]} + 33'(msg_idx_q);
       end
     end
   end
+
+  // The half increment of lanes 4 to 7 is added in two halves, and the upper time is kept with
+  // and without the carry. A middle half with a carry out of its own never holds all ones.
+  logic [19:0] ts_mid;
+  logic ts_high_carry;
+
+  assign ts_mid = s2_q.ts_mid[19:0] + 20'(s2_q.ts_low[20]);
+  assign ts_high_carry = s2_q.ts_mid[20] || (s2_q.ts_low[20] && (&s2_q.ts_mid[19:0]));
 
   // stage 2: kind, sequence and the event
   logic mapped;
@@ -665,7 +674,7 @@ module klt_parser_extract
         {pkt_seq_q[63:32] + 32'(s2_q.pkt_seq_low[32]), s2_q.pkt_seq_low[31:0]} : s2_q.seq_value;
     event_d.order_id = s2_q.oid_value;
     event_d.key = ctx_q.key;
-    event_d.ts = {s2_q.ts_high + 40'(s2_q.ts_low[40]), s2_q.ts_low[39:0]};
+    event_d.ts = {ts_high_carry ? s2_q.ts_high_next : s2_q.ts_high, ts_mid, s2_q.ts_low[19:0]};
     event_d.step_cnt = ctx_q.step_cnt;
     event_d.stream_a_en = ctx_q.action.stream_a_en;
     event_d.stream_a = ctx_q.action.stream_a;
@@ -696,9 +705,8 @@ module klt_parser_extract
 `ifndef SYNTHESIS
   a_window_in_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni) take |-> in_word.idx == win_end_q);
-  a_window_bounded :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      active_q && !win_span[FrameWordW-1] |-> win_span <= klt_widx_t'(WinWords));
+  a_end_moves_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) active_q && end_fcs_q |-> fcs_first_i);
   a_position_advances :
   assert property (@(posedge clk_i) disable iff (!rst_ni) emit |-> msg_len != '0);
   a_read_start_idle :

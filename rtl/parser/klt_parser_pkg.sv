@@ -25,7 +25,6 @@ package klt_parser_pkg;
   localparam int unsigned WinBytes = 8 * WinWords;
   localparam int unsigned CarryMax = 32;
   localparam int unsigned CarryLenW = 6;
-  localparam int unsigned MsgLenW = 16;
   localparam int unsigned MsgIdxLocW = 16;
   localparam int TypeMapEntries = 8;
 
