@@ -16,6 +16,8 @@ module klt_parser_watermark
     output logic     valid_o
 );
 
+  localparam klt_key_t FloorBack = KeyW'(2 * Cfg.FePipeDepth + 2);
+
   // The oldest frame still to commit or still leaving the event ram bounds it, and so does the
   // earliest key that the front end can still deliver.
   klt_key_t wm_floor_q;
@@ -29,7 +31,7 @@ module klt_parser_watermark
   klt_key_t watermark_q;
   logic wm_primed_q;
   logic watermark_init_q;
-  klt_key_t tap_floor_q;
+  klt_key_t next_floor;
   klt_key_t leaving_key;
   logic leaving_valid;
 
@@ -60,6 +62,11 @@ module klt_parser_watermark
       commit_key_i, transit_key_i
   ))) ? commit_key_i : transit_key_i;
 
+  // The tap time advances by two columns every cycle, so the floor of the next cycle is the
+  // registered floor plus two. The floor resets two columns below the first watermark to keep
+  // that relation from the first cycle.
+  assign next_floor = wm_floor_q + KeyW'(2);
+
   // Two cycles of lag are safe because a frame that arrives meanwhile has a key at or above the
   // floor. The oldest key is registered before the watermark compare, and its three candidates
   // are compared side by side.
@@ -84,27 +91,23 @@ module klt_parser_watermark
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wm_floor_q <= '0;
+      wm_floor_q <= '0 - FloorBack - KeyW'(2);
       wm_frames_q <= '0;
       wm_leaving_q <= '0;
       wm_frames_valid_q <= 1'b0;
       wm_leaving_valid_q <= 1'b0;
-      watermark_q <= '0 - KeyW'(2 * Cfg.FePipeDepth + 2);
-      tap_floor_q <= '0 - KeyW'(2 * Cfg.FePipeDepth + 2);
+      watermark_q <= '0 - FloorBack;
       wm_primed_q <= 1'b0;
       watermark_init_q <= 1'b0;
     end else begin
-      wm_floor_q <= tap_i - KeyW'(2 * Cfg.FePipeDepth + 2);
+      wm_floor_q <= tap_i - FloorBack;
       wm_frames_q <= frame_key_i;
       wm_frames_valid_q <= frame_valid_i;
       wm_leaving_q <= leaving_key;
       wm_leaving_valid_q <= leaving_valid;
       wm_primed_q <= 1'b1;
       watermark_init_q <= wm_primed_q;
-      // The tap time advances by two columns every cycle, so the floor of the next cycle is
-      // registered one cycle ahead and the first watermark takes no subtract from the port.
-      tap_floor_q <= tap_i - KeyW'(2 * Cfg.FePipeDepth);
-      if (!watermark_init_q) watermark_q <= tap_floor_q;
+      if (!watermark_init_q) watermark_q <= next_floor;
       else if (candidate_ahead) watermark_q <= wm_candidate_q;
     end
   end
