@@ -221,8 +221,8 @@ module klt_parser_position
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      low_sel_q   <= '0;
-      high_sel_q  <= '0;
+      low_sel_q   <= RingBytes'(1);
+      high_sel_q  <= RingBytes'(2);
       upper_sel_q <= '0;
     end else begin
       low_sel_q   <= low_sel_d;
@@ -413,6 +413,48 @@ module klt_parser_position
   a_window_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ref_window_q - ref_pos_q + rel_t'(ref_pos_q[2:0]) <= rel_t'(8 * WinWords));
+  a_fits_exact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fits_o == (rel_t'(len_o) <= ref_end_q - ref_pos_q - ref_step_q));
+  a_ends_exact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ends_o == (rel_t'(len_o) == ref_end_q - ref_pos_q - ref_step_q));
+  a_field_in_exact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      field_in_o == (ref_end_q - ref_pos_q >= rel_t'(len_end_q)));
+  a_carry_len_exact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !past_o |-> carry_len_o == ((ref_end_q - ref_pos_q < rel_t'(CarryMax)) ?
+      CarryLenW'(ref_end_q - ref_pos_q) : CarryLenW'(CarryMax)));
+  a_window_in_exact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      window_in_o == (ref_window_q - ref_pos_q >= rel_t'(1)));
+  a_window_limit_exact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      window_limit_o == (ref_window_q - ref_pos_q >= rel_t'(32)));
+  a_window_full_exact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      window_full_o == (ref_window_q - ref_pos_q + rel_t'(ref_pos_q[2:0]) >= rel_t'(8 * WinWords)));
+
+  // selects against the ring position
+  logic [RingBytes-1:0] ref_low_sel;
+  logic [RingBytes-1:0] ref_high_sel;
+  logic [RingBytes-1:0] ref_upper_sel;
+
+  always_comb begin
+    ref_low_sel   = RingBytes'(1) << low_pos;
+    ref_high_sel  = RingBytes'(1) << (big_endian_q ? low_pos - 1'b1 : low_pos + 1'b1);
+    ref_upper_sel = '0;
+    for (int unsigned k = 0; k < UpperBytes; k++) begin
+      if (upper_mask_q[k]) begin
+        ref_upper_sel[big_endian_q?low_pos-ring_pos_t'(k+2) : low_pos+ring_pos_t'(k+2)] = 1'b1;
+      end
+    end
+  end
+
+  a_selects_follow_position :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      low_sel_q == ref_low_sel && high_sel_q == ref_high_sel && upper_sel_q == ref_upper_sel);
   a_past_exact :
   assert property (@(posedge clk_i) disable iff (!rst_ni) past_o == (ref_end_q - ref_pos_q < 0));
   a_at_exact :
