@@ -405,6 +405,236 @@ task automatic test_perf();
       latency_n, real'(latency_sum) / real'(latency_n), latency_max);
 endtask
 
+// messages of up to 700 bytes, so that length fields carry an upper byte and the position jumps
+// past the window; tcp segments cut them at random
+task automatic test_long_msgs();
+  klt_profile_t prof[8];
+  int sent_to[8];
+  for (int i = 0; i < 8; i++) begin
+    klt_profile_t p = '0;
+    int w = $urandom_range(2, 8);
+    int o = $urandom_range(0, 32 - w);
+    p.len_field = model.fld(o, w, $urandom_range(0, 1));
+    p.len_adjust = 8'($urandom_range(0, 16) - 8);
+    p.seq_field = model.fld(0, 4, 1);
+    p.min_len = 8'((o + w > 4) ? o + w : 4);
+    p.type_map[0] = '{valid: 1, value: 16'h0, kind: (i < 5) ? KindUpdate : KindOrder};
+    prof[i] = p;
+    if (i < 5) begin
+      model.set_rule(20 + i, 17, 5100 + i, model.act(RoleFeed, 1, 0, 0, 0, 0, 10), p);
+    end else begin
+      model.set_rule(20 + i, 6, 6100 + i, model.act(RoleOrder, 0, 0, 0, 30 + i, 0, 40), p);
+      model.tcp_open(20 + i, $urandom, 2);
+      sent_to[i] = 0;
+    end
+  end
+  for (int n = 0; n < 200; n++) begin
+    int i = $urandom_range(0, 7);
+    if (i < 5) begin
+      model.udp_frame(20 + i, len_field_msgs(prof[i], $urandom_range(1, 3), 1, 480),
+                      $urandom_range(0, 9) != 0, $urandom_range(1, 8));
+    end else begin
+      int r = 20 + i;
+      int to;
+      int left;
+      model.append(model.tcp_stream[r], len_field_msgs(prof[i], $urandom_range(1, 2), 0, 700));
+      left = model.tcp_stream[r].size() - sent_to[i];
+      to = sent_to[i] + $urandom_range(1, (left < 1400) ? left : 1400);
+      model.tcp_seg(r, sent_to[i], to, 1, $urandom_range(1, 8));
+      sent_to[i] = to;
+    end
+  end
+  run_frames();
+endtask
+
+// messages that run past the payload end by fewer bytes than the step, so that the room less
+// the step is negative: no length field with a minimum length, and a length field with a
+// positive adjustment whose last bytes read FF FF
+function automatic bytes_t adjusted_msgs(int count);
+  bytes_t q;
+  for (int k = 0; k < count; k++) begin
+    int len = $urandom_range(4, 20);
+    model.put16(q, len - 4);
+    for (int i = 2; i < len; i++) q.push_back(8'($urandom));
+  end
+  return q;
+endfunction
+
+task automatic test_fit_sign();
+  klt_profile_t fixed;
+  klt_profile_t adjusted;
+  int r = 22;
+  int at;
+  fixed = '0;
+  fixed.type_field = model.fld(0, 1, 0);
+  fixed.min_len = 8;
+  fixed.type_map[0] = '{valid: 1, value: 16'h41, kind: KindUpdate};
+  adjusted = '0;
+  adjusted.len_field = model.fld(0, 2, 1);
+  adjusted.len_adjust = 8'sd4;
+  adjusted.type_field = model.fld(2, 1, 0);
+  adjusted.min_len = 4;
+  adjusted.type_map[0] = '{valid: 1, value: 16'h41, kind: KindUpdate};
+  model.set_rule(20, 17, 5020, model.act(RoleFeed, 1, 0, 0, 0, 0, 10), fixed);
+  model.set_rule(21, 17, 5021, model.act(RoleFeed, 1, 0, 0, 0, 0, 10), adjusted);
+  model.set_rule(r, 6, 6020, model.act(RoleOrder, 0, 0, 0, 12, 0, 40), adjusted);
+
+  for (int k = 1; k <= 3; k++) begin
+    for (int rest = 0; rest <= 7; rest++) begin
+      bytes_t p;
+      for (int i = 0; i < 8 * k + rest; i++) p.push_back((i % 8 == 0) ? 8'h41 : 8'($urandom));
+      model.udp_frame(20, p, 1, 4);
+    end
+  end
+  for (int tail = 1; tail <= 3; tail++) begin
+    for (int n = 0; n < 4; n++) begin
+      bytes_t p = adjusted_msgs($urandom_range(1, 4));
+      if (tail >= 1) p.push_back(8'hFF);
+      if (tail >= 2) p.push_back(8'hFF);
+      if (tail >= 3) p.push_back(8'h00);
+      model.udp_frame(21, p, 1, 4);
+    end
+  end
+
+  // a gap makes the next segment resynchronize, and it ends on FF FF 00
+  model.tcp_open(r, $urandom, 2);
+  model.append(model.tcp_stream[r], adjusted_msgs(3));
+  model.tcp_seg(r, 0, model.tcp_stream[r].size(), 1, 4);
+  at = model.tcp_stream[r].size();
+  model.append(model.tcp_stream[r], adjusted_msgs(2));
+  at = model.tcp_stream[r].size();
+  model.append(model.tcp_stream[r], adjusted_msgs(2));
+  model.tcp_stream[r].push_back(8'hFF);
+  model.tcp_stream[r].push_back(8'hFF);
+  model.tcp_stream[r].push_back(8'h00);
+  model.tcp_seg(r, at, model.tcp_stream[r].size(), 1, 4);
+  run_frames();
+  model.check(model.exp_cnt.framing == 33 && model.exp_cnt.resync_fail == 1, $sformatf(
+              "fit_sign: the model expects %0d framing errors and %0d failed resyncs",
+              model.exp_cnt.framing, model.exp_cnt.resync_fail));
+endtask
+
+// flow table answers late enough that a frame's window is full when its extraction starts,
+// with first offsets, overlaps and carries that move the start position from frame to frame
+task automatic test_late_answers();
+  int tcp_rules[2] = '{RuleOrderR, RuleSmall};
+  int sent_to[MaxRules];
+  answer_delay_min = 20;
+  answer_delay_max = 60;
+  for (int i = 0; i < 200; i++) begin
+    int pick = $urandom_range(0, 3);
+    int rule = (pick == 0) ? RuleFeedA : (pick == 1) ? RulePacket : (pick == 2) ? RuleUdpOrder :
+        RuleFixed;
+    int count = $urandom_range(1, 8);
+    bytes_t p;
+    if (rule == RulePacket) p = model.packet_payload(count);
+    else if (rule == RuleUdpOrder) p = model.order_msgs(count, 16, 40);
+    else if (rule == RuleFixed) begin
+      for (int k = 0; k < 10 * count; k++) p.push_back((k % 10 == 0) ? 8'h41 : 8'($urandom));
+    end else p = model.feed_payload(count, 8, 48);
+    model.udp_frame(rule, p, 1, 30);
+  end
+  foreach (tcp_rules[i]) begin
+    model.tcp_open(tcp_rules[i], $urandom, 30);
+    sent_to[tcp_rules[i]] = 0;
+  end
+  for (int i = 0; i < 200; i++) begin
+    int r = tcp_rules[$urandom_range(0, 1)];
+    int from = sent_to[r];
+    int to;
+    while (model.tcp_stream[r].size() < from + 240) begin
+      if (r == RuleSmall) model.append(model.tcp_stream[r], model.small_msgs(60));
+      else model.append(model.tcp_stream[r], model.order_msgs(10, 16, 60));
+    end
+    to = from + $urandom_range(1, 150);
+    if ($urandom_range(0, 3) == 0 && from > 63) from = from - $urandom_range(1, 63);
+    model.tcp_seg(r, from, to, 1, 30 + (to - from) / 6);
+    if (to > sent_to[r]) sent_to[r] = to;
+  end
+  run_frames();
+endtask
+
+// back-to-back frames of six-byte and of one-byte messages: within a frame the messages are
+// written on consecutive cycles, one per cycle
+task automatic test_rate();
+  const int SixFrames = 30;
+  const int SixCount = 40;
+  const int OneFrames = 12;
+  const int OneCount = 100;
+  klt_profile_t six;
+  klt_profile_t one;
+  int expected_runs[$];
+  int runs[$];
+  int run = 0;
+  int total = 0;
+  int gap = 0;
+  int gap_max = 0;
+  longint unsigned first_cycle = 0;
+  longint unsigned last_cycle = 0;
+  bit done = 0;
+
+  six = model.profile_small();
+  six.type_map[0] = '{valid: 1, value: 16'h41, kind: KindUpdate};
+  six.type_map[1] = '0;
+  one = '0;
+  one.len_field = model.fld(0, 0, 0);
+  one.type_field = model.fld(0, 1, 0);
+  one.min_len = 1;
+  one.type_map[0] = '{valid: 1, value: 16'h41, kind: KindUpdate};
+  model.set_rule(20, 17, 5010, model.act(RoleFeed, 2, 0, 0, 0, 0, 13), six);
+  model.set_rule(21, 17, 5011, model.act(RoleFeed, 2, 0, 0, 0, 0, 14), one);
+  ev_ready_pct = 100;
+
+  for (int i = 0; i < SixFrames; i++) begin
+    bytes_t p;
+    for (int k = 0; k < SixCount; k++) model.append(p, model.msg_small(8'h41));
+    model.udp_frame(20, p, 1, 2);
+    expected_runs.push_back(SixCount);
+  end
+  for (int i = 0; i < OneFrames; i++) begin
+    bytes_t p;
+    for (int k = 0; k < OneCount; k++) p.push_back(8'h41);
+    model.udp_frame(21, p, 1, 2);
+    expected_runs.push_back(OneCount);
+  end
+
+  fork
+    begin
+      while (!done) begin
+        @(posedge clk);
+        if (cnt.messages) begin
+          if (total == 0) first_cycle = cycle;
+          else if (run == 0 && gap > gap_max) gap_max = gap;
+          last_cycle = cycle;
+          run++;
+          total++;
+          gap = 0;
+        end else begin
+          if (run != 0) runs.push_back(run);
+          run = 0;
+          gap++;
+        end
+      end
+    end
+  join_none
+  run_frames();
+  done = 1;
+  #0;
+
+  model.check(runs.size() == expected_runs.size(), $sformatf(
+              "rate: %0d runs of consecutive messages for %0d frames", runs.size(),
+              expected_runs.size()));
+  foreach (runs[i]) begin
+    if (i < expected_runs.size())
+      model.check(runs[i] == expected_runs[i], $sformatf(
+                  "rate: frame %0d wrote %0d messages on consecutive cycles of %0d", i, runs[i],
+                  expected_runs[i]));
+  end
+  $display("rate: %0d messages in %0d cycles (%0.3f per cycle), at most %0d cycles between frames",
+           total, int'(last_cycle - first_cycle) + 1,
+           real'(total) / real'(last_cycle - first_cycle + 1), gap_max);
+endtask
+
 // ten tcp rules in turn with an unmatched frame every eighth frame, which with sixteen descriptors
 // falls in one of two slots in turn; that frame is answered but never started, so only its answer
 // can release its forwarding pins
@@ -449,14 +679,15 @@ endtask
 
 // length fields of every width from 1 to 8 bytes at random offsets, in both byte orders and with
 // a length adjustment, over udp and over tcp segments cut at random points
-function automatic bytes_t len_field_msgs(klt_profile_t p, int count, bit corrupt);
+function automatic bytes_t len_field_msgs(klt_profile_t p, int count, bit corrupt,
+                                          int max_len = 48);
   bytes_t q;
   int o = int'(p.len_field.offset);
   int w = int'(p.len_field.width);
   int adj = int'(p.len_adjust);
   for (int k = 0; k < count; k++) begin
     int lowest = (int'(p.min_len) > adj) ? int'(p.min_len) : adj;
-    int len = $urandom_range(lowest, 48);
+    int len = $urandom_range(lowest, max_len);
     logic [63:0] value = 64'(len - adj);
     bytes_t m;
     for (int i = 0; i < len; i++) m.push_back(8'($urandom));
@@ -561,6 +792,10 @@ task automatic run_test(string name);
     "tcp_random": test_tcp_random();
     "reset": test_reset();
     "perf": test_perf();
+    "rate": test_rate();
+    "long_msgs": test_long_msgs();
+    "fit_sign": test_fit_sign();
+    "late_answers": test_late_answers();
     "short_frame": test_short_frame();
     "fwd_pins": test_fwd_pins();
     "long_burst": test_long_burst();

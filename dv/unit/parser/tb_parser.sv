@@ -990,6 +990,8 @@ module tb_parser;
   klt_lookup_rsp_t pending_rsp[$];
   longint unsigned pending_at[$];
   longint unsigned last_at = 0;
+  int answer_delay_min = 2;
+  int answer_delay_max = 7;
   int req_seen = 0;
   int wb_seen = 0;
 
@@ -1005,7 +1007,7 @@ module tb_parser;
         longint unsigned at;
         r  = '0;
         i  = model.match_rule(lk_req.proto, lk_req.dport);
-        at = cycle + longint'($urandom_range(2, 7));
+        at = cycle + longint'($urandom_range(answer_delay_min, answer_delay_max));
         if (at <= last_at) at = last_at + 1;
         last_at = at;
         r.port  = PortW'(Port);
