@@ -393,12 +393,15 @@ Counters
 Performance
 -----------
 
-The extractor decides one message per cycle from a 48-byte window, so
-messages shorter than 8 bytes are absorbed within the frame and the FIFO
-output, one event per cycle, is the only rate limit. A frame occupies the
+The extractor decides one message per cycle from a 48-byte window that takes
+one 8-byte word per cycle. The messages of a frame that are 8 bytes or shorter
+are therefore written on consecutive cycles, one per cycle (``messages``
+increments in every cycle from the frame's first message to its last), and the
+FIFO output, one event per cycle, is the only rate limit. A frame occupies the
 extractor for about 8 cycles plus one per message beyond the words it reads,
-and one-message 64-byte frames every 10.5 cycles are sustained. Results of
-the unit testbench:
+and one-message 64-byte frames every 10.5 cycles are sustained. When a frame
+turns out to end before its IPv4 total length while its messages are decided,
+the decisions pause for up to two cycles. Results of the unit testbench:
 
 .. list-table::
    :header-rows: 1
@@ -408,6 +411,10 @@ the unit testbench:
      - Result
    * - 1,458-byte segment of 243 six-byte messages, event output
      - 1.00 events per cycle
+   * - 30 frames of 40 six-byte messages, then 12 of 100 one-byte messages,
+       back to back, ``messages`` increments
+     - every frame on consecutive cycles, 0.854 per cycle over the run, at
+       most 10 cycles between frames
    * - one-message 64-byte frames, last word in to event visible (flow
        table answering 2 to 7 cycles after a request that is accepted with
        probability 0.75)
