@@ -69,17 +69,23 @@ module klt_parser_position
     return high + high_t'(carry);
   endfunction
 
-  // low + add - sub + extra, with sub taken from the length bytes and the upper part of add
-  // already in base_high
+  // Low + add - sub + extra, with sub taken from the length bytes and the upper part of add
+  // already in base_high. Each byte of sub is taken off in an 8-bit chain, and the bits above it
+  // take the borrow by a select between values formed from registers.
   function automatic split_t split_add(logic [7:0] low, high_t base_high, logic [7:0] add_low,
                                        logic [15:0] sub, logic [3:0] extra);
-    logic signed [CarryW+7:0] low_sum;
+    logic [CarryW+7:0] low_base;
+    logic [8:0] low_diff;
+    logic [8:0] high_diff;
+    logic [HighW-9:0] top;
     split_t y;
-    low_sum = $signed({{CarryW{1'b0}}, low}) + $signed({{CarryW{1'b0}}, add_low}) -
-        $signed({{CarryW{1'b0}}, sub[7:0]}) + $signed((CarryW + 8)'(extra));
-    y.low = low_sum[7:0];
-    y.carry = low_sum[CarryW+7:8];
-    y.high = base_high - high_t'({2'b00, sub[15:8]});
+    low_base = (CarryW + 8)'(low) + (CarryW + 8)'(add_low) + (CarryW + 8)'(extra);
+    low_diff = {1'b0, low_base[7:0]} - {1'b0, sub[7:0]};
+    high_diff = {1'b0, base_high[7:0]} - {1'b0, sub[15:8]};
+    y.low = low_diff[7:0];
+    y.carry = low_diff[8] ? low_base[CarryW+7:8] - 1'b1 : low_base[CarryW+7:8];
+    top = high_diff[8] ? base_high[HighW-1:8] - 1'b1 : base_high[HighW-1:8];
+    y.high = {top, high_diff[7:0]};
     return y;
   endfunction
 
