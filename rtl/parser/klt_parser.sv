@@ -487,7 +487,10 @@ module klt_parser
   assign finishing = (head_state_q == HeadRun) && ext_finish;
   assign chain_fail_sel = finishing ? ext_result.chain_fail : chain_fail_q;
   assign post_sel = finishing ? post_d : post_q;
-  assign commit_good = desc_good_q[head] && !desc_overflow_q[head];
+  // A UDP frame that ends before its IPv4 total length may have messages decided against that
+  // length, so its events are removed whatever its verdict.
+  assign commit_good = desc_good_q[head] && !desc_overflow_q[head] &&
+      !(head_fcs_first_q && !tcp_frame_q);
   assign commit_ready = ((head_state_q == HeadWait) || finishing) && desc_verdict_q[head] &&
       !(commit_good && tcp_frame_q && !fwd_ready);
   assign retire = commit_ready;
