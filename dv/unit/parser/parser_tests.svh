@@ -739,6 +739,38 @@ task automatic test_len_fields();
   run_frames();
 endtask
 
+// udp frames that end inside a long message before their ipv4 total length, with a good fcs, a
+// crc error and an /E/: none shows an event, and each counts a rollback
+task automatic test_short_ip();
+  int early_rounds;
+  for (int round = 0; round < 30; round++) begin
+    bytes_t p;
+    bytes_t f;
+    int len = $urandom_range(100, 300);
+    int start;
+    int keep;
+    p = model.feed_payload($urandom_range(0, 2), 8, 16);
+    start = p.size();
+    model.append(p, model.msg_feed(8'h41, 1, len));
+    f = model.build_frame(model.spec_rule(RuleFeedA), p);
+    start += f.size() - 4 - p.size();
+    keep = start + $urandom_range(37, len - 1);
+    if (round % 3 == 2) f[start+$urandom_range(36, keep-start-1)] = 8'hfe;
+    model.add_frame(cut_frame(f, keep), round % 3 == 0, 2);
+    model.udp_frame(RuleFeedA, model.feed_payload(2, 8, 20), 1, 2);
+  end
+  run_frames();
+
+  // the cut message counts as an event or as a framing error, depending on when it was decided
+  early_rounds = model.got_cnt.messages - model.exp_cnt.messages;
+  model.check(early_rounds > 0 && early_rounds <= 30, $sformatf(
+              "%0d cut messages decided before the frame end", early_rounds));
+  model.check(model.got_cnt.framing <= model.exp_cnt.framing &&
+                  model.got_cnt.framing + early_rounds >= model.exp_cnt.framing, $sformatf(
+              "framing_err %0d, model %0d", model.got_cnt.framing, model.exp_cnt.framing));
+  model.payload_counts_open = 1;
+endtask
+
 // a udp message longer than 32 bytes, decided before its frame ends, in a frame that then ends
 // with a crc error, an /E/ or a truncation inside that message
 task automatic test_bad_end(string ending);
@@ -796,6 +828,7 @@ task automatic run_test(string name);
     "long_msgs": test_long_msgs();
     "fit_sign": test_fit_sign();
     "late_answers": test_late_answers();
+    "short_ip": test_short_ip();
     "short_frame": test_short_frame();
     "fwd_pins": test_fwd_pins();
     "long_burst": test_long_burst();

@@ -601,9 +601,10 @@ module tb_parser;
           index++;
           pos += m;
         end
-        if (!f.good) c.rollback++;
+        // a frame that ends before its IPv4 total length shows no events, whatever its verdict
+        if (!f.good || frame_end < ip_end) c.rollback++;
         exp_cnt = c;
-        if (f.good) foreach (evs[i]) exp_events.push_back(evs[i]);
+        if (f.good && frame_end >= ip_end) foreach (evs[i]) exp_events.push_back(evs[i]);
       end else begin
         ref_tcp_segment(f, rule, q, l4, pstart, ip_end);
       end
