@@ -96,6 +96,7 @@ module klt_parser_extract
   logic consume;
   logic in_valid;
   fetched_t in_word;
+  klt_widx_t in_idx_q;
 
   assign last_word = fcs_first_i ? fcs_last_i : header_last_i;
 
@@ -149,6 +150,14 @@ module klt_parser_extract
   assign prefetch_in = '{idx: rd_pipe_idx_q[BufLatency-1], word: rd_data_i};
   assign in_valid = prefetch_valid || returned;
   assign in_word = prefetch_valid ? prefetch_head : prefetch_in;
+
+  // The index of the waiting word is counted apart, so that the take and the ring writes are
+  // decoded from a register rather than through the word select.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) in_idx_q <= '0;
+    else if (read_start_i) in_idx_q <= read_word_i;
+    else if (consume) in_idx_q <= in_idx_q + 1'b1;
+  end
   assign consume = take || skip_word;
   assign prefetch_pop = consume && prefetch_valid;
   assign prefetch_push = returned && !(consume && !prefetch_valid);
@@ -240,11 +249,11 @@ module klt_parser_extract
   assign pkt_seq_last = klt_widx_t'((pkt_seq_off + klt_off_t'(ctx_q.profile.pkt_seq_width) - 1'b1) >> 3);
   assign pkt_pair = {{(8 * WinBytes - 128) {1'b0}}, in_word.word.data, pkt_prev_q};
   assign pkt_seq_first = 32'(pkt_seq_off[2:0]) +
-      ((klt_widx_t'(pkt_seq_off >> 3) == in_word.idx) ? 32'd8 : 32'd0);
+      ((klt_widx_t'(pkt_seq_off >> 3) == in_idx_q) ? 32'd8 : 32'd0);
   // The word is read as it waits, whether the window takes it or not, to keep the take off the
   // field's enables. The word before it has been taken by then.
   assign pkt_seq_take = active_q && in_valid && !skip_word && !pkt_seq_done_q &&
-      (in_word.idx == pkt_seq_last);
+      (in_idx_q == pkt_seq_last);
   assign pkt_seq_value = field_value(
       pkt_pair, pkt_seq_first, ctx_q.profile.pkt_seq_width, ctx_q.profile.pkt_seq_big_endian
   );
@@ -444,13 +453,13 @@ module klt_parser_extract
   logic [63:0] incoming;
   logic [RingWords-1:0][63:0] preload_data;
 
-  assign skip_word = active_q && in_valid && (in_word.idx < win_end_q);
+  assign skip_word = active_q && in_valid && (in_idx_q < win_end_q);
   assign take = active_q && in_valid && !skip_word && !win_full;
 
   always_comb begin
     klt_widx_t rel;
     incoming = in_word.word.data;
-    rel = in_word.idx - overlay_word_q;
+    rel = in_idx_q - overlay_word_q;
     for (int unsigned w = 0; w < OverlayWords; w++) begin
       for (int unsigned b = 0; b < 8; b++) begin
         if ((rel == klt_widx_t'(w)) && overlay_mask_q[8*w+b]) incoming[8*b+:8] = overlay_q[8*w+b];
@@ -503,8 +512,8 @@ module klt_parser_extract
       if (rebase) end_fcs_q <= 1'b1;
       if (finish) active_q <= 1'b0;
       if (take) begin
-        ring_data_q[in_word.idx[RingW-1:0]] <= incoming;
-        ring_ts_q[in_word.idx[RingW-1:0]] <= in_word.word.ts;
+        ring_data_q[in_idx_q[RingW-1:0]] <= incoming;
+        ring_ts_q[in_idx_q[RingW-1:0]] <= in_word.word.ts;
         win_end_q <= win_end_q + 1'b1;
         pkt_prev_q <= in_word.word.data;
       end
@@ -705,6 +714,8 @@ module klt_parser_extract
 `ifndef SYNTHESIS
   a_window_in_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni) take |-> in_word.idx == win_end_q);
+  a_waiting_index :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_valid |-> in_word.idx == in_idx_q);
   a_end_moves_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni) active_q && end_fcs_q |-> fcs_first_i);
   a_position_advances :
