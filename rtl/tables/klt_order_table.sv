@@ -231,35 +231,56 @@ module klt_order_table
   assign session  = current.feed.merged.event_data.session;
   assign order_id = current.feed.merged.event_data.order_id;
 
-  // The set compares are made a cycle ahead from the writes in flight and the set of the next
-  // slot, because the compare and the wide select do not fit in the decision cycle.
-  logic [NumForward-1:0] same_set_q;
-  logic [NumForward-1:0][Ways-1:0] take;
+  // The forwarding take of every way and stage is decided a cycle ahead from the write being
+  // decided and the set of the next slot, and registered, because the write's valid and way bits
+  // fan out too far to form the take, select the entry and start the subtract in one cycle.
+  logic [SetW-1:0] next_set;
+  logic [NumForward-1:0][Ways-1:0] match_next;
+  logic [NumForward-1:0][Ways-1:0] take_next;
+  logic [NumForward-1:0][Ways-1:0] take_q;
+  logic [Ways-1:0] take_ram_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      same_set_q <= '0;
-    end else begin
-      same_set_q[0] <= (current.set == slot[Decide-1].set);
-      for (int k = 1; k < NumForward; k++) begin
-        same_set_q[k] <= (forward[k-1].set == slot[Decide-1].set);
-      end
-    end
-  end
+  assign next_set = slot[Decide-1].set;
 
   always_comb begin
     for (int w = 0; w < Ways; w++) begin
       logic taken;
+      match_next[0][w] = init_done && write_d.write && (current.set == next_set) &&
+          (write_d.way == WayW'(w));
+      for (int k = 1; k < NumForward; k++) begin
+        match_next[k][w] = forward[k-1].write && (forward[k-1].set == next_set) &&
+            (forward[k-1].way == WayW'(w));
+      end
+
+      // older stages among themselves first, then the write being decided masks them
       taken = 1'b0;
-      for (int k = 0; k < NumForward; k++) begin
-        logic match;
-        match = forward[k].write && same_set_q[k] && (forward[k].way == WayW'(w));
-        take[k][w] = match && !taken;
-        taken = taken || match;
+      for (int k = 1; k < NumForward; k++) begin
+        take_next[k][w] = match_next[k][w] && !taken;
+        taken = taken || match_next[k][w];
+      end
+      take_next[0][w] = match_next[0][w];
+      for (int k = 1; k < NumForward; k++) begin
+        take_next[k][w] = take_next[k][w] && !match_next[0][w];
       end
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      take_q <= '0;
+      take_ram_q <= '1;
+    end else begin
+      take_q <= take_next;
+      for (int w = 0; w < Ways; w++) begin
+        logic taken;
+        taken = 1'b0;
+        for (int k = 0; k < NumForward; k++) taken = taken || match_next[k][w];
+        take_ram_q[w] <= !taken;
+      end
+    end
+  end
+
+  // entry of each way, an and-or over the one-hot takes
   assess_t [NumForward-1:0] forward_view;
 
   always_comb begin
@@ -267,12 +288,13 @@ module klt_order_table
       forward_view[k] = assess(forward[k].entry, session, order_id, current.age_base, age_limit_q);
     end
     for (int w = 0; w < Ways; w++) begin
-      entry[w] = entry_t'(way_rdata[w]);
-      view[w]  = assess(entry[w], session, order_id, current.age_base, age_limit_q);
+      entry[w] = take_ram_q[w] ? entry_t'(way_rdata[w]) : '0;
+      view[w] = take_ram_q[w] ?
+          assess(entry_t'(way_rdata[w]), session, order_id, current.age_base, age_limit_q) : '0;
       for (int k = 0; k < NumForward; k++) begin
-        if (take[k][w]) begin
-          entry[w] = forward[k].entry;
-          view[w]  = forward_view[k];
+        if (take_q[k][w]) begin
+          entry[w] = entry[w] | forward[k].entry;
+          view[w]  = view[w] | forward_view[k];
         end
       end
     end
@@ -584,11 +606,34 @@ module klt_order_table
   a_write_after_init :
   assert property (@(posedge clk_i) disable iff (!rst_ni) write_q.write |-> init_done);
 
-  // the set compares taken a cycle ahead equal those of the writes in flight
-  for (genvar k = 0; k < NumForward; k++) begin : g_same_set_sva
-    a_same_set :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        forward[k].write |-> same_set_q[k] == (forward[k].set == current.set));
+  // the registered takes equal the nearest pending write to the set of the current slot
+  logic [NumForward-1:0][Ways-1:0] take_check;
+
+  always_comb begin
+    for (int w = 0; w < Ways; w++) begin
+      logic taken;
+      taken = 1'b0;
+      for (int k = 0; k < NumForward; k++) begin
+        logic match;
+        match = forward[k].write && (forward[k].set == current.set) && (forward[k].way == WayW'(w));
+        take_check[k][w] = match && !taken;
+        taken = taken || match;
+      end
+    end
+  end
+
+  a_take_ahead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take_q == take_check);
+  for (genvar w = 0; w < Ways; w++) begin : g_take_sva
+    logic [NumForward:0] sources;
+
+    assign sources[NumForward] = take_ram_q[w];
+    for (genvar k = 0; k < NumForward; k++) begin : g_stage
+      assign sources[k] = take_q[k][w];
+    end
+
+    a_take_onehot :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot(sources));
   end
 `endif
 
