@@ -56,6 +56,7 @@ module klt_merger
 
   // head prefetch
   klt_event_t head_q[NumPorts];
+  klt_key_t order_key_q[NumPorts];
   klt_event_t next_q[NumPorts];
   logic [1:0] fill_q[NumPorts];
   logic [NumPorts-1:0] head_valid;
@@ -73,12 +74,12 @@ module klt_merger
   // held boundary token
   logic token_valid_q;
   klt_token_t token_q;
+  klt_key_t token_order_key_q;
 
   // release state
   logic last_valid_q;
   klt_key_t last_q;
   logic [PortRankW-1:0] last_rank_q;
-  logic [PortRankW-1:0] pick_rank;
   logic [SlotW-1:0] slot_q;
   logic [IntervalW-1:0] interval_q;
   logic [MsgIdxW-1:0] msg_idx_q;
@@ -105,13 +106,17 @@ module klt_merger
   logic [NumPorts-1:0] late;
   logic [NumPorts-1:0] late_pick;
   logic [NumCand-1:0] pick;
+  logic [NumCand-1:0] in_order_pick;
   logic blank;
   logic any_late;
   logic release_any;
+  logic release_in_order;
   logic release_token;
   logic release_event;
   klt_event_t pick_event;
   klt_key_t pick_key;
+  klt_key_t in_order_key;
+  logic [PortRankW-1:0] in_order_rank;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -152,6 +157,17 @@ module klt_merger
       if (pick[p] && fill_q[p] == 2'd2) head_q[p] <= next_q[p];
       if (push[p] && (fill_q[p] == 2'd0 || (fill_q[p] == 2'd1 && pick[p]))) head_q[p] <= ev_i[p];
       if (push[p]) next_q[p] <= ev_i[p];
+    end
+
+    // A copy of the head key feeds the pairwise order alone, which halves the load on each key
+    // bit ahead of the release choice. It is kept apart so that synthesis does not join it with
+    // the head.
+    (* keep *)
+    always_ff @(posedge clk_i) begin
+      if (pick[p] && fill_q[p] == 2'd2) order_key_q[p] <= next_q[p].key;
+      if (push[p] && (fill_q[p] == 2'd0 || (fill_q[p] == 2'd1 && pick[p]))) begin
+        order_key_q[p] <= ev_i[p].key;
+      end
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -198,6 +214,12 @@ module klt_merger
     end
   end
 
+  (* keep *)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) token_order_key_q <= '0;
+    else if (active_q && tb_i.boundary) token_order_key_q <= tb_i.token.key;
+  end
+
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
       cand_valid[p] = head_valid[p];
@@ -208,6 +230,13 @@ module klt_merger
   end
 
   // pairwise order: lower port first on equal keys, the token before any event of its key
+  klt_key_t order_key[NumCand];
+
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) order_key[p] = order_key_q[p];
+    order_key[TokenIdx] = token_order_key_q;
+  end
+
   always_comb begin
     precedes = '0;
     for (int i = 0; i < NumCand; i++) begin
@@ -215,8 +244,8 @@ module klt_merger
       for (int j = i + 1; j < NumCand; j++) begin
         logic less;
         logic equal;
-        less  = key_lt(cand_key[i], cand_key[j]);
-        equal = (cand_key[i] == cand_key[j]);
+        less  = key_lt(order_key[i], order_key[j]);
+        equal = (order_key[i] == order_key[j]);
         if (j == TokenIdx) begin
           precedes[i][j] = less;
           precedes[j][i] = !less;
@@ -247,14 +276,19 @@ module klt_merger
     late_pick = late & ~(late - NumPorts'(1));
     blank = (slot_q == SlotW'(Cfg.ScrubPeriod - 1));
     any_late = |late;
+    in_order_pick = blank ? '0 : is_min & eligible;
     pick = '0;
     if (!blank) begin
       if (any_late) pick[NumPorts-1:0] = late_pick;
-      else pick = is_min & eligible;
+      else pick = in_order_pick;
     end
-    release_any   = |pick;
-    release_token = pick[TokenIdx];
-    release_event = |pick[NumPorts-1:0];
+
+    // the release flags are formed beside the pick, so that the late choice reaches them
+    // through one gate
+    release_any = (any_late && !blank) || |in_order_pick;
+    release_in_order = !any_late && |in_order_pick;
+    release_token = !any_late && in_order_pick[TokenIdx];
+    release_event = (any_late && !blank) || |in_order_pick[NumPorts-1:0];
   end
 
   always_comb begin
@@ -267,10 +301,18 @@ module klt_merger
       pick_event.key  = token_q.key;
       pick_event.ts   = token_q.time_at;
     end
-    pick_key  = pick_event.key;
-    pick_rank = '0;
+    pick_key = pick_event.key;
+  end
+
+  // key and rank of an in-order release, taken apart from the late choice
+  always_comb begin
+    in_order_key  = '0;
+    in_order_rank = '0;
+    for (int i = 0; i < NumCand; i++) begin
+      if (in_order_pick[i]) in_order_key = in_order_key | cand_key[i];
+    end
     for (int p = 0; p < NumPorts; p++) begin
-      if (pick[p]) pick_rank = PortRankW'(p + 1);
+      if (in_order_pick[p]) in_order_rank = PortRankW'(p + 1);
     end
   end
 
@@ -313,10 +355,10 @@ module klt_merger
       last_valid_q <= 1'b0;
       last_q <= '0;
       last_rank_q <= '0;
-    end else if (release_any && !any_late) begin
+    end else if (release_in_order) begin
       last_valid_q <= 1'b1;
-      last_q <= pick_key;
-      last_rank_q <= pick_rank;
+      last_q <= in_order_key;
+      last_rank_q <= in_order_rank;
     end else if (raise) begin
       last_valid_q <= 1'b1;
       last_q <= floor_key;
@@ -344,7 +386,7 @@ module klt_merger
     end else begin
       out_valid_o <= release_any;
       cnt_o.late <= release_event && any_late;
-      cnt_o.skew_excluded <= release_any && !any_late && |left_out;
+      cnt_o.skew_excluded <= release_in_order && |left_out;
     end
   end
 
@@ -389,11 +431,21 @@ module klt_merger
   assert property (@(posedge clk_i) disable iff (!rst_ni) (pick[NumPorts-1:0] & ~head_valid) == '0);
   a_blank_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) blank |-> !release_any);
+  a_release_flags :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      release_any == |pick && release_token == pick[TokenIdx] &&
+      release_event == |pick[NumPorts-1:0] && release_in_order == (release_any && !any_late));
+  a_in_order_key :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      release_in_order |-> in_order_key == pick_key);
 
   // handshake and prefetch occupancy
   for (genvar p = 0; p < NumPorts; p++) begin : g_port_sva
     a_fill_range :
     assert property (@(posedge clk_i) disable iff (!rst_ni) fill_q[p] <= 2'd2);
+    a_order_key_copy :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        head_valid[p] |-> order_key_q[p] == head_q[p].key);
     a_head_in_order :
     assert property (@(posedge clk_i) disable iff (!rst_ni) fill_q[p] == 2'd2 |-> !key_lt(
         next_q[p].key, head_q[p].key
@@ -410,6 +462,9 @@ module klt_merger
   end
   a_left_out_quiet :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (left_out & head_valid) == '0);
+  a_token_key_copy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      token_valid_q |-> token_order_key_q == token_q.key);
   a_token_not_lost :
   assert property (@(posedge clk_i) disable iff (!rst_ni) tb_i.boundary |-> !token_valid_q);
 
