@@ -435,6 +435,7 @@ module klt_port_fe
 
   // crc: full words in one step, the last word as 4, 2 and 1 byte steps
   logic [31:0] crc_q;
+  logic [31:0] crc_tail_q;
   logic [31:0] crc_full;
   verdict_info_t e_info;
   verdict_info_t p1_info_q;
@@ -481,7 +482,7 @@ module klt_port_fe
       p1_crc_q  <= crc_full;
       p1_left_q <= 2'd0;
     end else begin
-      p1_crc_q  <= e_slot_q.nbytes[2] ? (crc_bytes(crc_q, 64'h0, 4) ^ e_data4_q) : crc_q;
+      p1_crc_q  <= e_slot_q.nbytes[2] ? (crc_bytes(crc_tail_q, 64'h0, 4) ^ e_data4_q) : crc_tail_q;
       p1_left_q <= e_slot_q.nbytes[1:0];
     end
     p1_rest_q <= e_slot_q.nbytes[2] ? e_slot_q.data[63:32] : e_slot_q.data[31:0];
@@ -489,6 +490,14 @@ module klt_port_fe
     p2_crc_q  <= p1_left_q[1] ? crc_bytes(p1_crc_q, 64'(p1_rest_q), 2) : p1_crc_q;
     p2_rest_q <= p1_left_q[1] ? p1_rest_q[23:16] : p1_rest_q[7:0];
     p2_left_q <= p1_left_q[0];
+  end
+
+  // A copy of the state feeds the short steps of the last word, which keeps their load off the
+  // full-word loop. It is kept apart so that synthesis does not join it with the state.
+  (* keep *)
+  always_ff @(posedge clk_i) begin
+    if (e_slot_q.start) crc_tail_q <= CrcInit;
+    else if (e_slot_q.valid && !e_slot_q.eof) crc_tail_q <= crc_full;
   end
 
   assign crc_final = p2_left_q ? crc_bytes(p2_crc_q, 64'(p2_rest_q), 1) : p2_crc_q;
@@ -558,6 +567,8 @@ module klt_port_fe
   assert property (@(posedge clk_i) disable iff (!rst_ni) verdict_valid_o |-> $past(
       word_valid_o && word_o.eof, 3
   ));
+  a_crc_copy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) e_slot_q.valid |-> crc_tail_q == crc_q);
   a_sof_follows_start :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       d_slot_q.start |-> ##2 word_valid_o && word_o.sof);
