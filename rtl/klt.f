@@ -39,9 +39,9 @@ rtl/hist/klt_hist_scan.sv
 rtl/hist/klt_hist_engine.sv
 rtl/tracker/klt_pct_pkg.sv
 rtl/tracker/klt_pct_window.sv
+rtl/tracker/klt_pct_fwd_store.sv
 rtl/tracker/klt_pct_marker.sv
 rtl/tracker/klt_pct_probe.sv
-rtl/tracker/klt_pct_thresh_store.sv
 rtl/tracker/klt_pct_cfg.sv
 rtl/tracker/klt_pct_alarm.sv
 rtl/tracker/klt_pct_host.sv

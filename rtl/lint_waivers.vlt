@@ -43,8 +43,14 @@ lint_off -rule PINCONNECTEMPTY -file "*rtl/tracker/klt_pct_tracker.sv"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/tracker/klt_pct_host.sv"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/tracker/klt_pct_records.sv"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/tracker/klt_pct_probe.sv"
-// threshold stores: the active store's pick is taken from its register alone, since a shadow lookup clears it
+// forwarding stores: a user takes either the merged word or the sources with their pick, and
+// only the window rows have a copy for a second reader and only the ranks a peek
 lint_off -rule PINCONNECTEMPTY -file "*rtl/tracker/klt_pct_cfg.sv"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/tracker/klt_pct_marker.sv"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/tracker/klt_pct_alarm.sv"
+// forwarding store: the copy's read port and the peek address are read only by the forms that have them
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tracker/klt_pct_fwd_store.sv" -match "*'copy_r*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tracker/klt_pct_fwd_store.sv" -match "*'peek_addr_i'*"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/convert/klt_convert.sv"
 // conversion unit: a job takes only the fields its division needs, and the rotation result is truncated to 16 fraction bits
 lint_off -rule UNUSEDSIGNAL -file "*rtl/convert/klt_convert.sv" -match "*'host_i'*"

@@ -54,56 +54,56 @@ module klt_pct_alarm
     logic [QFracW-1:0]   frac;
   } split_t;
 
-  // stage 1, the rank of every stream, read in stage 0 beside the write of the item ahead
-  rank_t [NumStreams-1:0][NumPct-1:0] rank_q;
-  logic [NumStreams-1:0] rank_fresh_q;
+  // stage 1, the rank of every stream, read in stage 0. Ranks are stored as they leave stage
+  // 1, with the fraction carry not yet added, so the store is written from a register.
+  localparam int unsigned RankRowW = NumPct * $bits(split_t);
+
   count_t [NumStreams-1:0] stream_count_q;
-  rank_t [NumPct-1:0] look_rank_q;
-  split_t [NumPct-1:0] prev_rank_q;
-  logic rank_same_q;
-  logic rank_look_fresh_q;
+  split_t [NumPct-1:0] s1_read;
   split_t [NumPct-1:0] s1_rank;
   logic [NumPct-1:0][RankIntW-1:0] s1_whole_more;
   logic [NumPct-1:0][RankIntW-1:0] s1_whole_less;
-
-  // ranks are written in stage 2, once the carry is added, and reads take that pending
-  // write in its place
-  logic rank_we_q;
-  logic [IndexW-1:0] rank_waddr_q;
   rank_t [NumPct-1:0] s2_rank;
-  rank_t [NumPct-1:0] rank_row;
+  logic [RankRowW-1:0] rank_rdata;
+  logic host_rank_valid;
+  logic [RankRowW-1:0] host_rank_row;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) rank_we_q <= 1'b0;
-    else rank_we_q <= s1_update_i;
-  end
+  klt_pct_fwd_store #(
+      .Depth     (NumStreams),
+      .Width     (RankRowW),
+      .WriteDelay(1),
+      .Flops     (1'b1)
+  ) u_ranks (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (apply_now_i || s1_swap_i),
+      .we_i        (s1_update_i),
+      .waddr_i     (s1_stream_i),
+      .wdata_i     (RankRowW'(s1_rank)),
+      .re_i        (1'b1),
+      .raddr_i     (in_stream_i),
+      .pick_next_o (),
+      .pick_o      (),
+      .src_o       (),
+      .rdata_o     (rank_rdata),
+      .copy_re_i   (1'b0),
+      .copy_raddr_i('0),
+      .copy_rdata_o(),
+      .peek_addr_i (host_stream_i),
+      .peek_valid_o(host_rank_valid),
+      .peek_data_o (host_rank_row)
+  );
 
-  always_ff @(posedge clk_i) begin
-    rank_waddr_q <= s1_stream_i;
-  end
-
-  always_ff @(posedge clk_i) begin
-    logic same;
-    same = s1_update_i && (s1_stream_i == in_stream_i);
-    if (rank_we_q && rank_waddr_q == in_stream_i) look_rank_q <= s2_rank;
-    else look_rank_q <= rank_q[in_stream_i];
-    rank_same_q <= same;
-    rank_look_fresh_q <= apply_now_i || s1_swap_i || (rank_fresh_q[in_stream_i] && !same);
-    prev_rank_q <= s1_rank;
-  end
+  assign s1_read = s1_outside_i ? '0 : rank_rdata;
 
   // The carry of the fraction add is kept beside the whole part and added by the next add
   // or in stage 2, so the whole part's carry chain never follows the fraction's in one
   // cycle. The whole part plus and less one go with it, so that stage 2 only selects.
   always_comb begin
-    logic fresh;
-    fresh = rank_look_fresh_q || s1_outside_i;
     for (int p = 0; p < NumPct; p++) begin
       logic [QFracW:0] frac_sum;
       split_t base;
-      if (fresh) base = '0;
-      else if (rank_same_q) base = prev_rank_q[p];
-      else base = {look_rank_q[p].whole, 1'b0, look_rank_q[p].frac};
+      base = s1_read[p];
       frac_sum = {1'b0, base.frac} + {1'b0, step_i[p]};
       s1_rank[p].whole = base.whole + RankIntW'(base.carry);
       s1_rank[p].carry = s1_update_i && frac_sum[QFracW];
@@ -113,29 +113,16 @@ module klt_pct_alarm
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rank_fresh_q <= '1;
-    end else if (apply_now_i || s1_swap_i) begin
-      rank_fresh_q <= '1;
-    end else if (s1_update_i) begin
-      rank_fresh_q[s1_stream_i] <= 1'b0;
-    end
-  end
-
   always_ff @(posedge clk_i) begin
-    if (rank_we_q) rank_q[rank_waddr_q] <= s2_rank;
     if (s1_update_i) stream_count_q[s1_stream_i] <= s1_count_i;
   end
 
   // stage 2, threshold counts with the configuration read for this update, and the decision
-  below_t [NumStreams-1:0][NumPct-1:0] below_q;
-  logic [NumStreams-1:0] below_fresh_q;
+  localparam int unsigned BelowRowW = NumPct * $bits(below_t);
+
   logic apply_now_q;
-  below_t [NumPct-1:0] look_below_q;
-  below_t [NumPct-1:0] prev_below_q;
-  logic below_same_q;
-  logic below_look_fresh_q;
+  below_t [NumPct-1:0] s2_read;
+  logic [BelowRowW-1:0] below_rdata;
   split_t [NumPct-1:0] s2_rank_q;
   logic [NumPct-1:0][RankIntW-1:0] s2_whole_more_q;
   logic [NumPct-1:0][RankIntW-1:0] s2_whole_less_q;
@@ -153,32 +140,38 @@ module klt_pct_alarm
   end
 
   // the counts are written a cycle after the decision, from a register, to keep the decision
-  // off the fanout of the state; the read takes that pending write in its place
-  logic below_we_q;
-  logic [IndexW-1:0] below_waddr_q;
-  below_t [NumPct-1:0] below_wdata_q;
+  // off the fanout of the state. The read is made one stage later than the rank's and its
+  // clear comes one cycle later, so both halves of the state start the new regime with the
+  // same item.
+  klt_pct_fwd_store #(
+      .Depth     (NumStreams),
+      .Width     (BelowRowW),
+      .WriteDelay(1),
+      .Flops     (1'b1)
+  ) u_below (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (apply_now_q || s2_swap_i),
+      .we_i        (s2_update_i),
+      .waddr_i     (s2_stream_i),
+      .wdata_i     (BelowRowW'(s2_below)),
+      .re_i        (!s1_outside_i),
+      .raddr_i     (s1_stream_i),
+      .pick_next_o (),
+      .pick_o      (),
+      .src_o       (),
+      .rdata_o     (below_rdata),
+      .copy_re_i   (1'b0),
+      .copy_raddr_i('0),
+      .copy_rdata_o(),
+      .peek_addr_i ('0),
+      .peek_valid_o(),
+      .peek_data_o ()
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) below_we_q <= 1'b0;
-    else below_we_q <= s2_update_i;
-  end
+  assign s2_read = below_rdata;
 
   always_ff @(posedge clk_i) begin
-    below_waddr_q <= s2_stream_i;
-    below_wdata_q <= s2_below;
-  end
-
-  // the same read one stage later, restarted one cycle later, so both halves of the state
-  // start the new regime with the same item
-  always_ff @(posedge clk_i) begin
-    logic same;
-    same = s2_update_i && (s2_stream_i == s1_stream_i);
-    if (below_we_q && below_waddr_q == s1_stream_i) look_below_q <= below_wdata_q;
-    else look_below_q <= below_q[s1_stream_i];
-    below_same_q <= same;
-    below_look_fresh_q <= apply_now_q || s2_swap_i ||
-        (below_fresh_q[s1_stream_i] && !same) || s1_outside_i;
-    prev_below_q <= s2_below;
     s2_rank_q <= s1_rank;
     s2_whole_more_q <= s1_whole_more;
     s2_whole_less_q <= s1_whole_less;
@@ -237,7 +230,7 @@ module klt_pct_alarm
       logic [RankIntW-1:0] less;
       rank = s2_rank[p];
       less = s2_less[p];
-      base = below_look_fresh_q ? '0 : (below_same_q ? prev_below_q[p] : look_below_q[p]);
+      base = s2_read[p];
       frac_nz = (rank.frac != '0);
       whole_nz = (rank.whole != '0);
       under_thr = s2_update_i && s2_under_thr[p];
@@ -264,20 +257,6 @@ module klt_pct_alarm
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      below_fresh_q <= '1;
-    end else if (apply_now_q || s2_swap_i) begin
-      below_fresh_q <= '1;
-    end else if (s2_update_i) begin
-      below_fresh_q[s2_stream_i] <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (below_we_q) below_q[below_waddr_q] <= below_wdata_q;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
       armed_q <= '1;
       alarm_set_o <= '0;
     end else begin
@@ -296,12 +275,15 @@ module klt_pct_alarm
 
   // host lane, the rank and count of one stream and percentile
   always_comb begin
-    host_fresh_o = rank_fresh_q[host_stream_i];
+    split_t [NumPct-1:0] row;
+    row = host_rank_row;
+    host_fresh_o = !host_rank_valid;
     host_count_o = stream_count_q[host_stream_i];
     host_rank_o = '0;
-    rank_row = (rank_we_q && rank_waddr_q == host_stream_i) ? s2_rank : rank_q[host_stream_i];
     for (int p = 0; p < NumPct; p++) begin
-      if (host_pct_i == PctIdxW'(p)) host_rank_o = rank_row[p];
+      if (host_pct_i == PctIdxW'(p)) begin
+        host_rank_o = {row[p].whole + RankIntW'(row[p].carry), row[p].frac};
+      end
     end
   end
 
@@ -312,24 +294,6 @@ module klt_pct_alarm
     rank.frac  = split.frac;
     return rank;
   endfunction
-
-  rank_t [NumPct-1:0] prev_rank;
-
-  always_comb begin
-    for (int p = 0; p < NumPct; p++) prev_rank[p] = resolve(prev_rank_q[p]);
-  end
-
-  // the early reads give what a direct read would
-  a_rank_read :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      s1_update_i && !s1_outside_i |-> rank_look_fresh_q == rank_fresh_q[s1_stream_i] &&
-      (rank_look_fresh_q || (rank_same_q ? prev_rank : look_rank_q) ==
-      ((rank_we_q && rank_waddr_q == s1_stream_i) ? s2_rank : rank_q[s1_stream_i])));
-  a_below_read :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      s2_update_i |-> below_look_fresh_q == below_fresh_q[s2_stream_i] &&
-      (below_look_fresh_q || (below_same_q ? prev_below_q : look_below_q) ==
-      ((below_we_q && below_waddr_q == s2_stream_i) ? below_wdata_q : below_q[s2_stream_i])));
 
   // the selected whole parts are the rank's own and that less one
   for (genvar p = 0; p < NumPct; p++) begin : g_split

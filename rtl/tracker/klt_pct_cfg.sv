@@ -226,21 +226,34 @@ module klt_pct_cfg
   assign shadow_re = copying_q || ((host_read || host_write) && !shadow_req.addr.space);
   assign shadow_raddr = shadow_req.stream;
 
-  klt_pct_thresh_store #(
-      .NumStreams(NumStreams)
+  logic [RamLatency+1:0][RowW-1:0] shadow_words;
+
+  klt_pct_fwd_store #(
+      .Depth     (NumStreams),
+      .Width     (RowW),
+      .WriteDelay(1)
   ) u_shadow (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .re_i       (shadow_re),
-      .raddr_i    (shadow_raddr),
-      .we_i       (ret_write),
-      .waddr_i    (shadow_ret.stream),
-      .wdata_i    (merged_row),
-      .clear_i    (1'b0),
-      .pick_next_o(shadow_pick_next),
-      .pick_o     (shadow_pick_q),
-      .src_o      (shadow_src)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (1'b0),
+      .we_i        (ret_write),
+      .waddr_i     (shadow_ret.stream),
+      .wdata_i     (RowW'(merged_row)),
+      .re_i        (shadow_re),
+      .raddr_i     (shadow_raddr),
+      .pick_next_o (shadow_pick_next),
+      .pick_o      (shadow_pick_q),
+      .src_o       (shadow_words),
+      .rdata_o     (),
+      .copy_re_i   (1'b0),
+      .copy_raddr_i('0),
+      .copy_rdata_o(),
+      .peek_addr_i ('0),
+      .peek_valid_o(),
+      .peek_data_o ()
   );
+
+  assign shadow_src = shadow_words;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -315,21 +328,35 @@ module klt_pct_cfg
 
   assign active_re = lookup_valid_i && !lookup_shadow;
 
-  klt_pct_thresh_store #(
-      .NumStreams(NumStreams)
+  logic [RamLatency+1:0][RowW-1:0] active_words;
+
+  // a lookup that reads the shadow row leaves this store idle, so its pick is empty
+  klt_pct_fwd_store #(
+      .Depth     (NumStreams),
+      .Width     (RowW),
+      .WriteDelay(1)
   ) u_active (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .re_i       (active_re),
-      .raddr_i    (lookup_stream_i),
-      .we_i       (shadow_ret.copy),
-      .waddr_i    (shadow_ret.stream),
-      .wdata_i    (shadow_row),
-      .clear_i    (ahead_lookup),
-      .pick_next_o(),
-      .pick_o     (active_pick_q),
-      .src_o      (active_src)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (1'b0),
+      .we_i        (shadow_ret.copy),
+      .waddr_i     (shadow_ret.stream),
+      .wdata_i     (RowW'(shadow_row)),
+      .re_i        (active_re),
+      .raddr_i     (lookup_stream_i),
+      .pick_next_o (),
+      .pick_o      (active_pick_q),
+      .src_o       (active_words),
+      .rdata_o     (),
+      .copy_re_i   (1'b0),
+      .copy_raddr_i('0),
+      .copy_rdata_o(),
+      .peek_addr_i ('0),
+      .peek_valid_o(),
+      .peek_data_o ()
   );
+
+  assign active_src = active_words;
 
   // lookups, the row from the active store with the copy writes it missed, or from the shadow
   logic [RamLatency:1] lookup_valid_q;

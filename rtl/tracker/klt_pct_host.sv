@@ -5,9 +5,7 @@ module klt_pct_host
     parameter  int unsigned NumStreams = 64,
     parameter  int unsigned RamLatency = 2,
     localparam int unsigned NumPct     = NumPctFmt,
-    localparam int unsigned IndexW     = (NumStreams > 1) ? $clog2(NumStreams) : 1,
-    localparam int unsigned FwdDepth   = RamLatency + 1,
-    localparam int unsigned RowW       = $bits(klt_pct_row_t)
+    localparam int unsigned IndexW     = (NumStreams > 1) ? $clog2(NumStreams) : 1
 ) (
     input  logic                                        clk_i,
     input  logic                                        rst_ni,
@@ -22,15 +20,13 @@ module klt_pct_host
     input  logic                                        rank_fresh_i,
     input  klt_pct_rank_t                               rank_i,
     input  klt_pct_count_t                              count_i,
-    input  logic                                        restart_i,
-    input  logic           [NumStreams-1:0]             window_fresh_i,
     input  klt_pct_word_t  [NumStreams-1:0][NumPct-1:0] window_i,
     input  klt_pct_word_t  [    NumPct-1:0]             prev_window_i,
     input  logic                                        write_i,
     input  logic           [    IndexW-1:0]             write_stream_i,
-    input  logic           [  FwdDepth-1:0]             fwd_valid_i,
-    input  logic           [  FwdDepth-1:0][IndexW-1:0] fwd_stream_i,
-    input  klt_pct_row_t   [  FwdDepth-1:0]             fwd_row_i,
+    output logic                                        read_valid_o,
+    output logic           [    IndexW-1:0]             read_stream_o,
+    input  klt_pct_row_t                                row_i,
     input  klt_bin_t       [NumStreams-1:0][NumPct-1:0] marker_i,
     output logic                                        busy_o
 );
@@ -75,7 +71,6 @@ module klt_pct_host
   klt_pct_rank_t [NumStages:2] rank_q;
   logic [IndexW-1:0] s3_stream;
   klt_pct_word_t s3_window;
-  logic [FwdDepth:0] source_q;
   logic same_prev_q;
   klt_pct_word_t look_window_q;
   logic [IndexW-1:0] s4_stream;
@@ -138,51 +133,16 @@ module klt_pct_host
     end
   end
 
-  // the main lane reads the window ram in every cycle at full load, so this lane reads a copy
-  // of its own. The copy takes each write a cycle late from the forwarding register, because
-  // the stage 4 write data has no time for the extra load.
-  logic [RowW-1:0] ram_rdata;
+  // the window row comes from the store's copy for this lane, read so that it returns in
+  // stage 4
+  assign read_valid_o = valid_q[ReadStage];
+  assign read_stream_o = stream_q[ReadStage][IndexW-1:0];
+  assign s4_read = row_i;
 
-  klt_ram_1r1w #(
-      .Depth(NumStreams),
-      .Width(RowW)
-  ) u_window_ram (
-      .clk_i  (clk_i),
-      .we_i   (fwd_valid_i[0]),
-      .waddr_i(fwd_stream_i[0]),
-      .wdata_i(RowW'(fwd_row_i[0])),
-      .re_i   (valid_q[ReadStage]),
-      .raddr_i(stream_q[ReadStage][IndexW-1:0]),
-      .rdata_o(ram_rdata)
-  );
-
-  // stage 3, forwarding matches and the window flops, as in the main lane
+  // stage 3, the window flops, as in the main lane
   always_ff @(posedge clk_i) begin
-    logic [FwdDepth:1] hit;
-    logic fresh;
-    hit[1] = write_i && (write_stream_i == s3_stream);
-    for (int k = 2; k <= FwdDepth; k++) begin
-      hit[k] = fwd_valid_i[k-2] && (fwd_stream_i[k-2] == s3_stream);
-    end
-    fresh = restart_i || (window_fresh_i[s3_stream] && !hit[1]);
-
-    source_q <= '0;
-    if (!fresh) begin
-      source_q[0] <= 1'b1;
-      for (int k = FwdDepth; k >= 1; k--) begin
-        if (hit[k]) source_q <= (FwdDepth + 1)'(1) << k;
-      end
-    end
-    same_prev_q   <= hit[1];
+    same_prev_q   <= write_i && (write_stream_i == s3_stream);
     look_window_q <= s3_window;
-  end
-
-  // stage 4, the stream's row from the copy or a forwarded write
-  always_comb begin
-    s4_read = source_q[0] ? klt_pct_row_t'(ram_rdata) : '0;
-    for (int k = 1; k <= FwdDepth; k++) begin
-      if (source_q[k]) s4_read = s4_read | fwd_row_i[k-1];
-    end
   end
 
   // stages 5 to 9, the one window asked for
@@ -240,8 +200,6 @@ module klt_pct_host
       conv_valid_o && !conv_ready_i |=> conv_valid_o && $stable(
       conv_o
   ));
-  a_source_onehot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(source_q));
 `endif
 
 endmodule

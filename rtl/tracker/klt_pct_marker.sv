@@ -2,12 +2,10 @@ module klt_pct_marker
   import klt_pkg::*;
   import klt_pct_pkg::*;
 #(
-    parameter  int unsigned NumStreams   = 64,
-    localparam int unsigned NumPct       = NumPctFmt,
-    localparam int unsigned IndexW       = (NumStreams > 1) ? $clog2(NumStreams) : 1,
-    localparam int unsigned RowW         = NumPct * $bits(klt_pct_window_t),
-    localparam int unsigned RamLatency   = klt_ram_latency(NumStreams, RowW),
-    localparam int unsigned HostFwdDepth = RamLatency + 1
+    parameter  int unsigned NumStreams = 64,
+    localparam int unsigned NumPct     = NumPctFmt,
+    localparam int unsigned IndexW     = (NumStreams > 1) ? $clog2(NumStreams) : 1,
+    localparam int unsigned RowW       = NumPct * $bits(klt_pct_window_t)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -31,15 +29,13 @@ module klt_pct_marker
     output klt_pct_window_t [NumPct-1:0] state_o,
     output klt_pct_word_t [NumPct-1:0] window_o,
     output logic [NumPct-1:0] replace_o,
-    output logic restart_o,
     output klt_pct_word_t [NumStreams-1:0][NumPct-1:0] windows_o,
     output logic [NumStreams-1:0][NumPct-1:0] placed_o,
-    output logic [NumStreams-1:0] fresh_o,
     output logic [NumStreams-1:0][WordsPerStream-1:0] occupied_o,
     output klt_pct_word_t [NumPct-1:0] prev_window_o,
-    output logic [HostFwdDepth:1] fwd_valid_o,
-    output logic [HostFwdDepth:1][IndexW-1:0] fwd_stream_o,
-    output klt_pct_row_t [HostFwdDepth:1] fwd_row_o,
+    input logic host_read_valid_i,
+    input logic [IndexW-1:0] host_read_stream_i,
+    output klt_pct_row_t host_row_o,
     output logic stop_o,
     output logic go_o,
     output logic [IndexW-1:0] answer_stream_o,
@@ -56,7 +52,6 @@ module klt_pct_marker
 
   word_t [NumStreams-1:0][NumPct-1:0] window_q;
   logic [NumStreams-1:0][NumPct-1:0] placed_q;
-  logic [NumStreams-1:0] window_fresh_q;
   logic [NumStreams-1:0][WordsPerStream-1:0] occupied_q;
   logic [NumPct-1:0] replace_now;
   logic [NumPct-1:0] replace;
@@ -88,42 +83,41 @@ module klt_pct_marker
     end
   end
 
-  klt_ram_1r1w #(
-      .Depth(NumStreams),
-      .Width(RowW)
-  ) u_window_ram (
-      .clk_i  (clk_i),
-      .we_i   (s4_write),
-      .waddr_i(s4_stream),
-      .wdata_i(RowW'(s4_state)),
-      .re_i   (read_valid_i),
-      .raddr_i(read_stream_i),
-      .rdata_o(ram_rdata)
+  // window rows, with a copy for the host lane because the main lane reads in every cycle
+  // at full load
+  logic [RowW-1:0] host_rdata;
+
+  klt_pct_fwd_store #(
+      .Depth     (NumStreams),
+      .Width     (RowW),
+      .WriteDelay(0),
+      .Copy      (1'b1)
+  ) u_rows (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (restart),
+      .we_i        (s4_write),
+      .waddr_i     (s4_stream),
+      .wdata_i     (RowW'(s4_state)),
+      .re_i        (read_valid_i),
+      .raddr_i     (read_stream_i),
+      .pick_next_o (),
+      .pick_o      (),
+      .src_o       (),
+      .rdata_o     (ram_rdata),
+      .copy_re_i   (host_read_valid_i),
+      .copy_raddr_i(host_read_stream_i),
+      .copy_rdata_o(host_rdata),
+      .peek_addr_i ('0),
+      .peek_valid_o(),
+      .peek_data_o ()
   );
 
-  // read-modify-write forwarding of the writes a read can miss, one deeper for the host lane
-  logic [HostFwdDepth:1] fwd_valid_q;
-  logic [HostFwdDepth:1][IndexW-1:0] fwd_stream_q;
-  row_t [HostFwdDepth:1] fwd_row_q;
+  assign host_row_o = row_t'(host_rdata);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) fwd_valid_q <= '0;
-    else fwd_valid_q <= HostFwdDepth'({fwd_valid_q, s4_write});
-  end
-
-  always_ff @(posedge clk_i) begin
-    fwd_stream_q[1] <= s4_stream;
-    fwd_row_q[1] <= s4_state;
-    for (int k = 2; k <= HostFwdDepth; k++) begin
-      fwd_stream_q[k] <= fwd_stream_q[k-1];
-      fwd_row_q[k] <= fwd_row_q[k-1];
-    end
-  end
-
-  // stage 3, the forwarding matches and the stream's flop state are found a cycle early,
-  // to keep the compares and wide muxes out of stage 4
+  // stage 3, the stream's flop state is found a cycle early, to keep the wide muxes out of
+  // stage 4
   logic same_prev_q;
-  logic [RamLatency:0] source_q;
   word_t [NumPct-1:0] look_window_q;
   logic [NumPct-1:0] look_placed_q;
   logic [WordsPerStream-1:0] look_occupied_q;
@@ -132,23 +126,7 @@ module klt_pct_marker
   assign s3_stream = look_stream_i;
 
   always_ff @(posedge clk_i) begin
-    logic [RamLatency:1] hit;
-    logic fresh;
-    hit[1] = s4_write && (s4_stream == s3_stream);
-    for (int k = 2; k <= RamLatency; k++) begin
-      hit[k] = fwd_valid_q[k-1] && (fwd_stream_q[k-1] == s3_stream);
-    end
-    fresh = restart || (window_fresh_q[s3_stream] && !hit[1]);
-
-    // one-hot source of the stage 4 state: the ram, a forwarded write, or none for zero
-    source_q <= '0;
-    if (!fresh) begin
-      source_q[0] <= 1'b1;
-      for (int k = RamLatency; k >= 1; k--) begin
-        if (hit[k]) source_q <= (RamLatency + 1)'(1) << k;
-      end
-    end
-    same_prev_q <= hit[1];
+    same_prev_q <= s4_write && (s4_stream == s3_stream);
     look_window_q <= window_q[s3_stream];
     look_placed_q <= placed_q[s3_stream];
     look_occupied_q <= occupied_q[s3_stream];
@@ -187,12 +165,7 @@ module klt_pct_marker
 
   assign same_prev = same_prev_q;
 
-  always_comb begin
-    s4_read = source_q[0] ? row_t'(ram_rdata) : '0;
-    for (int k = 1; k <= RamLatency; k++) begin
-      if (source_q[k]) s4_read = s4_read | fwd_row_q[k];
-    end
-  end
+  assign s4_read   = row_t'(ram_rdata);
 
   always_comb begin
     for (int p = 0; p < NumPct; p++) begin
@@ -318,18 +291,12 @@ module klt_pct_marker
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      window_fresh_q <= '1;
-      window_q <= '0;
-      placed_q <= '0;
+      window_q   <= '0;
+      placed_q   <= '0;
       occupied_q <= '0;
     end else begin
-      if (restart) begin
-        window_fresh_q <= '1;
-        occupied_q <= '0;
-      end else begin
-        if (s4_write) window_fresh_q[s4_stream] <= 1'b0;
-        if (s4_update) occupied_q[s4_stream][bin_i[BinW-1:LaneW]] <= 1'b1;
-      end
+      if (restart) occupied_q <= '0;
+      else if (s4_update) occupied_q[s4_stream][bin_i[BinW-1:LaneW]] <= 1'b1;
       if (s4_write) window_q[s4_stream] <= s4_window;
       for (int p = 0; p < NumPct; p++) begin
         if (replace[p]) begin
@@ -387,15 +354,10 @@ module klt_pct_marker
   assign state_o = s4_state;
   assign window_o = s4_window;
   assign replace_o = replace;
-  assign restart_o = restart;
   assign windows_o = window_q;
   assign placed_o = placed_q;
-  assign fresh_o = window_fresh_q;
   assign occupied_o = occupied_q;
   assign prev_window_o = prev_window_q;
-  assign fwd_valid_o = fwd_valid_q;
-  assign fwd_stream_o = fwd_stream_q;
-  assign fwd_row_o = fwd_row_q;
   assign stop_o = s5_stop;
   assign go_o = s5_go;
   assign answer_stream_o = s5_stream_q;
@@ -403,22 +365,7 @@ module klt_pct_marker
   assign answer_up_o = !s5_down_q;
 
 `ifndef SYNTHESIS
-  // the early reads and the forwarding give what a direct read would
-  row_t [NumStreams-1:0] shadow_rows;
-
-  always_ff @(posedge clk_i) begin
-    if (s4_write) shadow_rows[s4_stream] <= s4_state;
-  end
-
-  a_source_onehot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(source_q));
-  a_window_read :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      s4_write && source_q != '0 |->
-      s4_base == shadow_rows[s4_stream]);
-  a_fresh_read :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (s4_write || swap_i) |-> (source_q == '0) == window_fresh_q[s4_stream]);
+  // the early reads of the flop state give what a direct read would
   a_flops_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (s4_write || swap_i) |-> cur_window == window_q[s4_stream] && cur_placed == placed_q[s4_stream] &&

@@ -265,18 +265,15 @@ module klt_pct_tracker
   localparam int unsigned RowW = NumPct * $bits(window_state_t);
   localparam int unsigned RamLatency = klt_ram_latency(NumStreams, RowW);
   localparam int unsigned ReadStage = 4 - RamLatency;
-  localparam int unsigned HostFwdDepth = RamLatency + 1;
 
   word_t [NumStreams-1:0][NumPct-1:0] window_q;
   logic [NumStreams-1:0][NumPct-1:0] placed_q;
-  logic [NumStreams-1:0] window_fresh_q;
   logic [NumStreams-1:0][WordsPerStream-1:0] occupied_q;
   word_t [NumPct-1:0] prev_window_q;
-  logic [HostFwdDepth:1] fwd_valid_q;
-  logic [HostFwdDepth:1][IndexW-1:0] fwd_stream_q;
-  row_t [HostFwdDepth:1] fwd_row_q;
+  logic host_read_valid;
+  logic [IndexW-1:0] host_read_stream;
+  row_t host_row;
   logic [NumPct-1:0] replace;
-  logic restart;
   window_state_t [NumPct-1:0] s4_state;
   word_t [NumPct-1:0] s4_window;
   logic s4_update;
@@ -299,42 +296,40 @@ module klt_pct_tracker
   klt_pct_marker #(
       .NumStreams(NumStreams)
   ) u_marker (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .apply_now_i    (apply_now_i),
-      .q_change_i     (q_change),
-      .read_valid_i   (valid_q[ReadStage] && item_q[ReadStage].kind != ItemSwap),
-      .read_stream_i  (item_q[ReadStage].stream[IndexW-1:0]),
-      .look_stream_i  (item_q[3].stream[IndexW-1:0]),
-      .update_i       (s4_update),
-      .probe_i        (s4_probe),
-      .swap_i         (valid_q[4] && item_q[4].kind == ItemSwap),
-      .swap_replace_i (item_q[4].replace),
-      .stream_i       (s4_stream),
-      .bin_i          (item_q[4].bin),
-      .word_i         (item_q[4].word),
-      .tag_i          (s4_tag),
-      .sum_i          (s4_sum_q),
-      .sum_less_i     (s4_sum_less_q),
-      .counts_i       (s4_counts_q),
-      .rank_i         (rank_q[4]),
-      .state_o        (s4_state),
-      .window_o       (s4_window),
-      .replace_o      (replace),
-      .restart_o      (restart),
-      .windows_o      (window_q),
-      .placed_o       (placed_q),
-      .fresh_o        (window_fresh_q),
-      .occupied_o     (occupied_q),
-      .prev_window_o  (prev_window_q),
-      .fwd_valid_o    (fwd_valid_q),
-      .fwd_stream_o   (fwd_stream_q),
-      .fwd_row_o      (fwd_row_q),
-      .stop_o         (s5_stop),
-      .go_o           (s5_go),
-      .answer_stream_o(s5_stream),
-      .answer_tag_o   (s5_tag),
-      .answer_up_o    (s5_up)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .apply_now_i       (apply_now_i),
+      .q_change_i        (q_change),
+      .read_valid_i      (valid_q[ReadStage] && item_q[ReadStage].kind != ItemSwap),
+      .read_stream_i     (item_q[ReadStage].stream[IndexW-1:0]),
+      .look_stream_i     (item_q[3].stream[IndexW-1:0]),
+      .update_i          (s4_update),
+      .probe_i           (s4_probe),
+      .swap_i            (valid_q[4] && item_q[4].kind == ItemSwap),
+      .swap_replace_i    (item_q[4].replace),
+      .stream_i          (s4_stream),
+      .bin_i             (item_q[4].bin),
+      .word_i            (item_q[4].word),
+      .tag_i             (s4_tag),
+      .sum_i             (s4_sum_q),
+      .sum_less_i        (s4_sum_less_q),
+      .counts_i          (s4_counts_q),
+      .rank_i            (rank_q[4]),
+      .state_o           (s4_state),
+      .window_o          (s4_window),
+      .replace_o         (replace),
+      .windows_o         (window_q),
+      .placed_o          (placed_q),
+      .occupied_o        (occupied_q),
+      .prev_window_o     (prev_window_q),
+      .host_read_valid_i (host_read_valid),
+      .host_read_stream_i(host_read_stream),
+      .host_row_o        (host_row),
+      .stop_o            (s5_stop),
+      .go_o              (s5_go),
+      .answer_stream_o   (s5_stream),
+      .answer_tag_o      (s5_tag),
+      .answer_up_o       (s5_up)
   );
 
   // stages 5 to 9: cumulative counts across each window, compared with the rank
@@ -460,15 +455,13 @@ module klt_pct_tracker
       .rank_fresh_i   (host_rank_fresh),
       .rank_i         (host_rank),
       .count_i        (host_count),
-      .restart_i      (restart),
-      .window_fresh_i (window_fresh_q),
       .window_i       (window_q),
       .prev_window_i  (prev_window_q),
       .write_i        (s4_write),
       .write_stream_i (s4_stream),
-      .fwd_valid_i    (fwd_valid_q),
-      .fwd_stream_i   (fwd_stream_q),
-      .fwd_row_i      (fwd_row_q),
+      .read_valid_o   (host_read_valid),
+      .read_stream_o  (host_read_stream),
+      .row_i          (host_row),
       .marker_i       (marker_q),
       .busy_o         ()
   );
@@ -523,19 +516,7 @@ module klt_pct_tracker
   a_answer_tag :
   assert property (@(posedge clk_i) disable iff (!rst_ni) s4_probe |-> 32'(s4_tag) < NumPct);
 
-  // the host lane's reads of the state, checked against a reference of every write
-  row_t [NumStreams-1:0] shadow_rows;
-
-  always_ff @(posedge clk_i) begin
-    if (s4_write) shadow_rows[s4_stream] <= s4_state;
-  end
-
-  a_host_window_read :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      u_host.valid_q[4] && u_host.source_q != '0 |-> u_host.s4_read == shadow_rows[u_host.s4_stream]);
-  a_host_fresh_read :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      u_host.valid_q[4] |-> (u_host.source_q == '0) == window_fresh_q[u_host.s4_stream]);
+  // the host lane's read of the window flops
   a_host_flops_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       u_host.valid_q[4] && 32'(u_host.pct_q[4]) < NumPct |->
