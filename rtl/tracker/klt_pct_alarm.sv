@@ -31,6 +31,7 @@ module klt_pct_alarm
     input  logic        [   PctIdxW-1:0]             host_pct_i,
     output logic                                     host_fresh_o,
     output klt_rank_t                                host_rank_o,
+    output logic                                     host_rank_carry_o,
     output logic        [    CountW-1:0]             host_count_o
 );
 
@@ -128,7 +129,8 @@ module klt_pct_alarm
   logic [NumPct-1:0][RankIntW-1:0] s2_whole_less_q;
   logic [NumPct-1:0][RankIntW-1:0] s2_less;
   below_t [NumPct-1:0] s2_below;
-  logic [NumStreams-1:0][NumPct-1:0] armed_q;
+  logic [NumPct-1:0] s2_disarmed;
+  logic [NumPct-1:0] disarmed_next;
   logic [NumPct-1:0] s2_rearm;
   logic [NumPct-1:0] s2_under_thr;
   logic [NumPct-1:0] s2_under_hys;
@@ -250,25 +252,46 @@ module klt_pct_alarm
       hys_next = klt_pct_add(base.hys_below, '0, 1'b1);
       s2_below[p].thr_below = under_thr ? thr_next : base.thr_below;
       s2_below[p].hys_below = under_hys ? hys_next : base.hys_below;
-      fire_o[p] = s2_update_i && armed_q[s2_stream_i][p] && s2_armable[p] && reached;
+      fire_o[p] = s2_update_i && !s2_disarmed[p] && s2_armable[p] && reached;
+      disarmed_next[p] = fire_o[p] || (s2_disarmed[p] && !s2_rearm[p]);
       rank_o[p] = rank;
     end
   end
 
+  // The flags are stored as disarmed, so that a cleared word reads as armed. They are read in
+  // stage 1 and written a cycle after the decision, to keep the decision off the stream
+  // decode of every stream's flags.
+  klt_pct_fwd_store #(
+      .Depth     (NumStreams),
+      .Width     (NumPct),
+      .WriteDelay(1),
+      .Flops     (1'b1)
+  ) u_disarmed (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (apply_now_i || s2_swap_i),
+      .we_i        (s2_update_i),
+      .waddr_i     (s2_stream_i),
+      .wdata_i     (disarmed_next),
+      .re_i        (1'b1),
+      .raddr_i     (s1_stream_i),
+      .pick_next_o (),
+      .pick_o      (),
+      .src_o       (),
+      .rdata_o     (s2_disarmed),
+      .copy_re_i   (1'b0),
+      .copy_raddr_i('0),
+      .copy_rdata_o(),
+      .peek_addr_i ('0),
+      .peek_valid_o(),
+      .peek_data_o ()
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      armed_q <= '1;
       alarm_set_o <= '0;
     end else begin
       alarm_set_o <= '0;
-      if (apply_now_i || s2_swap_i) begin
-        armed_q <= '1;
-      end else if (s2_update_i) begin
-        for (int p = 0; p < NumPct; p++) begin
-          if (fire_o[p]) armed_q[s2_stream_i][p] <= 1'b0;
-          else if (s2_rearm[p]) armed_q[s2_stream_i][p] <= 1'b1;
-        end
-      end
       if (s2_update_i) alarm_set_o[s2_stream_i] <= fire_o;
     end
   end
@@ -280,9 +303,11 @@ module klt_pct_alarm
     host_fresh_o = !host_rank_valid;
     host_count_o = stream_count_q[host_stream_i];
     host_rank_o = '0;
+    host_rank_carry_o = 1'b0;
     for (int p = 0; p < NumPct; p++) begin
       if (host_pct_i == PctIdxW'(p)) begin
-        host_rank_o = {row[p].whole + RankIntW'(row[p].carry), row[p].frac};
+        host_rank_o = {row[p].whole, row[p].frac};
+        host_rank_carry_o = row[p].carry;
       end
     end
   end

@@ -30,6 +30,9 @@ module klt_pct_fwd_store #(
     output logic [Width-1:0]            peek_data_o
 );
 
+  localparam int unsigned SliceW = 32;
+  localparam int unsigned Slices = (Width + SliceW - 1) / SliceW;
+
   typedef logic [Width-1:0] word_t;
 
   // write history, entry k holds the write requested k cycles ago
@@ -114,10 +117,16 @@ module klt_pct_fwd_store #(
     if (!ahead_read || clear_i || !(valid_q[ahead_addr] || request_hit)) pick_next_o = '0;
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) pick_o <= '0;
-    else pick_o <= pick_next_o;
+  // The pick is kept once for every 32 bits of the word, so that no flop drives more than 32
+  // bits of the word select. It has no reset, which would slow its clock to output, and is
+  // rewritten in every cycle.
+  logic [Slices-1:0][Sources:0] pick_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int c = 0; c < Slices; c++) pick_q[c] <= pick_next_o;
   end
+
+  assign pick_o = pick_q[0];
 
   // storage
   word_t store_rdata;
@@ -164,7 +173,9 @@ module klt_pct_fwd_store #(
 
   always_comb begin
     rdata_o = '0;
-    for (int k = 0; k <= Sources; k++) rdata_o |= pick_o[k] ? src_o[k] : '0;
+    for (int i = 0; i < Width; i++) begin
+      for (int k = 0; k <= Sources; k++) rdata_o[i] |= pick_q[i/SliceW][k] && src_o[k][i];
+    end
   end
 
   // second reader, with a copy of the storage written a cycle after the first. The copy
@@ -175,7 +186,7 @@ module klt_pct_fwd_store #(
     logic copy_ahead_read;
     logic [AddrW-1:0] copy_ahead_addr;
     logic [CopySources:0] copy_pick_next;
-    logic [CopySources:0] copy_pick_q;
+    logic [Slices-1:0][CopySources:0] copy_pick_q;
     word_t copy_word;
 
     klt_ram_1r1w #(
@@ -225,15 +236,16 @@ module klt_pct_fwd_store #(
       end
     end
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) copy_pick_q <= '0;
-      else copy_pick_q <= copy_pick_next;
+    always_ff @(posedge clk_i) begin
+      for (int c = 0; c < Slices; c++) copy_pick_q[c] <= copy_pick_next;
     end
 
     always_comb begin
-      copy_rdata_o = copy_pick_q[CopySources] ? copy_word : '0;
-      for (int k = 0; k < CopySources; k++) begin
-        copy_rdata_o |= copy_pick_q[k] ? hist_data_q[k+1] : '0;
+      for (int i = 0; i < Width; i++) begin
+        copy_rdata_o[i] = copy_pick_q[i/SliceW][CopySources] && copy_word[i];
+        for (int k = 0; k < CopySources; k++) begin
+          copy_rdata_o[i] |= copy_pick_q[i/SliceW][k] && hist_data_q[k+1][i];
+        end
       end
     end
   end else begin : g_no_copy

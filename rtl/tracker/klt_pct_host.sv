@@ -19,6 +19,7 @@ module klt_pct_host
     output logic           [   PctIdxW-1:0]             rank_pct_o,
     input  logic                                        rank_fresh_i,
     input  klt_pct_rank_t                               rank_i,
+    input  logic                                        rank_carry_i,
     input  klt_pct_count_t                              count_i,
     input  klt_pct_word_t  [NumStreams-1:0][NumPct-1:0] window_i,
     input  klt_pct_word_t  [    NumPct-1:0]             prev_window_i,
@@ -69,6 +70,7 @@ module klt_pct_host
   logic [NumStages:2] outside_q;
   klt_pct_count_t [NumStages:2] count_q;
   klt_pct_rank_t [NumStages:2] rank_q;
+  logic rank_carry_q;
   logic [IndexW-1:0] s3_stream;
   klt_pct_word_t s3_window;
   logic same_prev_q;
@@ -126,11 +128,15 @@ module klt_pct_host
     outside_q[2] <= (32'(stream_q[1]) >= NumStreams);
     count_q[2] <= s1_fresh ? '0 : count_i;
     rank_q[2] <= s1_fresh ? '0 : rank_i;
+    rank_carry_q <= !s1_fresh && rank_carry_i;
     for (int k = 3; k <= NumStages; k++) begin
       outside_q[k] <= outside_q[k-1];
       count_q[k] <= count_q[k-1];
       rank_q[k] <= rank_q[k-1];
     end
+
+    // stage 2, the fraction carry the rank is stored with
+    rank_q[3].whole <= rank_q[2].whole + RankIntW'(rank_carry_q);
   end
 
   // the window row comes from the store's copy for this lane, read so that it returns in

@@ -142,7 +142,6 @@ module klt_pct_marker
   logic same_prev;
   word_t [NumPct-1:0] cur_window;
   logic [NumPct-1:0] cur_placed;
-  logic [WordsPerStream-1:0] cur_occupied;
 
   assign restart = apply_now_i || swap_i;
 
@@ -172,20 +171,47 @@ module klt_pct_marker
       cur_window[p] = same_prev ? prev_window_q[p] : look_window_q[p];
       cur_placed[p] = (same_prev ? prev_placed_q[p] : look_placed_q[p]) && !replaced_q[p];
     end
-    cur_occupied = look_occupied_q;
-    if (same_prev && prev_update_q) cur_occupied[prev_word_q] = 1'b1;
-    if (restart_q) cur_occupied = '0;
   end
 
-  // every word a taken answer or update passes over must be empty in this interval
+  // Every word a taken answer or update passes over must be empty in this interval. The
+  // compares are made against both candidate windows and picked after, to keep them off the
+  // window select.
+  logic [NumPct-1:0] word_above;
+  logic [NumPct-1:0] word_below;
+  logic [NumPct-1:0] bin_below;
+  logic [NumPct-1:0] bin_inside;
+
+  function automatic logic passed_empty(word_t window, word_t word,
+                                        logic [WordsPerStream-1:0] occupied);
+    logic [WordsPerStream-1:0] between;
+    for (int k = 0; k < WordsPerStream; k++) begin
+      between[k] = (word_t'(k) > window && word_t'(k) < word) ||
+          (word_t'(k) < window && word_t'(k) > word);
+    end
+    return (occupied & between) == '0;
+  endfunction
+
   always_comb begin
+    word_t bin_word;
+    logic [WordsPerStream-1:0] prev_occupied;
+    bin_word = bin_i[BinW-1:LaneW];
+    prev_occupied = look_occupied_q;
+    if (prev_update_q) prev_occupied[prev_word_q] = 1'b1;
     for (int p = 0; p < NumPct; p++) begin
-      logic [WordsPerStream-1:0] between;
-      for (int k = 0; k < WordsPerStream; k++) begin
-        between[k] = (word_t'(k) > cur_window[p] && word_t'(k) < word_i) ||
-            (word_t'(k) < cur_window[p] && word_t'(k) > word_i);
+      if (same_prev) begin
+        s4_skip[p] = passed_empty(prev_window_q[p], word_i, prev_occupied);
+        word_above[p] = word_i > prev_window_q[p];
+        word_below[p] = word_i < prev_window_q[p];
+        bin_below[p] = bin_word < prev_window_q[p];
+        bin_inside[p] = bin_word == prev_window_q[p];
+      end else begin
+        s4_skip[p] = passed_empty(look_window_q[p], word_i, look_occupied_q);
+        word_above[p] = word_i > look_window_q[p];
+        word_below[p] = word_i < look_window_q[p];
+        bin_below[p] = bin_word < look_window_q[p];
+        bin_inside[p] = bin_word == look_window_q[p];
       end
-      s4_skip[p] = (cur_occupied & between) == '0;
+      if (restart_q) s4_skip[p] = 1'b1;
     end
   end
 
@@ -232,8 +258,8 @@ module klt_pct_marker
           (s4_base[p].below_end == rank.whole && rank.frac != '0);
       beyond_down = rank_nz && (klt_pct_less(rank.whole, s4_base[p].below) ||
                                 (s4_base[p].below == rank.whole && rank.frac == '0));
-      pass_up = s4_skip[p] && (word_i > cur_window[p]);
-      pass_down = s4_skip[p] && (word_i < cur_window[p]);
+      pass_up = s4_skip[p] && word_above[p];
+      pass_down = s4_skip[p] && word_below[p];
 
       // an update below the window raises the count below by one before the compare. The rank
       // is lowered by one instead, to keep the add off the read data.
@@ -264,10 +290,10 @@ module klt_pct_marker
         s4_state[p].lanes = counts_i;
         s4_window[p] = bin_word;
       end else if (s4_update) begin
-        if (bin_word < cur_window[p]) begin
+        if (bin_below[p]) begin
           s4_state[p].below = below_up;
           s4_state[p].below_end = below_end_up;
-        end else if (bin_word == cur_window[p]) begin
+        end else if (bin_inside[p]) begin
           s4_state[p].lanes[bin_lane] = klt_pct_add(s4_base[p].lanes[bin_lane], '0, 1'b1);
           s4_state[p].below_end = below_end_up;
         end
@@ -329,7 +355,7 @@ module klt_pct_marker
     int unsigned p;
     p = 32'(s4_tag) % NumPct;
     s5_take_q <= s4_take[p];
-    s5_down_q <= (word_i < cur_window[p]);
+    s5_down_q <= word_below[p];
     s5_stream_q <= s4_stream;
     s5_tag_q <= s4_tag;
     s5_below_q <= shift_down_below[p];
@@ -366,10 +392,26 @@ module klt_pct_marker
 
 `ifndef SYNTHESIS
   // the early reads of the flop state give what a direct read would
+  logic [WordsPerStream-1:0] cur_occupied;
+
+  always_comb begin
+    cur_occupied = look_occupied_q;
+    if (same_prev && prev_update_q) cur_occupied[prev_word_q] = 1'b1;
+    if (restart_q) cur_occupied = '0;
+  end
+
   a_flops_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (s4_write || swap_i) |-> cur_window == window_q[s4_stream] && cur_placed == placed_q[s4_stream] &&
       cur_occupied == occupied_q[s4_stream]);
+
+  // the compares picked after the window select give the same results as before it
+  for (genvar p = 0; p < NumPct; p++) begin : g_compares
+    a_compares :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        word_above[p] == (word_i > cur_window[p]) && word_below[p] == (word_i < cur_window[p]) &&
+        bin_inside[p] == (bin_i[BinW-1:LaneW] == cur_window[p]));
+  end
 
 `endif
 

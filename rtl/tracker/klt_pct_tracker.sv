@@ -197,6 +197,7 @@ module klt_pct_tracker
   logic [PctIdxW-1:0] host_rank_pct;
   logic host_rank_fresh;
   rank_t host_rank;
+  logic host_rank_carry;
   count_t host_count;
 
   assign s1_update = valid_q[1] && item_q[1].kind == ItemUpdate;
@@ -207,31 +208,32 @@ module klt_pct_tracker
   klt_pct_alarm #(
       .NumStreams(NumStreams)
   ) u_alarm (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .apply_now_i  (apply_now_i),
-      .in_stream_i  (in_stream),
-      .s1_update_i  (s1_update),
-      .s1_swap_i    (s1_swap),
-      .s1_outside_i (item_q[1].outside),
-      .s1_stream_i  (item_q[1].stream[IndexW-1:0]),
-      .s1_count_i   (item_q[1].count),
-      .step_i       (s1_step_q),
-      .s2_update_i  (s2_update),
-      .s2_swap_i    (s2_swap),
-      .s2_stream_i  (item_q[2].stream[IndexW-1:0]),
-      .s2_bin_i     (item_q[2].bin),
-      .s2_count_i   (item_q[2].count),
-      .thresh_src_i (s2_thresh_src),
-      .thresh_pick_i(s2_thresh_pick),
-      .rank_o       (s2_rank),
-      .fire_o       (s2_fire),
-      .alarm_set_o  (alarm_set_o),
-      .host_stream_i(host_rank_stream),
-      .host_pct_i   (host_rank_pct),
-      .host_fresh_o (host_rank_fresh),
-      .host_rank_o  (host_rank),
-      .host_count_o (host_count)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .apply_now_i      (apply_now_i),
+      .in_stream_i      (in_stream),
+      .s1_update_i      (s1_update),
+      .s1_swap_i        (s1_swap),
+      .s1_outside_i     (item_q[1].outside),
+      .s1_stream_i      (item_q[1].stream[IndexW-1:0]),
+      .s1_count_i       (item_q[1].count),
+      .step_i           (s1_step_q),
+      .s2_update_i      (s2_update),
+      .s2_swap_i        (s2_swap),
+      .s2_stream_i      (item_q[2].stream[IndexW-1:0]),
+      .s2_bin_i         (item_q[2].bin),
+      .s2_count_i       (item_q[2].count),
+      .thresh_src_i     (s2_thresh_src),
+      .thresh_pick_i    (s2_thresh_pick),
+      .rank_o           (s2_rank),
+      .fire_o           (s2_fire),
+      .alarm_set_o      (alarm_set_o),
+      .host_stream_i    (host_rank_stream),
+      .host_pct_i       (host_rank_pct),
+      .host_fresh_o     (host_rank_fresh),
+      .host_rank_o      (host_rank),
+      .host_rank_carry_o(host_rank_carry),
+      .host_count_o     (host_count)
   );
 
   always_ff @(posedge clk_i) begin
@@ -454,6 +456,7 @@ module klt_pct_tracker
       .rank_pct_o     (host_rank_pct),
       .rank_fresh_i   (host_rank_fresh),
       .rank_i         (host_rank),
+      .rank_carry_i   (host_rank_carry),
       .count_i        (host_count),
       .window_i       (window_q),
       .prev_window_i  (prev_window_q),
