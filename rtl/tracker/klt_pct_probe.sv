@@ -197,7 +197,6 @@ module klt_pct_probe
   group_t member_any;
   group_t member_mask;
   group_t member_hot;
-  group_t member_above;
   logic [MemberW-1:0] member_index;
   logic [SlotW-1:0] pick;
 
@@ -213,13 +212,28 @@ module klt_pct_probe
     end
     candidates   = group_wrap_q ? member_any : member_any & member_mask;
     member_hot   = lowest_member(candidates);
-    member_above = above_member(candidates);
     member_index = '0;
     for (int i = 0; i < GroupSize; i++) begin
       if (member_hot[i]) member_index = member_index | MemberW'(i);
     end
     pick_valid = slot_active && (candidates != '0);
     pick = (SlotW'(group_q) << MemberW) | SlotW'(member_index);
+  end
+
+  // Each group also works out its own pick, so the mask and the picked member are updated
+  // from the group's own candidates and never wait for the select of the hot group.
+  group_t [NumGroups-1:0] own_hot;
+  group_t [NumGroups-1:0] own_above;
+  logic   [NumGroups-1:0] own_any;
+
+  always_comb begin
+    for (int g = 0; g < NumGroups; g++) begin
+      group_t own;
+      own = group_wrap_q ? eligible[g] : eligible[g] & mask_q[g];
+      own_hot[g] = lowest_member(own);
+      own_above[g] = above_member(own);
+      own_any[g] = own != '0;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -233,7 +247,7 @@ module klt_pct_probe
       pick_valid_q <= pick_valid;
       if (pick_valid) pick_q <= pick;
       for (int g = 0; g < NumGroups; g++) begin
-        pick_hot_q[g] <= (pick_valid && group_hot_q[g]) ? member_hot : '0;
+        pick_hot_q[g] <= (slot_active && group_hot_q[g]) ? own_hot[g] : '0;
       end
       sel_hot_q <= pick_hot_q & running;
 
@@ -242,7 +256,7 @@ module klt_pct_probe
       if (slot_active) begin
         for (int g = 0; g < NumGroups; g++) begin
           if (group_above_q[g]) mask_q[g] <= '1;
-          else if (group_hot_q[g] && pick_valid) mask_q[g] <= member_above;
+          else if (group_hot_q[g] && own_any[g]) mask_q[g] <= own_above[g];
           else if (group_hot_q[g] && group_wrap_q) mask_q[g] <= '1;
           else if (!group_hot_q[g]) mask_q[g] <= '0;
         end
@@ -394,6 +408,13 @@ module klt_pct_probe
       a_flight_limit :
       assert property (@(posedge clk_i) disable iff (!rst_ni) flight_q[s][p] <= FlightW'(InFlight));
     end
+  end
+
+  // the hot group's own pick is the pick of the selected candidates
+  for (genvar g = 0; g < NumGroups; g++) begin : g_own
+    a_own_pick :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        slot_active && group_hot_q[g] |-> own_hot[g] == member_hot && own_any[g] == pick_valid);
   end
 
   a_answer_owed :
