@@ -197,6 +197,7 @@ module klt_pct_tracker
   logic [PctIdxW-1:0] host_rank_pct;
   logic host_rank_fresh;
   rank_t host_rank;
+  logic host_rank_carry;
   count_t host_count;
 
   assign s1_update = valid_q[1] && item_q[1].kind == ItemUpdate;
@@ -207,31 +208,32 @@ module klt_pct_tracker
   klt_pct_alarm #(
       .NumStreams(NumStreams)
   ) u_alarm (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .apply_now_i  (apply_now_i),
-      .in_stream_i  (in_stream),
-      .s1_update_i  (s1_update),
-      .s1_swap_i    (s1_swap),
-      .s1_outside_i (item_q[1].outside),
-      .s1_stream_i  (item_q[1].stream[IndexW-1:0]),
-      .s1_count_i   (item_q[1].count),
-      .step_i       (s1_step_q),
-      .s2_update_i  (s2_update),
-      .s2_swap_i    (s2_swap),
-      .s2_stream_i  (item_q[2].stream[IndexW-1:0]),
-      .s2_bin_i     (item_q[2].bin),
-      .s2_count_i   (item_q[2].count),
-      .thresh_src_i (s2_thresh_src),
-      .thresh_pick_i(s2_thresh_pick),
-      .rank_o       (s2_rank),
-      .fire_o       (s2_fire),
-      .alarm_set_o  (alarm_set_o),
-      .host_stream_i(host_rank_stream),
-      .host_pct_i   (host_rank_pct),
-      .host_fresh_o (host_rank_fresh),
-      .host_rank_o  (host_rank),
-      .host_count_o (host_count)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .apply_now_i      (apply_now_i),
+      .in_stream_i      (in_stream),
+      .s1_update_i      (s1_update),
+      .s1_swap_i        (s1_swap),
+      .s1_outside_i     (item_q[1].outside),
+      .s1_stream_i      (item_q[1].stream[IndexW-1:0]),
+      .s1_count_i       (item_q[1].count),
+      .step_i           (s1_step_q),
+      .s2_update_i      (s2_update),
+      .s2_swap_i        (s2_swap),
+      .s2_stream_i      (item_q[2].stream[IndexW-1:0]),
+      .s2_bin_i         (item_q[2].bin),
+      .s2_count_i       (item_q[2].count),
+      .thresh_src_i     (s2_thresh_src),
+      .thresh_pick_i    (s2_thresh_pick),
+      .rank_o           (s2_rank),
+      .fire_o           (s2_fire),
+      .alarm_set_o      (alarm_set_o),
+      .host_stream_i    (host_rank_stream),
+      .host_pct_i       (host_rank_pct),
+      .host_fresh_o     (host_rank_fresh),
+      .host_rank_o      (host_rank),
+      .host_rank_carry_o(host_rank_carry),
+      .host_count_o     (host_count)
   );
 
   always_ff @(posedge clk_i) begin
@@ -265,18 +267,15 @@ module klt_pct_tracker
   localparam int unsigned RowW = NumPct * $bits(window_state_t);
   localparam int unsigned RamLatency = klt_ram_latency(NumStreams, RowW);
   localparam int unsigned ReadStage = 4 - RamLatency;
-  localparam int unsigned HostFwdDepth = RamLatency + 1;
 
   word_t [NumStreams-1:0][NumPct-1:0] window_q;
   logic [NumStreams-1:0][NumPct-1:0] placed_q;
-  logic [NumStreams-1:0] window_fresh_q;
   logic [NumStreams-1:0][WordsPerStream-1:0] occupied_q;
   word_t [NumPct-1:0] prev_window_q;
-  logic [HostFwdDepth:1] fwd_valid_q;
-  logic [HostFwdDepth:1][IndexW-1:0] fwd_stream_q;
-  row_t [HostFwdDepth:1] fwd_row_q;
+  logic host_read_valid;
+  logic [IndexW-1:0] host_read_stream;
+  row_t host_row;
   logic [NumPct-1:0] replace;
-  logic restart;
   window_state_t [NumPct-1:0] s4_state;
   word_t [NumPct-1:0] s4_window;
   logic s4_update;
@@ -299,42 +298,40 @@ module klt_pct_tracker
   klt_pct_marker #(
       .NumStreams(NumStreams)
   ) u_marker (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .apply_now_i    (apply_now_i),
-      .q_change_i     (q_change),
-      .read_valid_i   (valid_q[ReadStage] && item_q[ReadStage].kind != ItemSwap),
-      .read_stream_i  (item_q[ReadStage].stream[IndexW-1:0]),
-      .look_stream_i  (item_q[3].stream[IndexW-1:0]),
-      .update_i       (s4_update),
-      .probe_i        (s4_probe),
-      .swap_i         (valid_q[4] && item_q[4].kind == ItemSwap),
-      .swap_replace_i (item_q[4].replace),
-      .stream_i       (s4_stream),
-      .bin_i          (item_q[4].bin),
-      .word_i         (item_q[4].word),
-      .tag_i          (s4_tag),
-      .sum_i          (s4_sum_q),
-      .sum_less_i     (s4_sum_less_q),
-      .counts_i       (s4_counts_q),
-      .rank_i         (rank_q[4]),
-      .state_o        (s4_state),
-      .window_o       (s4_window),
-      .replace_o      (replace),
-      .restart_o      (restart),
-      .windows_o      (window_q),
-      .placed_o       (placed_q),
-      .fresh_o        (window_fresh_q),
-      .occupied_o     (occupied_q),
-      .prev_window_o  (prev_window_q),
-      .fwd_valid_o    (fwd_valid_q),
-      .fwd_stream_o   (fwd_stream_q),
-      .fwd_row_o      (fwd_row_q),
-      .stop_o         (s5_stop),
-      .go_o           (s5_go),
-      .answer_stream_o(s5_stream),
-      .answer_tag_o   (s5_tag),
-      .answer_up_o    (s5_up)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .apply_now_i       (apply_now_i),
+      .q_change_i        (q_change),
+      .read_valid_i      (valid_q[ReadStage] && item_q[ReadStage].kind != ItemSwap),
+      .read_stream_i     (item_q[ReadStage].stream[IndexW-1:0]),
+      .look_stream_i     (item_q[3].stream[IndexW-1:0]),
+      .update_i          (s4_update),
+      .probe_i           (s4_probe),
+      .swap_i            (valid_q[4] && item_q[4].kind == ItemSwap),
+      .swap_replace_i    (item_q[4].replace),
+      .stream_i          (s4_stream),
+      .bin_i             (item_q[4].bin),
+      .word_i            (item_q[4].word),
+      .tag_i             (s4_tag),
+      .sum_i             (s4_sum_q),
+      .sum_less_i        (s4_sum_less_q),
+      .counts_i          (s4_counts_q),
+      .rank_i            (rank_q[4]),
+      .state_o           (s4_state),
+      .window_o          (s4_window),
+      .replace_o         (replace),
+      .windows_o         (window_q),
+      .placed_o          (placed_q),
+      .occupied_o        (occupied_q),
+      .prev_window_o     (prev_window_q),
+      .host_read_valid_i (host_read_valid),
+      .host_read_stream_i(host_read_stream),
+      .host_row_o        (host_row),
+      .stop_o            (s5_stop),
+      .go_o              (s5_go),
+      .answer_stream_o   (s5_stream),
+      .answer_tag_o      (s5_tag),
+      .answer_up_o       (s5_up)
   );
 
   // stages 5 to 9: cumulative counts across each window, compared with the rank
@@ -459,16 +456,15 @@ module klt_pct_tracker
       .rank_pct_o     (host_rank_pct),
       .rank_fresh_i   (host_rank_fresh),
       .rank_i         (host_rank),
+      .rank_carry_i   (host_rank_carry),
       .count_i        (host_count),
-      .restart_i      (restart),
-      .window_fresh_i (window_fresh_q),
       .window_i       (window_q),
       .prev_window_i  (prev_window_q),
       .write_i        (s4_write),
       .write_stream_i (s4_stream),
-      .fwd_valid_i    (fwd_valid_q),
-      .fwd_stream_i   (fwd_stream_q),
-      .fwd_row_i      (fwd_row_q),
+      .read_valid_o   (host_read_valid),
+      .read_stream_o  (host_read_stream),
+      .row_i          (host_row),
       .marker_i       (marker_q),
       .busy_o         ()
   );
@@ -523,19 +519,7 @@ module klt_pct_tracker
   a_answer_tag :
   assert property (@(posedge clk_i) disable iff (!rst_ni) s4_probe |-> 32'(s4_tag) < NumPct);
 
-  // the host lane's reads of the state, checked against a reference of every write
-  row_t [NumStreams-1:0] shadow_rows;
-
-  always_ff @(posedge clk_i) begin
-    if (s4_write) shadow_rows[s4_stream] <= s4_state;
-  end
-
-  a_host_window_read :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      u_host.valid_q[4] && u_host.source_q != '0 |-> u_host.s4_read == shadow_rows[u_host.s4_stream]);
-  a_host_fresh_read :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      u_host.valid_q[4] |-> (u_host.source_q == '0) == window_fresh_q[u_host.s4_stream]);
+  // the host lane's read of the window flops
   a_host_flops_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       u_host.valid_q[4] && 32'(u_host.pct_q[4]) < NumPct |->
