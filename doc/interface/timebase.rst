@@ -140,6 +140,27 @@ cycles are dropped. A slew of zero cycles is never active. It changes no
 increment, but when it fires during another slew it ends that slew in the same
 way.
 
+The decisions of cycle n compare ``step_at`` and ``slew_at`` with ``now(n)``,
+and neither decision depends on the other. A step that fires in cycle g moves
+``now`` from cycle g + 5, so a slew decided in cycles g to g + 4 sees the time
+before the step, and a slew decided from cycle g + 5 on sees the stepped time.
+A step and a slew can fire in the same cycle f. A(f + 5) then takes both the
+step offset P(f) and the first slewed increment E(f).
+
+A slew fires at most once, in the first cycle f >= a + 4 in which ``now(f)``
+has reached ``slew_at``, whether the time got there by counting or by a step. A
+forward step that carries the time from below ``slew_at`` to past it fires a
+pending slew in cycle g + 5, or in cycle a + 4 when that is later, although the
+time never equalled ``slew_at``. When a backward step makes the time pass
+``slew_at`` a second time, the slew has already fired at the first passing, and
+the second passing has no effect. A slew whose time was reached before cycle
+a + 4 but is no longer reached in cycle a + 4, because a backward step became
+visible in between, waits until the time reaches ``slew_at`` again. This is the
+one exception to the rule that a slew armed with a time already reached fires
+in cycle a + 4. A step armed in cycles g to g + 4, while an earlier step that
+fired in cycle g is not yet visible, waits in the same way when that step takes
+the time back below its ``step_at``.
+
 ``status_o.step_pending`` and ``status_o.slew_pending`` are high from the cycle
 after the arm to the cycle before the firing cycle. When a pending step or slew
 is replaced, the flag stays high without a gap until the later one fires.
