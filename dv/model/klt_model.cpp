@@ -3,6 +3,7 @@
 #include <algorithm>
 #include <cmath>
 #include <cstring>
+#include <limits>
 
 #include "klt_regs.h"
 
@@ -188,8 +189,8 @@ unsigned Model::step_count(i64 n) const {
   return count;
 }
 
-// no step falls between from and limit, so once reached a time stays reached
-i64 Model::first_reaching(i64 from, i128 time, i64 limit) const {
+// no step becomes visible between from and limit, so once reached a time stays reached
+i64 Model::reaching_between(i64 from, i128 time, i64 limit) const {
   if (time_reached(now(from), time)) return from;
   i64 stride = 1;
   i64 low = from;
@@ -211,19 +212,25 @@ i64 Model::first_reaching(i64 from, i128 time, i64 limit) const {
   return high;
 }
 
-// a slew is pending from the cycle after its arm, and an arm up to the cycle before the
-// firing one replaces it
-void Model::compute_slews() {
-  std::sort(slews.begin(), slews.end(), [](const Slew &a, const Slew &b) { return a.arm_cycle < b.arm_cycle; });
-  for (Slew &slew : slews) slew.fire = 0;
-  for (size_t i = 0; i < slews.size(); i++) {
-    Slew &slew = slews[i];
-    i64 from = tb_cycle(slew.arm_cycle) + SlewHold;
-    i64 fire = first_reaching(from, slew.at, from + (1ll << 40));
-    if (fire <= 0) continue;
-    if (i + 1 < slews.size() && tb_cycle(slews[i + 1].arm_cycle) <= fire - 1) continue;
-    slew.fire = (u64)fire;
+// first cycle from which on the time reaches a scheduled time, searched between the cycles in
+// which the steps fired so far become visible
+i64 Model::first_reaching(i64 from, i128 time, i64 limit) const {
+  std::vector<i64> cuts;
+  for (const Step &step : steps) {
+    i64 visible = (i64)step.fire + TimeLag + 1;
+    if (step.fire && visible > from && visible <= limit) cuts.push_back(visible);
   }
+  std::sort(cuts.begin(), cuts.end());
+  cuts.push_back(limit + 1);
+  i64 first = from;
+  for (i64 cut : cuts) {
+    if (cut > first) {
+      i64 found = reaching_between(first, time, cut - 1);
+      if (found >= 0) return found;
+    }
+    first = cut;
+  }
+  return -1;
 }
 
 bool Model::slew_pending(i64 n) const {
@@ -248,33 +255,73 @@ bool Model::slew_active(i64 n) const {
   return false;
 }
 
-// the hold of each step counts from the later of its arm and the last length switch
-void Model::compute_steps() {
+// firing cycle of a step, with its hold from the later of its arm and the last length switch
+// and the steps decided so far, -1 for never
+i64 Model::step_candidate(const Step &step, i64 &hold) const {
+  std::vector<LengthSwitch> known = compute_switches();
+  hold = tb_cycle(step.arm_cycle);
+  for (;;) {
+    i64 fire = first_reaching(hold + StepHold, step.at, hold + StepHold + (1ll << 40));
+    if (fire < 0) return -1;
+    i64 later = hold;
+    for (const LengthSwitch &change : known)
+      if (change.cycle > hold && change.cycle <= fire) later = std::max(later, change.cycle);
+    if (later == hold) return fire;
+    hold = later;
+  }
+}
+
+// steps and slews in the order of their firing, each on the time that the earlier ones made; a
+// firing in cycle c moves the time from c + 5, so the earliest candidate is exact
+void Model::compute_firing() {
   std::sort(steps.begin(), steps.end(), [](const Step &a, const Step &b) { return a.arm_cycle < b.arm_cycle; });
+  std::sort(slews.begin(), slews.end(), [](const Slew &a, const Slew &b) { return a.arm_cycle < b.arm_cycle; });
   for (Step &step : steps) {
     step.fire = 0;
     step.hold = 0;
   }
-  for (size_t i = 0; i < steps.size(); i++) {
-    Step &step = steps[i];
-    std::vector<LengthSwitch> known = compute_switches();
-    i64 hold = tb_cycle(step.arm_cycle);
-    i64 fire = -1;
-    for (;;) {
-      fire = first_reaching(hold + StepHold, step.at, hold + StepHold + (1ll << 40));
-      if (fire < 0) break;
-      i64 later = hold;
-      for (const LengthSwitch &change : known)
-        if (change.cycle > hold && change.cycle <= fire) later = std::max(later, change.cycle);
-      if (later == hold) break;
-      hold = later;
-    }
-    if (fire < 0) continue;
+  for (Slew &slew : slews) slew.fire = 0;
 
-    // an arm up to the cycle before the firing one replaces the step
-    if (i + 1 < steps.size() && tb_cycle(steps[i + 1].arm_cycle) <= fire - 1) continue;
-    step.fire = (u64)fire;
-    step.hold = hold;
+  constexpr i64 Never = std::numeric_limits<i64>::max();
+  size_t next_step = 0, next_slew = 0;
+  while (next_step < steps.size() || next_slew < slews.size()) {
+    // an arm up to the cycle before the firing one replaces the pending item
+    i64 step_fire = -1, step_hold = 0, step_key = Never;
+    if (next_step < steps.size()) {
+      step_fire = step_candidate(steps[next_step], step_hold);
+      if (step_fire >= 0) step_key = step_fire;
+      if (next_step + 1 < steps.size()) {
+        i64 replaced = tb_cycle(steps[next_step + 1].arm_cycle) + 1;
+        if (step_fire >= replaced) step_fire = -1;
+        step_key = std::min(step_key, replaced);
+      }
+    }
+    i64 slew_fire = -1, slew_key = Never;
+    if (next_slew < slews.size()) {
+      i64 from = tb_cycle(slews[next_slew].arm_cycle) + SlewHold;
+      slew_fire = first_reaching(from, slews[next_slew].at, from + (1ll << 40));
+      if (slew_fire >= 0) slew_key = slew_fire;
+      if (next_slew + 1 < slews.size()) {
+        i64 replaced = tb_cycle(slews[next_slew + 1].arm_cycle) + 1;
+        if (slew_fire >= replaced) slew_fire = -1;
+        slew_key = std::min(slew_key, replaced);
+      }
+    }
+    i64 key = std::min(step_key, slew_key);
+    if (key == Never) break;
+
+    // a step and a slew of the same cycle are both decided on the time before either
+    if (step_key == key) {
+      if (step_fire == key) {
+        steps[next_step].fire = (u64)step_fire;
+        steps[next_step].hold = step_hold;
+      }
+      next_step++;
+    }
+    if (slew_key == key) {
+      if (slew_fire == key) slews[next_slew].fire = (u64)slew_fire;
+      next_slew++;
+    }
   }
   switches = compute_switches();
 }
@@ -1196,8 +1243,7 @@ void Model::run(u64 end_cycle) {
   ring_.assign(4, std::vector<RingEntry>(cfg.ring_depth));
   order_.assign(cfg.order_sets, std::vector<OrderEntry>(cfg.order_ways));
   high_valid_.fill(false);
-  compute_slews();
-  compute_steps();
+  compute_firing();
   compute_boundaries(tb_cycle(end_cycle));
   tracker_ = &cfg;
   sets_.assign(1, &cfg);

@@ -469,15 +469,16 @@ class Model {
                   size_t packet_length);
 
   void find_changed_rules();
-  void compute_steps();
+  void compute_firing();
+  i64 step_candidate(const Step &step, i64 &hold) const;
   std::vector<LengthSwitch> compute_switches() const;
-  void compute_slews();
   i128 slewed(i64 m, u64 incr) const;
   u64 slew_incr(i64 m, u64 incr) const;
   void compute_boundaries(i64 end);
   u64 incr_at(i64 k) const;
   i128 fine(i64 n) const;
   i128 incr_sum(i64 last) const;
+  i64 reaching_between(i64 from, i128 time, i64 limit) const;
   i64 first_reaching(i64 from, i128 time, i64 limit) const;
   void process(const Event &event, u64 msg_idx, u32 interval);
   void feed_update(const Event &event, Record &record, u64 msg_idx, u32 interval);
