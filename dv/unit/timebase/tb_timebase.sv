@@ -6,6 +6,7 @@ module tb_timebase;
   localparam logic [IncrW-1:0] IncrReset = 40'd10995116278;
   localparam longint unsigned NsPerMs = 64'd1_000_000;
   localparam longint unsigned NsPerS = 64'd1_000_000_000;
+  localparam logic signed [31:0] QuarterNs = 32'sd1073741824;
 
   // reference pipeline depths of the time base as specified
   localparam int unsigned ChangeLag = 4;
@@ -87,6 +88,9 @@ module tb_timebase;
   longint slew_end;
   longint slew_hold_until;
   longint slew_fired;
+  klt_time_t slew_fired_now;
+  klt_time_t slew_prior_now;
+  longint step_fired;
   int unsigned slews_seen;
   logic [StepCntW-1:0] step_count;
 
@@ -103,6 +107,10 @@ module tb_timebase;
   longint unsigned next_multiple_prev;
   longint pred_start;
   klt_time_t pred_now;
+  longint fired_start;
+  klt_time_t fired_now;
+  klt_time_t fired_at;
+  logic signed [TimeW-1:0] fired_offset;
   longint hold_until;
   int unsigned predicted_seen;
   logic lead_active;
@@ -164,6 +172,9 @@ module tb_timebase;
     slew_end = -1;
     slew_hold_until = 0;
     slew_fired = -1;
+    slew_fired_now = '0;
+    slew_prior_now = '0;
+    step_fired = -1;
     step_count = '0;
     sched_on = 1'b0;
     next_boundary = 0;
@@ -176,6 +187,10 @@ module tb_timebase;
     clamp_count = '0;
     pred_start = -100000;
     pred_now = '0;
+    fired_start = -100000;
+    fired_now = '0;
+    fired_at = '0;
+    fired_offset = '0;
     hold_until = 0;
     lead_active = 1'b0;
     lead_start = 0;
@@ -257,7 +272,15 @@ module tb_timebase;
     // step and slew decisions of this cycle
     step_go = step_pending && !prev_step_arm && time_reached(now, step_at) &&
         (cycle >= hold_until);
-    if (step_go) steps_seen++;
+    // the fired step keeps its own schedule, whatever an arm in the next cycles brings
+    if (step_go) begin
+      steps_seen++;
+      step_fired = cycle;
+      fired_start = pred_start;
+      fired_now = pred_now;
+      fired_at = step_at;
+      fired_offset = step_offset;
+    end
     if (prev_step_arm) begin
       step_pending = 1'b1;
       step_offset = prev_cfg.step_offset;
@@ -272,6 +295,8 @@ module tb_timebase;
       slew_offset = slew_armed_offset;
       slew_end = cycle + longint'(slew_armed_cycles) - 1;
       slew_fired = cycle;
+      slew_fired_now = now;
+      slew_prior_now = now_hist[slot(cycle-1)];
       slews_seen++;
     end
     if (prev_slew_arm) begin
@@ -365,12 +390,12 @@ module tb_timebase;
         valid_from = cycle + ScheduleCycles;
         // a step whose schedule was computed ahead from its own time, or the time of the arm or
         // of the length switch when that is later, plus its offset
-        if (step_restart && cycle - pred_start >= PredictLag) begin
+        if (step_restart && cycle - fired_start >= PredictLag) begin
           acc_t landing;
           longint unsigned first;
           longint unsigned second;
-          landing = {time_reached(pred_now, step_at) ? pred_now : step_at, 16'h0} +
-              sext_time(step_offset);
+          landing = {time_reached(fired_now, fired_at) ? fired_now : fired_at, 16'h0} +
+              sext_time(fired_offset);
           first = next_multiple(landing[95:32], sched_len);
           second = next_multiple(first, sched_len);
           if (ns_above(first, now_ns) || ns_above(second, now_ns)) begin
@@ -638,6 +663,134 @@ module tb_timebase;
     arm_slew(-32'sd400, 32'd1, tb_out.now + ns(64'd50));
     wait_cycles(100);
     check(slews_seen == 5 && !status.slew_active, "slew of one cycle ends the active one");
+  endtask
+
+  // a slew fires at the first passing of its time and not again when a backward step brings the
+  // time past it a second time
+  task automatic test_slew_step_back();
+    klt_time_t at;
+    logic below;
+    wait_cycles(50);
+    at = tb_out.now + ns(64'd500);
+    arm_slew(32'sd20000, 32'd100, at);
+    wait_cycles(100);
+    arm_step(-signed'(ns(64'd2000)), tb_out.now);
+    wait_cycles(StepHold + StepCntLag);
+    below = !time_reached(tb_out.now, at);
+    check(below && slews_seen == 1 && slew_fired < step_fired, $sformatf(
+          "slew fired in cycle %0d, step in %0d, time below the slew's time after the step %0b",
+          slew_fired, step_fired, below));
+    check(!time_reached(slew_prior_now, at) && time_reached(slew_fired_now, at),
+          "slew not fired at the first passing");
+    wait_cycles(1500);
+    check(time_reached(tb_out.now, at), "time not past the slew's time again");
+    check(slews_seen == 1 && !status.slew_pending && !status.slew_active,
+          "slew fired again at the second passing");
+  endtask
+
+  // a step armed with its time reached in the firing cycle of a backward step, which takes the
+  // time back below it during the hold, waits until the time reaches it again
+  task automatic test_step_over_step();
+    klt_time_t at;
+    longint armed;
+    wait_cycles(50);
+    armed = cycle;
+    arm_step(-signed'(ns(64'd1000)), tb_out.now);
+    wait_cycles(StepHold - 1);
+    at = tb_out.now;
+    arm_step(signed'(ns(64'd3)), at);
+    wait_cycles(StepHold + 10);
+    check(steps_seen == 1 && step_fired == armed + StepHold && status.step_pending,
+          "first step not fired on time");
+    wait_cycles(500);
+    check(steps_seen == 2 && step_fired > armed + 2 * StepHold + 100, $sformatf(
+          "second step fired in cycle %0d, the earlier step in %0d", step_fired, armed + StepHold));
+  endtask
+
+  // a pending slew whose time a forward step jumps over fires in the cycle the step becomes
+  // visible, or four cycles after its arm when the step comes inside the hold
+  task automatic test_slew_step_forward();
+    klt_time_t at;
+    longint armed;
+    wait_cycles(50);
+    at = tb_out.now + ns(64'd100_000);
+    arm_slew(32'sd10000, 32'd200, at);
+    wait_cycles(20);
+    arm_step(signed'(ns(64'd200_000)), tb_out.now);
+    wait_cycles(StepHold + 20);
+    check(slews_seen == 1 && slew_fired == step_fired + StepCntLag, $sformatf(
+          "slew fired in cycle %0d, step visible in %0d", slew_fired, step_fired + StepCntLag));
+    check(!time_reached(slew_prior_now, at) && slew_fired_now - at > ns(64'd90_000),
+          "slew time not jumped over");
+
+    wait_cycles(300);
+    arm_step(signed'(ns(64'd200_000)), tb_out.now);
+    wait_cycles(StepHold + 1);
+    at = tb_out.now + ns(64'd50_000);
+    armed = cycle;
+    arm_slew(-32'sd10000, 32'd200, at);
+    wait_cycles(20);
+    check(slews_seen == 2 && slew_fired == armed + 4 && step_fired + StepCntLag < slew_fired,
+          $sformatf("slew armed in cycle %0d fired in %0d, step visible in %0d", armed, slew_fired,
+                    step_fired + StepCntLag));
+    check(time_reached(slew_fired_now, at), "slew fired before its time");
+  endtask
+
+  // a step and a slew firing in the same cycle, and slews whose hold ends in the cycle in which
+  // a step becomes visible
+  task automatic test_slew_step_same();
+    longint armed;
+    longint slew_armed;
+    klt_time_t at;
+    klt_time_t start;
+    klt_time_t moved;
+    acc_t rate;
+    wait_cycles(50);
+    armed = cycle;
+    arm_step(signed'(ns(64'd1000)), tb_out.now);
+    wait_cycles(StepHold - 5);
+    arm_slew(QuarterNs, 32'd100, tb_out.now);
+    wait_cycles(7);
+    check(steps_seen == 1 && slews_seen == 1 && step_fired == armed + StepHold &&
+          slew_fired == step_fired, $sformatf("step fired in cycle %0d, slew in %0d", step_fired,
+                                             slew_fired));
+    start = tb_out.now;
+    wait_cycles(1);
+    moved = tb_out.now - start - ns(64'd1000);
+    rate = ({56'h0, IncrReset} + {{64{QuarterNs[31]}}, QuarterNs}) >> 16;
+    check(moved >= rate[79:0] && moved <= rate[79:0] + 1, $sformatf(
+          "time moved by %0d/65536 ns beside the step, slewed increment %0d/65536 ns", moved,
+          rate[79:0]));
+    wait_cycles(200);
+
+    armed = cycle;
+    arm_step(-signed'(ns(64'd1000)), tb_out.now);
+    wait_cycles(StepHold);
+    at = tb_out.now;
+    slew_armed = cycle;
+    arm_slew(32'sd20000, 32'd50, at);
+    wait_cycles(20);
+    check(steps_seen == 2 && step_fired == armed + StepHold &&
+          slew_armed + 4 == step_fired + StepCntLag && slews_seen == 1 && status.slew_pending,
+          "slew fired on the time before a backward step");
+    wait_cycles(600);
+    check(slews_seen == 2 && slew_fired > step_fired + StepCntLag + 300 &&
+          !time_reached(slew_prior_now, at) && time_reached(slew_fired_now, at), $sformatf(
+          "slew fired in cycle %0d, backward step visible in %0d", slew_fired,
+          step_fired + StepCntLag));
+
+    armed = cycle;
+    arm_step(signed'(ns(64'd1000)), tb_out.now);
+    wait_cycles(StepHold);
+    at = tb_out.now + ns(64'd500);
+    slew_armed = cycle;
+    arm_slew(-32'sd20000, 32'd50, at);
+    wait_cycles(20);
+    check(steps_seen == 3 && slews_seen == 3 && step_fired == armed + StepHold &&
+          slew_armed + 4 == step_fired + StepCntLag && slew_fired == step_fired + StepCntLag &&
+          !time_reached(slew_prior_now, at), $sformatf(
+          "slew fired in cycle %0d, forward step visible in %0d", slew_fired,
+          step_fired + StepCntLag));
   endtask
 
   // increments that would stop or reverse the time: a slew that cancels the increment exactly,
@@ -1029,6 +1182,10 @@ module tb_timebase;
       "slew_rearm": test_slew_rearm();
       "slew_replace": test_slew_replace();
       "slew_overlap": test_slew_overlap();
+      "slew_step_back": test_slew_step_back();
+      "slew_step_forward": test_slew_step_forward();
+      "slew_step_same": test_slew_step_same();
+      "step_over_step": test_step_over_step();
       "pps": test_pps();
       "clamp": test_clamp();
       "boundary": test_boundary();
