@@ -713,6 +713,136 @@ void test_slew_hold(Env &env) {
   traffic_test(env, "slew_hold", options);
 }
 
+// slews against steps among A/B pairs every 100 ns: a slew whose time a backward step brings
+// back, one whose time a forward step jumps over, a step and a slew firing in the same cycle,
+// and two slews whose hold ends in the cycle in which a backward, then a forward step becomes visible
+void test_slew_step(Env &env) {
+  constexpr u32 Faster = 0x40000000, Slower = 0xC0000000;
+  struct Plan {
+    std::vector<kltm::i64> step_arm, slew_arm;
+    std::vector<Poll> status;
+    std::vector<TimeSample> times;
+  };
+  auto plan = std::make_shared<Plan>();
+  TrafficOptions options;
+  options.during = [plan](Env &e) {
+    Harness &h = *e.h;
+    auto ahead = [&](kltm::i64 ns) { return read_time(h).time + (i128)ns * 65536; };
+    auto armed = [&] { return e.model.tb_cycle(h.write_log.back().cycle + 2); };
+    auto watch = [&](u64 cycles) {
+      poll_until(e, KLT_TB_STATUS, h.cycle + cycles, plan->status);
+      plan->times.push_back(read_time(h));
+    };
+    auto step = [&](i128 at, kltm::i64 offset_ns) {
+      arm_step(h, at, (i128)offset_ns * 65536);
+      plan->step_arm.push_back(armed());
+      return plan->step_arm.back() + kltm::StepHold;
+    };
+    auto slew = [&](i128 at, u32 offset, u32 cycles) {
+      arm_slew(h, at, offset, cycles);
+      plan->slew_arm.push_back(armed());
+    };
+    auto slew_for = [&](i128 at, u32 offset, kltm::i64 fire) {
+      load_slew(h, at, offset, 300);
+      write_for_cycle(e, KLT_TB_ARM, KLT_TB_ARM_SLEW, fire - kltm::SlewHold);
+      plan->slew_arm.push_back(armed());
+    };
+
+    // backward across the slew's time, which the time then passes twice
+    slew(ahead(3000), Faster, 500);
+    step(ahead(4000), -3000);
+    watch(3000);
+
+    // forward over the slew's time
+    slew(ahead(10000), Slower, 500);
+    step(ahead(1000), 20000);
+    watch(1000);
+
+    // a step and a slew with their times reached, in the same cycle
+    kltm::i64 fire = step(ahead(-100), 1000);
+    slew_for(ahead(-100), Faster, fire);
+    watch(1000);
+
+    // a slew armed with its time reached, whose hold ends where a backward step becomes visible
+    kltm::i64 visible = step(ahead(-100), -1000) + kltm::TimeLag + 1;
+    slew_for(ahead(-100), Faster, visible);
+    watch(1500);
+
+    // one with its time ahead, whose hold ends where a forward step carries the time past it
+    visible = step(ahead(-100), 5000) + kltm::TimeLag + 1;
+    TimeSample now = read_time(h);
+    kltm::i64 cycles = visible - e.model.tb_cycle(now.read_cycle + 1);
+    slew_for(now.time + cycles * (i128)(e.cfg.incr >> 16) + ((i128)2000 << 16), Slower, visible);
+    watch(1000);
+  };
+  options.extra = [plan](Env &e, std::vector<HostRecord> &) {
+    const kltm::Model &m = e.model;
+    if (!e.check.check(m.steps.size() == 5 && m.slews.size() == 5 && plan->step_arm.size() == 5 &&
+                           plan->slew_arm.size() == 5,
+                       "model has %zu steps and %zu slews, the test arms 5 of each", m.steps.size(), m.slews.size()))
+      return;
+    auto visible = [&](size_t i) { return (kltm::i64)m.steps[i].fire + kltm::TimeLag + 1; };
+    auto fire = [&](size_t i) { return (kltm::i64)m.slews[i].fire; };
+    auto reached = [&](kltm::i64 n, size_t i) { return kltm::time_reached(m.now(n), m.slews[i].at); };
+    for (size_t i = 0; i < 5; i++) {
+      std::printf("step %zu armed in cycle %lld, visible in cycle %lld\n", i, (long long)plan->step_arm[i],
+                  (long long)visible(i));
+      e.check.check(m.steps[i].fire, "step %zu does not fire", i);
+    }
+    for (size_t i = 0; i < 5; i++)
+      std::printf("slew %zu armed in cycle %lld, fires in cycle %lld\n", i, (long long)plan->slew_arm[i],
+                  (long long)fire(i));
+
+    // the first passing fires the slew, the second one nothing
+    e.check.check(fire(0) && fire(0) < visible(0) && !reached(fire(0) - 1, 0) && reached(fire(0), 0),
+                  "slew 0 does not fire at the first passing of its time");
+    kltm::i64 again = visible(0);
+    while (again < visible(0) + 3000 && !reached(again, 0)) again++;
+    e.check.check(again > visible(0) && reached(again, 0) && fire(0) + 500 < again,
+                  "the backward step does not bring the time below slew 0's time and, after the slew, past it again");
+    e.check.check(m.tb_cycle(plan->times.front().read_cycle) > again, "status not watched up to cycle %lld",
+                  (long long)again);
+
+    e.check.check(fire(1) == visible(1) && !reached(visible(1) - 1, 1),
+                  "slew 1 does not fire where the forward step carries the time past it");
+
+    // step and slew in one cycle: the time moves by the step and the slewed increment together
+    e.check.check((kltm::i64)m.steps[2].fire == plan->step_arm[2] + kltm::StepHold &&
+                      fire(2) == (kltm::i64)m.steps[2].fire,
+                  "step 2 fires in cycle %llu, slew 2 in %lld", (unsigned long long)m.steps[2].fire,
+                  (long long)fire(2));
+    i128 moved = m.now(visible(2)) - m.now(visible(2) - 1) - ((i128)1000 << 16);
+    i128 rate = ((i128)m.cfg.incr + (int32_t)Faster) >> 16;
+    e.check.check(moved >= rate && moved <= rate + 1, "time moves %lld/65536 ns beside the step, slewed rate %lld",
+                  (long long)moved, (long long)rate);
+
+    e.check.check(plan->slew_arm[3] + kltm::SlewHold == visible(3) && reached(visible(3) - 1, 3) &&
+                      !reached(visible(3), 3) && fire(3) > visible(3) && !reached(fire(3) - 1, 3),
+                  "slew 3 does not wait for its time after the backward step");
+    e.check.check(plan->slew_arm[4] + kltm::SlewHold == visible(4) && !reached(visible(4) - 1, 4) &&
+                      fire(4) == visible(4),
+                  "slew 4 does not fire where the forward step becomes visible");
+
+    // status and time read back against the model
+    check_polls(e, plan->status,
+                [&m](kltm::i64 n) {
+                  u32 value = (m.slew_pending(n) ? KLT_TB_STATUS_SLEW_PENDING : 0u) |
+                              (m.slew_active(n) ? KLT_TB_STATUS_SLEW_ACTIVE : 0u);
+                  for (const kltm::Step &step : m.steps)
+                    if (n > m.tb_cycle(step.arm_cycle) && n < (kltm::i64)step.fire) value |= KLT_TB_STATUS_STEP_PENDING;
+                  return value;
+                },
+                "TB_STATUS");
+    for (const TimeSample &sample : plan->times) {
+      kltm::i64 cycle = m.tb_cycle(sample.read_cycle + 1);
+      e.check.check(sample.time == m.now(cycle), "TB_TIME %.5f ns in cycle %lld, model %.5f ns",
+                    (double)sample.time / 65536.0, (long long)cycle, (double)m.now(cycle) / 65536.0);
+    }
+    e.check.check(e.h->read32(KLT_TB_STEP_COUNT) == 5, "TB_STEP_COUNT %u", e.h->read32(KLT_TB_STEP_COUNT));
+  };
+  traffic_test(env, "slew_hold", options);
+}
+
 // udp messages of 100 and 60 bytes, decided before their frame ends, in A copies that then end
 // with a bad CRC, an /E/ or a truncation: nothing of those frames is seen and each rolls back once
 void test_udp_long_bad(Env &env, const std::string &error) {
@@ -764,6 +894,7 @@ void add_path_tests(std::map<std::string, std::function<void()>> &tests, Env &en
   tests["slew"] = [&] { test_slew(env); };
   tests["slew_replace"] = [&] { test_slew_replace(env); };
   tests["slew_hold"] = [&] { test_slew_hold(env); };
+  tests["slew_step"] = [&] { test_slew_step(env); };
   for (const char *error : {"fcs", "echar", "trunc"})
     tests[std::string("udp_long_") + error] = [&env, error] { test_udp_long_bad(env, error); };
   tests["packet_seq"] = [&] { test_packet_seq(env); };
