@@ -92,6 +92,8 @@ module tb_timebase;
   klt_time_t slew_prior_now;
   longint step_fired;
   int unsigned slews_seen;
+  int unsigned slews_beside_step;
+  int unsigned slews_on_visible;
   logic [StepCntW-1:0] step_count;
 
   logic sched_on;
@@ -298,6 +300,8 @@ module tb_timebase;
       slew_fired_now = now;
       slew_prior_now = now_hist[slot(cycle-1)];
       slews_seen++;
+      if (step_go) slews_beside_step++;
+      if (cycle >= StepCntLag && go_hist[slot(cycle-StepCntLag)]) slews_on_visible++;
     end
     if (prev_slew_arm) begin
       slew_pending = 1'b1;
@@ -793,6 +797,31 @@ module tb_timebase;
           step_fired + StepCntLag));
   endtask
 
+  // steps with slews armed soon after them for times near the step's own time or its landing,
+  // and each step armed only once the one before is visible
+  task automatic test_slew_step_random();
+    cfg.interval_len = 34'(64'd250_000);
+    wait_cycles(200);
+    for (int i = 0; i < 300; i++) begin
+      longint unsigned at_ns;
+      longint offset_ns;
+      while (step_pending || cycle <= step_fired + StepCntLag) wait_cycles(1);
+      at_ns = tb_out.now[79:16] + 64'($urandom_range(0, 600));
+      offset_ns = longint'($urandom_range(0, 4000)) - 2000;
+      arm_step(signed'(ns(64'(offset_ns))) + 80'($urandom_range(0, 65535)), ns(at_ns));
+      wait_cycles($urandom_range(0, 200));
+      arm_slew(signed'(32'($urandom_range(0, 200000)) - 32'd100000), 32'($urandom_range(0, 400)),
+               ns(at_ns + 64'(offset_ns) + 64'($urandom_range(0, 1200)) - 64'd600) +
+               80'($urandom_range(0, 65535)));
+      wait_cycles($urandom_range(150, 1500));
+    end
+    $display("slew step random: %0d steps, %0d slews", steps_seen, slews_seen);
+    $display("slews beside a step %0d, where a step becomes visible %0d", slews_beside_step,
+             slews_on_visible);
+    check(steps_seen == 300 && slews_seen > 200, $sformatf(
+          "%0d steps and %0d slews fired", steps_seen, slews_seen));
+  endtask
+
   // increments that would stop or reverse the time: a slew that cancels the increment exactly,
   // one larger than the increment, and an increment of zero
   task automatic test_clamp();
@@ -1163,6 +1192,8 @@ module tb_timebase;
     skips_seen = 0;
     steps_seen = 0;
     slews_seen = 0;
+    slews_beside_step = 0;
+    slews_on_visible = 0;
     clamps_seen = 0;
     predicted_seen = 0;
     lead_taken = 0;
@@ -1186,6 +1217,7 @@ module tb_timebase;
       "slew_step_forward": test_slew_step_forward();
       "slew_step_same": test_slew_step_same();
       "step_over_step": test_step_over_step();
+      "slew_step_random": test_slew_step_random();
       "pps": test_pps();
       "clamp": test_clamp();
       "boundary": test_boundary();
