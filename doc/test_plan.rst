@@ -106,7 +106,10 @@ time base section, counted from the cycle in which it reaches the time base, and
 a step is held from the later of its arm and the last length switch. The
 schedule computed ahead for either is compared from two cycles after it takes
 effect, and the serial computation is used only when the time has passed both
-multiples computed ahead. The model also counts the cycles whose increment is
+multiples computed ahead. Steps and slews are decided in the order in which they
+fire, each on the time that the earlier ones made, so a slew whose time a step
+jumps over or brings back fires as the time base section gives. The model also
+counts the cycles whose increment is
 clamped to one unit. It does not model event drops, so a test that overloads
 the block checks the accounting of its drops instead of a record-by-record
 comparison.
@@ -469,6 +472,18 @@ Tests
        Every record timestamp and latency, ``TB_STATUS`` polled after each arm
        and ``TB_TIME`` at the end must equal the model, so a firing one cycle
        early or late shows as a timestamp difference of the slew offset.
+   * - ``top_slew_step``
+     - A/B pairs every 100 ns while five slews meet five steps: a backward step
+       that takes the time below a slew's time after the slew has fired, a
+       forward step over a pending slew's time, a step and a slew firing in
+       the same cycle, and two slews whose hold ends in the cycle in which a
+       backward and then a forward step becomes visible. The model must show
+       each case as built (the first slew fires once at the first passing, the
+       second and the last where the step becomes visible, the fourth only
+       when the time reaches its time again, and the time moving by the step
+       plus the slewed increment in one cycle). Every record, ``TB_STATUS``
+       polled throughout, ``TB_TIME`` after each case and ``TB_STEP_COUNT``
+       must equal the model.
    * - ``top_udp_long_fcs``, ``top_udp_long_echar``, ``top_udp_long_trunc``
      - 12 frames on each line with updates of 100 and 60 bytes, where every
        other A copy ends with a bad CRC, an /E/ past the first 32 bytes of its
