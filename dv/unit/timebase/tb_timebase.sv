@@ -822,6 +822,39 @@ module tb_timebase;
           "%0d steps and %0d slews fired", steps_seen, slews_seen));
   endtask
 
+  // scheduled times with the integer nanoseconds of the time and a fraction above, at or below
+  // its own: with the reset increment now(1603) is 4093.44 ns, now(1604) is exactly 4096 ns and
+  // now(1605) is 4098.56 ns
+  task automatic test_reach_fraction();
+    localparam int Cases = 4;
+    klt_time_t ats[Cases] = '{80'h1000_8000, 80'h1000_0000, 80'h1000_0001, 80'h0FFF_FFFF};
+    longint fires[Cases] = '{1605, 1604, 1605, 1604};
+    longint armed;
+    for (int i = 0; i < Cases; i++) begin
+      apply_reset(2);
+      while (cycle < 1000) wait_cycles(1);
+      cfg.slew_offset = QuarterNs;
+      cfg.slew_cycles = 32'd20;
+      cfg.slew_at = ats[i];
+      cfg.slew_arm = 1'b1;
+      arm_step(signed'(ns(64'd100)), ats[i]);
+      cfg.slew_arm = 1'b0;
+      wait_cycles(700);
+      check(step_fired == fires[i] && slew_fired == fires[i], $sformatf(
+            "time %h: step fired in cycle %0d, slew in %0d, expected %0d", ats[i], step_fired,
+            slew_fired, fires[i]));
+    end
+
+    // 2^31 ns and more behind with equal upper words still counts as reached
+    arm_step(signed'(ns(64'h9000_0000)), '0);
+    wait_cycles(StepHold + 10);
+    armed = cycle;
+    arm_step(signed'(ns(64'd5)), ns(64'h1000_0000));
+    wait_cycles(StepHold + 10);
+    check(steps_seen == Cases + 2 && step_fired == armed + StepHold, $sformatf(
+          "step for a time 2^31 ns behind fired in cycle %0d, armed in %0d", step_fired, armed));
+  endtask
+
   // increments that would stop or reverse the time: a slew that cancels the increment exactly,
   // one larger than the increment, and an increment of zero
   task automatic test_clamp();
@@ -1218,6 +1251,7 @@ module tb_timebase;
       "slew_step_same": test_slew_step_same();
       "step_over_step": test_step_over_step();
       "slew_step_random": test_slew_step_random();
+      "reach_fraction": test_reach_fraction();
       "pps": test_pps();
       "clamp": test_clamp();
       "boundary": test_boundary();
