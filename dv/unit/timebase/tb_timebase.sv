@@ -693,22 +693,41 @@ module tb_timebase;
   endtask
 
   // a step armed with its time reached in the firing cycle of a backward step, which takes the
-  // time back below it during the hold, waits until the time reaches it again
+  // time back below it during the hold, waits until the time reaches it again, and the first
+  // step keeps the schedule computed ahead for it, which a boundary reached 50 ns after the step
+  // shows, accepted or skipped
   task automatic test_step_over_step();
+    localparam longint unsigned Length = 100_000;
     klt_time_t at;
     longint armed;
-    wait_cycles(50);
+    longint unsigned visible_ns;
+    longint unsigned multiple;
+    cfg.interval_len = 34'(Length);
+    wait_until(3 * Length);
+    boundaries_seen = 0;
+    skips_seen = 0;
+    predicted_seen = 0;
+
     armed = cycle;
-    arm_step(-signed'(ns(64'd1000)), tb_out.now);
+    visible_ns = tb_out.now[79:16] + 358;
+    multiple = visible_ns / Length * Length;
+    if (visible_ns - multiple < 2000) multiple -= Length;
+    arm_step(signed'(ns(multiple - 50)) - signed'(ns(visible_ns)), tb_out.now);
     wait_cycles(StepHold - 1);
     at = tb_out.now;
     arm_step(signed'(ns(64'd3)), at);
     wait_cycles(StepHold + 10);
     check(steps_seen == 1 && step_fired == armed + StepHold && status.step_pending,
           "first step not fired on time");
-    wait_cycles(500);
-    check(steps_seen == 2 && step_fired > armed + 2 * StepHold + 100, $sformatf(
+    check(boundaries_seen + skips_seen == 1, $sformatf(
+          "boundaries reached after the first step %0d", boundaries_seen + skips_seen));
+    wait_cycles(Length / 2);
+    check(steps_seen == 2 && step_fired > armed + 2 * StepHold + 500, $sformatf(
           "second step fired in cycle %0d, the earlier step in %0d", step_fired, armed + StepHold));
+    check(predicted_seen == 2, $sformatf("steps with a schedule computed ahead %0d",
+                                         predicted_seen));
+    check(late_seen == 0, $sformatf("serial schedules %0d", late_seen));
+    check(late_boundaries == 0, $sformatf("late boundaries %0d", late_boundaries));
   endtask
 
   // a pending slew whose time a forward step jumps over fires in the cycle the step becomes
