@@ -6,6 +6,7 @@ module tb_timebase;
   localparam logic [IncrW-1:0] IncrReset = 40'd10995116278;
   localparam longint unsigned NsPerMs = 64'd1_000_000;
   localparam longint unsigned NsPerS = 64'd1_000_000_000;
+  localparam logic signed [31:0] QuarterNs = 32'sd1073741824;
 
   // reference pipeline depths of the time base as specified
   localparam int unsigned ChangeLag = 4;
@@ -87,7 +88,12 @@ module tb_timebase;
   longint slew_end;
   longint slew_hold_until;
   longint slew_fired;
+  klt_time_t slew_fired_now;
+  klt_time_t slew_prior_now;
+  longint step_fired;
   int unsigned slews_seen;
+  int unsigned slews_beside_step;
+  int unsigned slews_on_visible;
   logic [StepCntW-1:0] step_count;
 
   logic sched_on;
@@ -103,6 +109,10 @@ module tb_timebase;
   longint unsigned next_multiple_prev;
   longint pred_start;
   klt_time_t pred_now;
+  longint fired_start;
+  klt_time_t fired_now;
+  klt_time_t fired_at;
+  logic signed [TimeW-1:0] fired_offset;
   longint hold_until;
   int unsigned predicted_seen;
   logic lead_active;
@@ -164,6 +174,9 @@ module tb_timebase;
     slew_end = -1;
     slew_hold_until = 0;
     slew_fired = -1;
+    slew_fired_now = '0;
+    slew_prior_now = '0;
+    step_fired = -1;
     step_count = '0;
     sched_on = 1'b0;
     next_boundary = 0;
@@ -176,6 +189,10 @@ module tb_timebase;
     clamp_count = '0;
     pred_start = -100000;
     pred_now = '0;
+    fired_start = -100000;
+    fired_now = '0;
+    fired_at = '0;
+    fired_offset = '0;
     hold_until = 0;
     lead_active = 1'b0;
     lead_start = 0;
@@ -257,7 +274,15 @@ module tb_timebase;
     // step and slew decisions of this cycle
     step_go = step_pending && !prev_step_arm && time_reached(now, step_at) &&
         (cycle >= hold_until);
-    if (step_go) steps_seen++;
+    // the fired step keeps its own schedule, whatever an arm in the next cycles brings
+    if (step_go) begin
+      steps_seen++;
+      step_fired = cycle;
+      fired_start = pred_start;
+      fired_now = pred_now;
+      fired_at = step_at;
+      fired_offset = step_offset;
+    end
     if (prev_step_arm) begin
       step_pending = 1'b1;
       step_offset = prev_cfg.step_offset;
@@ -272,7 +297,11 @@ module tb_timebase;
       slew_offset = slew_armed_offset;
       slew_end = cycle + longint'(slew_armed_cycles) - 1;
       slew_fired = cycle;
+      slew_fired_now = now;
+      slew_prior_now = now_hist[slot(cycle-1)];
       slews_seen++;
+      if (step_go) slews_beside_step++;
+      if (cycle >= StepCntLag && go_hist[slot(cycle-StepCntLag)]) slews_on_visible++;
     end
     if (prev_slew_arm) begin
       slew_pending = 1'b1;
@@ -365,12 +394,12 @@ module tb_timebase;
         valid_from = cycle + ScheduleCycles;
         // a step whose schedule was computed ahead from its own time, or the time of the arm or
         // of the length switch when that is later, plus its offset
-        if (step_restart && cycle - pred_start >= PredictLag) begin
+        if (step_restart && cycle - fired_start >= PredictLag) begin
           acc_t landing;
           longint unsigned first;
           longint unsigned second;
-          landing = {time_reached(pred_now, step_at) ? pred_now : step_at, 16'h0} +
-              sext_time(step_offset);
+          landing = {time_reached(fired_now, fired_at) ? fired_now : fired_at, 16'h0} +
+              sext_time(fired_offset);
           first = next_multiple(landing[95:32], sched_len);
           second = next_multiple(first, sched_len);
           if (ns_above(first, now_ns) || ns_above(second, now_ns)) begin
@@ -638,6 +667,211 @@ module tb_timebase;
     arm_slew(-32'sd400, 32'd1, tb_out.now + ns(64'd50));
     wait_cycles(100);
     check(slews_seen == 5 && !status.slew_active, "slew of one cycle ends the active one");
+  endtask
+
+  // a slew fires at the first passing of its time and not again when a backward step brings the
+  // time past it a second time
+  task automatic test_slew_step_back();
+    klt_time_t at;
+    logic below;
+    wait_cycles(50);
+    at = tb_out.now + ns(64'd500);
+    arm_slew(32'sd20000, 32'd100, at);
+    wait_cycles(100);
+    arm_step(-signed'(ns(64'd2000)), tb_out.now);
+    wait_cycles(StepHold + StepCntLag);
+    below = !time_reached(tb_out.now, at);
+    check(below && slews_seen == 1 && slew_fired < step_fired, $sformatf(
+          "slew fired in cycle %0d, step in %0d, time below the slew's time after the step %0b",
+          slew_fired, step_fired, below));
+    check(!time_reached(slew_prior_now, at) && time_reached(slew_fired_now, at),
+          "slew not fired at the first passing");
+    wait_cycles(1500);
+    check(time_reached(tb_out.now, at), "time not past the slew's time again");
+    check(slews_seen == 1 && !status.slew_pending && !status.slew_active,
+          "slew fired again at the second passing");
+  endtask
+
+  // a step armed with its time reached in the firing cycle of a backward step, which takes the
+  // time back below it during the hold, waits until the time reaches it again, and the first
+  // step keeps the schedule computed ahead for it, which a boundary reached 50 ns after the step
+  // shows, accepted or skipped
+  task automatic test_step_over_step();
+    localparam longint unsigned Length = 100_000;
+    klt_time_t at;
+    longint armed;
+    longint unsigned visible_ns;
+    longint unsigned multiple;
+    cfg.interval_len = 34'(Length);
+    wait_until(3 * Length);
+    boundaries_seen = 0;
+    skips_seen = 0;
+    predicted_seen = 0;
+
+    armed = cycle;
+    visible_ns = tb_out.now[79:16] + 358;
+    multiple = visible_ns / Length * Length;
+    if (visible_ns - multiple < 2000) multiple -= Length;
+    arm_step(signed'(ns(multiple - 50)) - signed'(ns(visible_ns)), tb_out.now);
+    wait_cycles(StepHold - 1);
+    at = tb_out.now;
+    arm_step(signed'(ns(64'd3)), at);
+    wait_cycles(StepHold + 10);
+    check(steps_seen == 1 && step_fired == armed + StepHold && status.step_pending,
+          "first step not fired on time");
+    check(boundaries_seen + skips_seen == 1, $sformatf(
+          "boundaries reached after the first step %0d", boundaries_seen + skips_seen));
+    wait_cycles(Length / 2);
+    check(steps_seen == 2 && step_fired > armed + 2 * StepHold + 500, $sformatf(
+          "second step fired in cycle %0d, the earlier step in %0d", step_fired, armed + StepHold));
+    check(predicted_seen == 2, $sformatf("steps with a schedule computed ahead %0d",
+                                         predicted_seen));
+    check(late_seen == 0, $sformatf("serial schedules %0d", late_seen));
+    check(late_boundaries == 0, $sformatf("late boundaries %0d", late_boundaries));
+  endtask
+
+  // a pending slew whose time a forward step jumps over fires in the cycle the step becomes
+  // visible, or four cycles after its arm when the step comes inside the hold
+  task automatic test_slew_step_forward();
+    klt_time_t at;
+    longint armed;
+    wait_cycles(50);
+    at = tb_out.now + ns(64'd100_000);
+    arm_slew(32'sd10000, 32'd200, at);
+    wait_cycles(20);
+    arm_step(signed'(ns(64'd200_000)), tb_out.now);
+    wait_cycles(StepHold + 20);
+    check(slews_seen == 1 && slew_fired == step_fired + StepCntLag, $sformatf(
+          "slew fired in cycle %0d, step visible in %0d", slew_fired, step_fired + StepCntLag));
+    check(!time_reached(slew_prior_now, at) && slew_fired_now - at > ns(64'd90_000),
+          "slew time not jumped over");
+
+    wait_cycles(300);
+    arm_step(signed'(ns(64'd200_000)), tb_out.now);
+    wait_cycles(StepHold + 1);
+    at = tb_out.now + ns(64'd50_000);
+    armed = cycle;
+    arm_slew(-32'sd10000, 32'd200, at);
+    wait_cycles(20);
+    check(slews_seen == 2 && slew_fired == armed + 4 && step_fired + StepCntLag < slew_fired,
+          $sformatf("slew armed in cycle %0d fired in %0d, step visible in %0d", armed, slew_fired,
+                    step_fired + StepCntLag));
+    check(time_reached(slew_fired_now, at), "slew fired before its time");
+  endtask
+
+  // a step and a slew firing in the same cycle, and slews whose hold ends in the cycle in which
+  // a step becomes visible
+  task automatic test_slew_step_same();
+    longint armed;
+    longint slew_armed;
+    klt_time_t at;
+    klt_time_t start;
+    klt_time_t moved;
+    acc_t rate;
+    wait_cycles(50);
+    armed = cycle;
+    arm_step(signed'(ns(64'd1000)), tb_out.now);
+    wait_cycles(StepHold - 5);
+    arm_slew(QuarterNs, 32'd100, tb_out.now);
+    wait_cycles(7);
+    check(steps_seen == 1 && slews_seen == 1 && step_fired == armed + StepHold &&
+          slew_fired == step_fired, $sformatf("step fired in cycle %0d, slew in %0d", step_fired,
+                                             slew_fired));
+    start = tb_out.now;
+    wait_cycles(1);
+    moved = tb_out.now - start - ns(64'd1000);
+    rate = ({56'h0, IncrReset} + {{64{QuarterNs[31]}}, QuarterNs}) >> 16;
+    check(moved >= rate[79:0] && moved <= rate[79:0] + 1, $sformatf(
+          "time moved by %0d/65536 ns beside the step, slewed increment %0d/65536 ns", moved,
+          rate[79:0]));
+    wait_cycles(200);
+
+    armed = cycle;
+    arm_step(-signed'(ns(64'd1000)), tb_out.now);
+    wait_cycles(StepHold);
+    at = tb_out.now;
+    slew_armed = cycle;
+    arm_slew(32'sd20000, 32'd50, at);
+    wait_cycles(20);
+    check(steps_seen == 2 && step_fired == armed + StepHold &&
+          slew_armed + 4 == step_fired + StepCntLag && slews_seen == 1 && status.slew_pending,
+          "slew fired on the time before a backward step");
+    wait_cycles(600);
+    check(slews_seen == 2 && slew_fired > step_fired + StepCntLag + 300 &&
+          !time_reached(slew_prior_now, at) && time_reached(slew_fired_now, at), $sformatf(
+          "slew fired in cycle %0d, backward step visible in %0d", slew_fired,
+          step_fired + StepCntLag));
+
+    armed = cycle;
+    arm_step(signed'(ns(64'd1000)), tb_out.now);
+    wait_cycles(StepHold);
+    at = tb_out.now + ns(64'd500);
+    slew_armed = cycle;
+    arm_slew(-32'sd20000, 32'd50, at);
+    wait_cycles(20);
+    check(steps_seen == 3 && slews_seen == 3 && step_fired == armed + StepHold &&
+          slew_armed + 4 == step_fired + StepCntLag && slew_fired == step_fired + StepCntLag &&
+          !time_reached(slew_prior_now, at), $sformatf(
+          "slew fired in cycle %0d, forward step visible in %0d", slew_fired,
+          step_fired + StepCntLag));
+  endtask
+
+  // steps with slews armed soon after them for times near the step's own time or its landing,
+  // and each step armed only once the one before is visible
+  task automatic test_slew_step_random();
+    cfg.interval_len = 34'(64'd250_000);
+    wait_cycles(200);
+    for (int i = 0; i < 300; i++) begin
+      longint unsigned at_ns;
+      longint offset_ns;
+      while (step_pending || cycle <= step_fired + StepCntLag) wait_cycles(1);
+      at_ns = tb_out.now[79:16] + 64'($urandom_range(0, 600));
+      offset_ns = longint'($urandom_range(0, 4000)) - 2000;
+      arm_step(signed'(ns(64'(offset_ns))) + 80'($urandom_range(0, 65535)), ns(at_ns));
+      wait_cycles($urandom_range(0, 200));
+      arm_slew(signed'(32'($urandom_range(0, 200000)) - 32'd100000), 32'($urandom_range(0, 400)),
+               ns(at_ns + 64'(offset_ns) + 64'($urandom_range(0, 1200)) - 64'd600) +
+               80'($urandom_range(0, 65535)));
+      wait_cycles($urandom_range(150, 1500));
+    end
+    $display("slew step random: %0d steps, %0d slews", steps_seen, slews_seen);
+    $display("slews beside a step %0d, where a step becomes visible %0d", slews_beside_step,
+             slews_on_visible);
+    check(steps_seen == 300 && slews_seen > 200, $sformatf(
+          "%0d steps and %0d slews fired", steps_seen, slews_seen));
+  endtask
+
+  // scheduled times with the integer nanoseconds of the time and a fraction above, at or below
+  // its own: with the reset increment now(1603) is 4093.44 ns, now(1604) is exactly 4096 ns and
+  // now(1605) is 4098.56 ns
+  task automatic test_reach_fraction();
+    localparam int Cases = 4;
+    klt_time_t ats[Cases] = '{80'h1000_8000, 80'h1000_0000, 80'h1000_0001, 80'h0FFF_FFFF};
+    longint fires[Cases] = '{1605, 1604, 1605, 1604};
+    longint armed;
+    for (int i = 0; i < Cases; i++) begin
+      apply_reset(2);
+      while (cycle < 1000) wait_cycles(1);
+      cfg.slew_offset = QuarterNs;
+      cfg.slew_cycles = 32'd20;
+      cfg.slew_at = ats[i];
+      cfg.slew_arm = 1'b1;
+      arm_step(signed'(ns(64'd100)), ats[i]);
+      cfg.slew_arm = 1'b0;
+      wait_cycles(700);
+      check(step_fired == fires[i] && slew_fired == fires[i], $sformatf(
+            "time %h: step fired in cycle %0d, slew in %0d, expected %0d", ats[i], step_fired,
+            slew_fired, fires[i]));
+    end
+
+    // 2^31 ns and more behind with equal upper words still counts as reached
+    arm_step(signed'(ns(64'h9000_0000)), '0);
+    wait_cycles(StepHold + 10);
+    armed = cycle;
+    arm_step(signed'(ns(64'd5)), ns(64'h1000_0000));
+    wait_cycles(StepHold + 10);
+    check(steps_seen == Cases + 2 && step_fired == armed + StepHold, $sformatf(
+          "step for a time 2^31 ns behind fired in cycle %0d, armed in %0d", step_fired, armed));
   endtask
 
   // increments that would stop or reverse the time: a slew that cancels the increment exactly,
@@ -1010,6 +1244,8 @@ module tb_timebase;
     skips_seen = 0;
     steps_seen = 0;
     slews_seen = 0;
+    slews_beside_step = 0;
+    slews_on_visible = 0;
     clamps_seen = 0;
     predicted_seen = 0;
     lead_taken = 0;
@@ -1029,6 +1265,12 @@ module tb_timebase;
       "slew_rearm": test_slew_rearm();
       "slew_replace": test_slew_replace();
       "slew_overlap": test_slew_overlap();
+      "slew_step_back": test_slew_step_back();
+      "slew_step_forward": test_slew_step_forward();
+      "slew_step_same": test_slew_step_same();
+      "step_over_step": test_step_over_step();
+      "slew_step_random": test_slew_step_random();
+      "reach_fraction": test_reach_fraction();
       "pps": test_pps();
       "clamp": test_clamp();
       "boundary": test_boundary();
