@@ -423,7 +423,8 @@ Tests
    * - ``top_random_errors``
      - as ``top_random`` with a SLVERR on one record burst: the ring stops
        with the error status and interrupt, the records before it are
-       correct, and the snapshots and markers are checked as in
+       correct, every counter but the ring writes and the record ring's drops
+       equals the model, and the snapshots and markers are checked as in
        ``top_random``
    * - ``top_path_order_overflow``
      - six orders whose keys share one set of the order table, then an order
@@ -475,8 +476,20 @@ Tests
        first message or a truncation by the next frame's /S/. No message of
        those frames is seen on line A, each counts its front-end flag and one
        ``rollback``, and with a bad CRC or an /E/ ``messages`` and
-       ``framing_err`` count as for good frames. Every record and every
-       counter that the parser section specifies must match the model.
+       ``framing_err`` count as for good frames. With a truncation, 42 bytes
+       into the first message, each bad frame counts 0 or 1 in ``messages``
+       and in ``framing_err``. Every record and every counter that the parser
+       section specifies must match the model, or lie within its range.
+   * - ``top_udp_trunc_cuts``
+     - eight line A frames truncated by the next frame's /S/: inside the IPv4
+       header, inside the UDP header, inside a length field, 17 bytes into a
+       60-byte message, 186 bytes into an unmapped 200-byte message and 46
+       bytes into a 60-byte one, on a message boundary, and past the end of
+       the IPv4 total length. ``messages``, ``unmapped`` and ``framing_err``
+       must lie within the ranges of the parser section for truncated UDP
+       frames, which the test states by hand and the model must give too, with
+       two ``ip_bad_cksum``, six ``rollback`` and no event of those frames
+       seen.
    * - ``top_path_packet_seq``
      - a profile with a 4-byte packet sequence number ahead of the first
        message, big-endian at offset 0 on line A and little-endian at offset 2

@@ -228,13 +228,59 @@ its events becomes visible, the events already written are removed and
 ``rollback`` counts the frame once. The front end counts the same frame by its
 flag (``crc_err``, ``err_char`` or ``truncated``). A CRC error or an /E/ leaves
 the frame length unchanged, so ``messages``, ``unmapped`` and ``framing_err``
-count exactly as they would for the same frame with a good verdict. A frame that
-is truncated short of its IPv4 total length has its payload end at the first FCS
-byte. A message decided before the truncation is known is written and counts
-``messages``, and a message decided after it is checked against the new payload
-end. Which of the two applies depends on when the flow table answers, so for
-such a frame ``messages``, ``unmapped`` and ``framing_err`` are not specified,
-while ``rollback`` and the absence of visible events are.
+count exactly as they would for the same frame with a good verdict.
+
+Truncated UDP frames
+~~~~~~~~~~~~~~~~~~~~
+
+A UDP frame that is truncated, or ended by a control character other than /T/,
+before the end of its IPv4 total length has its payload end at the first FCS
+byte, four bytes before the end of the bytes delivered. This point is called
+the cut below. The frame is counted as if its IPv4 total length ended at the
+cut: the messages that end at or before the cut count ``messages`` and
+``unmapped``, and a message or length field that the cut splits is a framing
+error.
+
+A message that was decided before the truncation became known was checked
+against the IPv4 total length instead, and it counts as in a good frame even
+when it runs past the cut. Whether that happened depends on when the flow table
+answered, so the count is a range. Messages are framed in order from the
+payload start against the IPv4 total length, and one that runs past the cut can
+have been decided early only when its length field and its first 32 bytes (all
+of its bytes when it is shorter) were delivered, the four bytes taken as FCS
+included. A delivered length field that makes a framing error against the IPv4
+total length can likewise have been decided early.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 38 38
+
+   * - Counter
+     - Lowest count
+     - Highest count
+   * - ``messages``, ``unmapped``
+     - as if the IPv4 total length ended at the cut
+     - the lowest count plus that of every message past the cut that can have
+       been decided early
+   * - ``framing_err``
+     - as if the IPv4 total length ended at the cut, or 0 when a message or
+       framing error past the cut can have been decided early
+     - as if the IPv4 total length ended at the cut, or 1 when a message or
+       framing error past the cut can have been decided early
+   * - ``rollback``
+     - 1
+     - 1
+
+For messages longer than four bytes with valid length fields, the count is
+therefore exact when the cut falls on a message boundary, inside a length field,
+or inside a message whose first 32 bytes were not all delivered. For example, a
+cut 42 bytes into a first message of 100 bytes counts 0 or 1 in ``messages``
+and 0 or 1 in ``framing_err``, and a cut 17 bytes into a 60-byte message that
+follows a 33-byte one counts exactly 1 in each.
+
+A cut inside the Ethernet, IPv4 or UDP header fails a header check (see
+Headers), so the frame is counted there, sends no lookup and is not rolled back.
+In every case none of the frame's events becomes visible.
 
 TCP tracking
 ------------

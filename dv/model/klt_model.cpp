@@ -417,6 +417,35 @@ static bool prefix_match(u32 address, u32 prefix, unsigned length) {
   return ((address ^ prefix) >> (32 - length)) == 0;
 }
 
+// kind of an event by the type field, KindNone for a message that is skipped
+static int message_kind(const Profile &profile, bool feed, const u8 *message, size_t available, bool &unmapped) {
+  unsigned type = (unsigned)read_field(message, available, profile.type.offset, profile.type.width,
+                                       profile.type.big_endian);
+  int kind = KindNone;
+  for (const TypeMap &map : profile.type_map) {
+    if (map.valid && map.value == type) {
+      kind = map.kind;
+      break;
+    }
+  }
+  bool usable = feed ? (kind == KindUpdate || kind == KindSeqOnly)
+                     : (kind == KindOrder || kind == KindAck || kind == KindFill);
+  unmapped = !usable;
+  if (usable) return kind;
+  return feed ? KindSeqOnly : KindNone;
+}
+
+// length of the message at data, 0 for a framing error, -1 when the length field is incomplete
+static i64 message_length(const Profile &profile, const u8 *data, size_t available) {
+  if (profile.len.width == 0) return profile.min_len;
+  if (profile.len.offset + profile.len.width > available) return -1;
+  u64 value = read_field(data, available, profile.len.offset, profile.len.width, profile.len.big_endian);
+  if (value >= 65536) return 0;
+  i64 length = (i64)value + profile.len_adjust;
+  if (length < (i64)profile.min_len || length < 1) return 0;
+  return length;
+}
+
 void Model::parse(const WireFrame &frame, u64 index, u64 key, unsigned step_cnt) {
   const u8 *b = frame.bytes.data();
   size_t delivered = std::min(frame.bytes.size(), (size_t)8 * (cfg.port[frame.port].max_len / 8 + 1));
@@ -488,41 +517,64 @@ void Model::parse(const WireFrame &frame, u64 index, u64 key, unsigned step_cnt)
   if (hit < 0 || rules_->rules[hit].action.role == RoleNone) return count(KLT_CNT_PARSER_NO_RULE);
   if (counting_only_) count(KLT_CNT_PARSER_ROLLBACK);
 
-  // a udp message may be decided before or after a truncation short of the ip length is known
-  if (frame.truncated && proto == 17 && at + total > frame_end)
-    for (unsigned item : {KLT_CNT_PARSER_MESSAGES, KLT_CNT_PARSER_UNMAPPED, KLT_CNT_PARSER_FRAMING_ERR})
-      counters.unspecified.insert(KLT_CNT_PARSER(frame.port, item));
-
   const Rule &rule = rules_->rules[hit];
   size_t payload_offset = l4_at + header;
   bool tcp = proto == 6;
   u32 tcp_seq = tcp ? ((u32)l4[4] << 24) | (l4[5] << 16) | (l4[6] << 8) | l4[7] : 0;
   bool syn = tcp && (l4[13] & 0x02);
+  unsigned framing_index = KLT_CNT_PARSER(frame.port, KLT_CNT_PARSER_FRAMING_ERR);
+  u64 framing_before = counters.get(framing_index);
   extract(rule, hit, frame, index, b + payload_offset, payload_end - payload_offset, payload_offset, key, step_cnt,
           tcp, tcp_seq, syn);
+
+  // the count above is that of the cut frame, the lower end of the range
+  if ((frame.truncated || frame.ended_other) && !tcp && at + total > frame_end)
+    widen_truncated(rule, frame, b + payload_offset, at + total - payload_offset, delivered - payload_offset,
+                    payload_end - payload_offset, counters.get(framing_index) - framing_before);
+}
+
+// messages of a truncated udp frame that run past its cut but may have been decided early,
+// against the ip length, because their length field and first 32 bytes were delivered
+void Model::widen_truncated(const Rule &rule, const WireFrame &frame, const u8 *payload, size_t ip_length,
+                            size_t delivered, size_t cut, u64 framing_counted) {
+  const Profile &profile = rules_->profiles[rule.action.profile];
+  bool feed = rule.action.role == RoleFeed;
+  size_t length_end = profile.len.width ? profile.len.offset + profile.len.width : 0;
+  u64 events = 0, unmapped = 0;
+  bool early = false;
+  size_t at = profile.first_offset;
+  while (at < ip_length && at + length_end <= delivered) {
+    i64 msg_len = message_length(profile, payload + at, delivered - at);
+    if (msg_len <= 0 || (size_t)msg_len > ip_length - at) {
+      // a bad length field past the cut can still be decided early
+      early = early || at >= cut;
+      break;
+    }
+    size_t decided = std::max(length_end, std::min<size_t>(32, (size_t)msg_len));
+    if (at + decided > delivered) break;
+    if (at + (size_t)msg_len > cut) {
+      bool skipped = false;
+      int kind = message_kind(profile, feed, payload + at, std::min((size_t)msg_len, delivered - at), skipped);
+      events += kind != KindNone;
+      unmapped += skipped;
+      early = true;
+    }
+    at += (size_t)msg_len;
+  }
+  if (!early) return;
+  counters.widen(KLT_CNT_PARSER(frame.port, KLT_CNT_PARSER_MESSAGES), 0, events);
+  counters.widen(KLT_CNT_PARSER(frame.port, KLT_CNT_PARSER_UNMAPPED), 0, unmapped);
+  counters.widen(KLT_CNT_PARSER(frame.port, KLT_CNT_PARSER_FRAMING_ERR), framing_counted, 1 - framing_counted);
 }
 
 void Model::make_event(const Rule &rule, int rule_index, const WireFrame &frame, u64 index, const u8 *message,
                        size_t available, unsigned msg_index, i128 ts, u64 key, unsigned step_cnt,
                        const u8 *packet_payload, size_t packet_length) {
   const Profile &profile = rules_->profiles[rule.action.profile];
-  unsigned type = (unsigned)read_field(message, available, profile.type.offset, profile.type.width,
-                                       profile.type.big_endian);
-  int kind = KindNone;
-  for (const TypeMap &map : profile.type_map) {
-    if (map.valid && map.value == type) {
-      kind = map.kind;
-      break;
-    }
-  }
-  bool feed = rule.action.role == RoleFeed;
-  bool usable = feed ? (kind == KindUpdate || kind == KindSeqOnly)
-                     : (kind == KindOrder || kind == KindAck || kind == KindFill);
-  if (!usable) {
-    counters.add(KLT_CNT_PARSER(frame.port, KLT_CNT_PARSER_UNMAPPED));
-    if (!feed) return;
-    kind = KindSeqOnly;
-  }
+  bool unmapped = false;
+  int kind = message_kind(profile, rule.action.role == RoleFeed, message, available, unmapped);
+  if (unmapped) counters.add(KLT_CNT_PARSER(frame.port, KLT_CNT_PARSER_UNMAPPED));
+  if (kind == KindNone) return;
   counters.add(KLT_CNT_PARSER(frame.port, KLT_CNT_PARSER_MESSAGES));
   if (counting_only_) return;
   Event event;
@@ -551,17 +603,6 @@ void Model::make_event(const Rule &rule, int rule_index, const WireFrame &frame,
     held_.push_back(event);
   else
     events.push_back(event);
-}
-
-// length of the message at data, 0 for a framing error, -1 when the length field is incomplete
-static i64 message_length(const Profile &profile, const u8 *data, size_t available) {
-  if (profile.len.width == 0) return profile.min_len;
-  if (profile.len.offset + profile.len.width > available) return -1;
-  u64 value = read_field(data, available, profile.len.offset, profile.len.width, profile.len.big_endian);
-  if (value >= 65536) return 0;
-  i64 length = (i64)value + profile.len_adjust;
-  if (length < (i64)profile.min_len || length < 1) return 0;
-  return length;
 }
 
 void Model::extract(const Rule &rule, int rule_index, const WireFrame &frame, u64 index, const u8 *payload,

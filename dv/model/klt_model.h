@@ -339,15 +339,32 @@ struct Interval {
 // counters by their register index
 struct Counters {
   std::map<unsigned, u64> value;
-  std::set<unsigned> unspecified;  // counters whose value the specification leaves open
+  // counters that may lie this far below or above their value, where the specification gives a range
+  std::map<unsigned, std::pair<u64, u64>> spread;
   void add(unsigned index, u64 amount = 1) {
     u64 &count = value[index];
     count = std::min<u64>(count + amount, 0xFFFFFFFFull);
+  }
+  void widen(unsigned index, u64 below, u64 above) {
+    auto &range = spread[index];
+    range.first += below;
+    range.second += above;
   }
   u64 get(unsigned index) const {
     auto it = value.find(index);
     return it == value.end() ? 0 : it->second;
   }
+  u64 lowest(unsigned index) const {
+    auto it = spread.find(index);
+    u64 below = it == spread.end() ? 0 : it->second.first;
+    return get(index) - std::min(below, get(index));
+  }
+  u64 highest(unsigned index) const {
+    auto it = spread.find(index);
+    u64 above = it == spread.end() ? 0 : it->second.second;
+    return std::min<u64>(get(index) + above, 0xFFFFFFFFull);
+  }
+  bool allows(unsigned index, u64 seen) const { return seen >= lowest(index) && seen <= highest(index); }
 };
 
 // exact bin of a latency in 64.16 ns (non-negative)
@@ -464,6 +481,8 @@ class Model {
   void parse(const WireFrame &frame, u64 index, u64 key, unsigned step_cnt);
   void extract(const Rule &rule, int rule_index, const WireFrame &frame, u64 index, const u8 *payload, size_t length,
                size_t payload_offset, u64 key, unsigned step_cnt, bool tcp, u32 tcp_seq, bool syn);
+  void widen_truncated(const Rule &rule, const WireFrame &frame, const u8 *payload, size_t ip_length,
+                       size_t delivered, size_t cut, u64 framing_counted);
   void make_event(const Rule &rule, int rule_index, const WireFrame &frame, u64 index, const u8 *message,
                   size_t available, unsigned msg_index, i128 ts, u64 key, unsigned step_cnt, const u8 *packet_payload,
                   size_t packet_length);

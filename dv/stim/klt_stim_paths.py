@@ -6,7 +6,7 @@ from scapy.layers.inet import IP, UDP
 from scapy.layers.l2 import Dot1AD, Dot1Q, Ether
 from scapy.packet import Raw
 
-from klt_stim import (ACK, FILL, FEED_GROUP, FEED_SRC, HEARTBEAT, ORDER, Session, feed_frame,
+from klt_stim import (ACK, FILL, FEED_GROUP, FEED_SRC, HEARTBEAT, ORDER, UPDATE, Session, feed_frame,
                       feed_traffic, order_msg, pad, update_msg)
 
 PACKET_DPORT = {"A": 6003, "B": 6004}
@@ -204,6 +204,34 @@ def case_udp_long_echar(case):
 
 def case_udp_long_trunc(case):
     long_bad(case, "trunc")
+
+
+def case_udp_trunc_cuts(case):
+    # line A frames cut by the next frame's /S/ after the given number of bytes, so
+    # that the first FCS byte falls at cut - 4, each followed by a one-update frame
+    frames = (
+        # inside the IPv4 header and inside the UDP header
+        ([(100, UPDATE)], 32),
+        ([(100, UPDATE)], 40),
+        # inside the length field of the second message
+        ([(33, UPDATE), (40, UPDATE)], 80),
+        # 17 bytes into a message, whose first 32 bytes were not delivered
+        ([(33, UPDATE), (60, UPDATE)], 96),
+        # 186 bytes into an unmapped 200-byte message and 46 bytes into a 60-byte one
+        ([(200, HEARTBEAT), (40, UPDATE)], 232),
+        ([(12, UPDATE), (60, UPDATE), (30, UPDATE)], 104),
+        # on the boundary after the second message
+        ([(30, HEARTBEAT), (36, UPDATE), (40, UPDATE)], 112),
+        # past the end of the IPv4 total length
+        ([(12, UPDATE), (12, UPDATE)], 88),
+    )
+    for n, (messages, cut) in enumerate(frames):
+        t = 1000 + 1000 * n
+        seq = 10 * (n + 1)
+        payload = b"".join(update_msg(0, seq + i, length=length, kind=kind)
+                           for i, (length, kind) in enumerate(messages))
+        case.add(0, t, feed_frame("A", payload), error=f"trunc:{cut}")
+        case.add(0, t + 1, feed_frame("A", update_msg(1, 500 + n)))
 
 
 CASES = {name[5:]: fn for name, fn in globals().items() if name.startswith("case_")}

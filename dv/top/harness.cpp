@@ -77,7 +77,7 @@ void XgmiiPort::next_word(u64 cycle, u64 &data, u8 &ctrl, std::vector<kltm::Wire
       std::vector<u8> bytes = frame.bytes;
       if (frame.error == FrameError::Runt) bytes.resize(40);
       if (frame.error == FrameError::Oversize && bytes.size() < oversize_len) bytes.resize(oversize_len, 0);
-      if (frame.error == FrameError::Truncate && bytes.size() < 124) bytes.resize(124, 0);
+      if (frame.error == FrameError::Truncate && bytes.size() < frame.cut + 36) bytes.resize(frame.cut + 36, 0);
       u32 fcs = kltm::crc32(bytes.data(), bytes.size());
       for (int i = 0; i < 4; i++) bytes.push_back((u8)(fcs >> (8 * i)));
       if (frame.error == FrameError::BadFcs) bytes.back() ^= 0x5A;
@@ -96,9 +96,10 @@ void XgmiiPort::next_word(u64 cycle, u64 &data, u8 &ctrl, std::vector<kltm::Wire
         record.err_char = true;
       }
       if (frame.error == FrameError::Truncate) {
-        // cut on a column edge so that the next frame's /S/ ends this one
-        size_t keep = 8 + 88;
-        while ((lane + keep) % 4) keep++;
+        // cut on a column edge so that the next frame's /S/ ends this one, and on a word edge
+        // after a start in lane 0, because an /S/ in lane 4 would also take the four bytes before it
+        size_t keep = 8 + frame.cut;
+        while ((lane + keep) % 4 || (lane == 0 && keep % 8)) keep++;
         wire_.resize(keep);
         bytes.resize(keep - 8);
         record.truncated = true;

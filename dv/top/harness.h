@@ -27,6 +27,7 @@ struct TxFrame {
   std::vector<u8> bytes;  // without FCS
   u64 earliest_cycle = 0;
   FrameError error = FrameError::None;
+  size_t cut = 88;  // frame bytes kept by a truncation, FCS included
 };
 
 class XgmiiPort {

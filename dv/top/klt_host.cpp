@@ -339,8 +339,16 @@ bool load_case(Harness &h, const std::string &case_name, const std::string &file
     int port;
     size_t index;
     if (!(words >> tag >> port >> index >> kind) || tag != "error") continue;
-    if (port >= 0 && port < 8 && index < h.ports[port].queue.size())
-      h.ports[port].queue[index].error = parse_error(kind);
+    if (port < 0 || port >= 8 || index >= h.ports[port].queue.size()) continue;
+
+    // a truncation may name the bytes it keeps (trunc:N)
+    TxFrame &frame = h.ports[port].queue[index];
+    size_t colon = kind.find(':');
+    if (colon != std::string::npos) {
+      frame.cut = std::stoul(kind.substr(colon + 1));
+      kind.resize(colon);
+    }
+    frame.error = parse_error(kind);
   }
   return h.check.check(loaded > 0, "case %s has no pcap", case_name.c_str());
 }

@@ -444,6 +444,16 @@ void compare_records(Env &env, std::vector<HostRecord> &host) {
   c.check(mismatches == 0, "%llu of %zu records differ", (unsigned long long)mismatches, count);
 }
 
+// a counter for which the model gives a range
+void check_counter_range(Env &env, unsigned index, u32 value) {
+  const kltm::Counters &counters = env.model.counters;
+  u64 low = counters.lowest(index), high = counters.highest(index);
+  std::printf("counter %u (%s) = %u, model %llu to %llu\n", index, counter_name(index).c_str(), value,
+              (unsigned long long)low, (unsigned long long)high);
+  env.check.check(counters.allows(index, value), "counter %u (%s) = %u, model %llu to %llu", index,
+                  counter_name(index).c_str(), value, (unsigned long long)low, (unsigned long long)high);
+}
+
 void compare_counters(Env &env) {
   Harness &h = *env.h;
   std::set<unsigned> skipped = {KLT_CNT_HIST_PROBES, KLT_CNT_TRACKER_MISS, KLT_CNT_EXPORT_WRITE(1),
@@ -454,13 +464,17 @@ void compare_counters(Env &env) {
   }
   for (unsigned ch = 0; ch < 4; ch++) skipped.insert(KLT_CNT_FEED(ch, KLT_CNT_FEED_SCRUBBED));
   for (unsigned index : counter_indices(8, env.cfg.num_streams)) {
-    if (skipped.count(index) || env.model.counters.unspecified.count(index)) continue;
+    if (skipped.count(index)) continue;
     u64 expected = env.model.counters.get(index);
     if (index == KLT_CNT_EXPORT_WRITE(0)) {
       expected = 0;
       for (const auto &record : env.model.records) expected += env.model.record_enabled(record);
     }
     u32 value = read_counter(h, index);
+    if (env.model.counters.spread.count(index)) {
+      check_counter_range(env, index, value);
+      continue;
+    }
     env.check.check(value == expected, "counter %u (%s) = %u, model %llu", index, counter_name(index).c_str(), value,
                     (unsigned long long)expected);
   }
@@ -2142,6 +2156,8 @@ void random_setup(Env &env, TrafficOptions &options) {
   };
 }
 
+void compare_counters_except(Env &env, const std::set<unsigned> &excluded);
+
 void test_random(Env &env, bool errors) {
   TrafficOptions options;
   random_setup(env, options);
@@ -2180,6 +2196,10 @@ void test_random(Env &env, bool errors) {
                         got.ts == (u64)expected[i]->ts,
                     "record %zu before the stop differs", i);
   }
+
+  // counters, less the ring writes and the stopped ring's drops
+  compare_counters_except(env, {KLT_CNT_EXPORT_DROP(KLT_RING_RECORDS), KLT_CNT_EXPORT_WRITE(KLT_RING_RECORDS),
+                                KLT_CNT_EXPORT_WRITE(KLT_RING_SNAPSHOTS), KLT_CNT_EXPORT_WRITE(KLT_RING_ALARMS)});
 
   // snapshots and markers go on through their own ring
   std::vector<ScanRow> rows;

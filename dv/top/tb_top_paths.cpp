@@ -13,9 +13,13 @@ void compare_counters_except(Env &env, const std::set<unsigned> &excluded) {
   }
   for (unsigned ch = 0; ch < 4; ch++) skipped.insert(KLT_CNT_FEED(ch, KLT_CNT_FEED_SCRUBBED));
   for (unsigned index : counter_indices(8, env.cfg.num_streams)) {
-    if (skipped.count(index) || env.model.counters.unspecified.count(index)) continue;
+    if (skipped.count(index)) continue;
     u64 expected = env.model.counters.get(index);
     u32 value = read_counter(*env.h, index);
+    if (env.model.counters.spread.count(index)) {
+      check_counter_range(env, index, value);
+      continue;
+    }
     env.check.check(value == expected, "counter %u (%s) = %u, model %llu", index, counter_name(index).c_str(), value,
                     (unsigned long long)expected);
   }
@@ -747,14 +751,74 @@ void test_udp_long_bad(Env &env, const std::string &error) {
     u32 messages = read_counter(h, KLT_CNT_PARSER(0, KLT_CNT_PARSER_MESSAGES));
     u32 framing = read_counter(h, KLT_CNT_PARSER(0, KLT_CNT_PARSER_FRAMING_ERR));
     std::printf("port 0: %u messages, %u framing errors, %u rollbacks\n", messages, framing, rollback);
-    if (error != "trunc")
+    if (error != "trunc") {
       e.check.check(messages == 2 * Frames && framing == 0,
                     "port 0: %u messages and %u framing errors, expected %u and 0", messages, framing, 2 * Frames);
-    else
-      e.check.check(m.counters.unspecified.count(KLT_CNT_PARSER(0, KLT_CNT_PARSER_MESSAGES)) == 1,
-                    "model does not see the truncation short of the ip length");
+      return;
+    }
+
+    // a cut 42 bytes into the 100-byte message, whose first 32 bytes were delivered: each bad frame
+    // counts 0 or 1 message and 0 or 1 framing error, and the frames that cut them count one each
+    unsigned index = KLT_CNT_PARSER(0, KLT_CNT_PARSER_MESSAGES), framing_index = KLT_CNT_PARSER(0, KLT_CNT_PARSER_FRAMING_ERR);
+    u64 low = Frames + BadFrames, high = low + BadFrames;
+    e.check.check(m.counters.lowest(index) == low && m.counters.highest(index) == high &&
+                      m.counters.lowest(framing_index) == 0 && m.counters.highest(framing_index) == BadFrames,
+                  "model range of port 0: %llu to %llu messages, %llu to %llu framing errors, expected %llu to %llu "
+                  "and 0 to %u",
+                  (unsigned long long)m.counters.lowest(index), (unsigned long long)m.counters.highest(index),
+                  (unsigned long long)m.counters.lowest(framing_index),
+                  (unsigned long long)m.counters.highest(framing_index), (unsigned long long)low,
+                  (unsigned long long)high, BadFrames);
+    e.check.check(messages >= low && messages <= high && framing <= BadFrames,
+                  "port 0: %u messages and %u framing errors, expected %llu to %llu and 0 to %u", messages, framing,
+                  (unsigned long long)low, (unsigned long long)high, BadFrames);
   };
   traffic_test(env, "udp_long_" + error, options);
+}
+
+// line A frames truncated inside the headers, inside a length field, inside a message before and
+// after its first 32 bytes were delivered, on a message boundary and past the ip length
+void test_udp_trunc_cuts(Env &env) {
+  TrafficOptions options;
+  options.extra = [](Env &e, std::vector<HostRecord> &) {
+    Harness &h = *e.h;
+    const kltm::Counters &model = e.model.counters;
+    constexpr unsigned Truncated = 8, Extracted = 6, HeaderCuts = 2;
+
+    // per counter the lowest and highest count, from the cut points of the stimulus
+    struct Expected {
+      unsigned item;
+      const char *name;
+      u64 low, high;
+    };
+    const Expected expected[] = {
+        {KLT_CNT_PARSER_MESSAGES, "messages", 15, 17},
+        {KLT_CNT_PARSER_UNMAPPED, "unmapped", 1, 2},
+        {KLT_CNT_PARSER_FRAMING_ERR, "framing_err", 2, 4},
+        {KLT_CNT_PARSER_ROLLBACK, "rollback", Extracted, Extracted},
+        {KLT_CNT_PARSER_IP_BAD_CKSUM, "ip_bad_cksum", HeaderCuts, HeaderCuts},
+    };
+    for (const Expected &want : expected) {
+      unsigned index = KLT_CNT_PARSER(0, want.item);
+      u32 seen = read_counter(h, index);
+      std::printf("port 0 %s: %u, expected %llu to %llu\n", want.name, seen, (unsigned long long)want.low,
+                  (unsigned long long)want.high);
+      e.check.check(model.lowest(index) == want.low && model.highest(index) == want.high,
+                    "model range of %s %llu to %llu, expected %llu to %llu", want.name,
+                    (unsigned long long)model.lowest(index), (unsigned long long)model.highest(index),
+                    (unsigned long long)want.low, (unsigned long long)want.high);
+      e.check.check(seen >= want.low && seen <= want.high, "port 0 %s %u, expected %llu to %llu", want.name, seen,
+                    (unsigned long long)want.low, (unsigned long long)want.high);
+    }
+    u32 flagged = read_counter(h, KLT_CNT_FE(0, KLT_CNT_FE_TRUNCATED));
+    e.check.check(flagged == Truncated, "port 0: %u truncated frames, sent %u", flagged, Truncated);
+
+    // only the frames that cut them are seen
+    u64 bad = 0;
+    for (const kltm::Event &event : e.model.events) bad += event.port == 0 && event.channel == 0;
+    e.check.check(bad == 0, "model commits %llu events of truncated frames", (unsigned long long)bad);
+  };
+  traffic_test(env, "udp_trunc_cuts", options);
 }
 
 void add_path_tests(std::map<std::string, std::function<void()>> &tests, Env &env) {
@@ -766,6 +830,7 @@ void add_path_tests(std::map<std::string, std::function<void()>> &tests, Env &en
   tests["slew_hold"] = [&] { test_slew_hold(env); };
   for (const char *error : {"fcs", "echar", "trunc"})
     tests[std::string("udp_long_") + error] = [&env, error] { test_udp_long_bad(env, error); };
+  tests["udp_trunc_cuts"] = [&] { test_udp_trunc_cuts(env); };
   tests["packet_seq"] = [&] { test_packet_seq(env); };
   tests["vlan"] = [&] { test_vlan(env); };
   tests["ring_restart"] = [&] { test_ring_restart(env); };
