@@ -653,6 +653,17 @@ def case_rule_hold_full(case):
             case.add(port, start, long_frame(line, port // 2, 1 + 245 * n))
 
 
+def case_thresh_hold_full(case):
+    # the frames of rule_hold_full, then one-update A/B frames on every port
+    # over the 9 us after the boundary, so that those queued when the boundary
+    # token leaves the merger follow it into the tracker during its copy
+    case_rule_hold_full(case)
+    for port in range(8):
+        line = "A" if port % 2 == 0 else "B"
+        for n in range(100):
+            case.add(port, 101_000 + 80 * n, feed_frame(line, update_msg(port // 2, 5000 + n)))
+
+
 def case_thresh_apply(case):
     # run with 100 us intervals from time base zero: same-bin A/B pairs every
     # 40 ns straddling the first boundary, at which new thresholds apply

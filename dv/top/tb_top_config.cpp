@@ -306,6 +306,111 @@ void test_rule_hold_full(Env &env) {
           ports, streams, second_value, first_value);
 }
 
+// the tracker's hold at its worst case: every event queue full of events keyed before an
+// applying boundary that changes a threshold of every stream, A/B updates keyed after it that
+// reach the tracker during its copy, and two threshold writes right after the boundary, the
+// second of which waits for the hold
+void test_thresh_hold_full(Env &env) {
+  Harness &h = *env.h;
+  Checker &c = env.check;
+  long_frame_config(env, 0xFF);
+  env.cfg.interval_len = 100000;
+  bring_up(env);
+  h.access_limit = 100000;
+  probe_log.clear();
+  load_case(h, "thresh_hold_full", env.test, env.seed, env.model.cycle0);
+
+  // the apply: thresholds left disabled, so that no alarm fires
+  kltm::Config next = env.cfg;
+  for (unsigned s = 0; s < env.cfg.num_streams; s++) {
+    next.thresh[s][0] = {false, 300 + s, 320 + s, 5};
+    write_threshold(h, s, 0, next.thresh[s][0]);
+  }
+  h.write32(KLT_CTRL, KLT_CTRL_APPLY);
+  env.model.request_apply(h.write_log.back().cycle + 2, next);
+
+  PlainTiming plain = plain_timing(env);
+  kltm::i64 boundary = plain_reaching(env, 100000);
+  u64 pulse = env.model.cycle0 + (u64)boundary;
+  kltm::Threshold changed = {false, 400, 410, 7};
+  u32 first_value = thresh_ctrl_word(changed);
+  TimedAccess first = timed_write(env, KLT_THRESH_CTRL(StreamAb, 1), first_value, boundary + 1);
+  TimedAccess second = timed_write_now(env, KLT_THRESH_MIN_COUNT(StreamAb, 1), changed.min_count);
+  drain(env);
+  run_model(env);
+  PortFrames sent = frames_sent(env);
+
+  // the boundary and its apply
+  const kltm::Model &m = env.model;
+  if (!c.check(!m.boundary_cycles.empty() && m.boundary_cycles[0] == boundary,
+               "model boundary in cycle %lld, expected %lld",
+               m.boundary_cycles.empty() ? -1ll : (long long)m.boundary_cycles[0], (long long)boundary))
+    return;
+  u64 key = m.boundary_keys[0];
+  c.check(h.read32(KLT_TB_INTERVAL_NUM) == 1 && !(h.read32(KLT_STATUS) & KLT_STATUS_APPLY_PENDING),
+          "no apply at the boundary: TB_INTERVAL_NUM %u, STATUS 0x%x", h.read32(KLT_TB_INTERVAL_NUM),
+          h.read32(KLT_STATUS));
+
+  // every queue was full of events keyed before the boundary, and updates keyed after it followed
+  std::array<u64, 8> before{}, after{};
+  for (const kltm::WireFrame &frame : h.sent) {
+    u64 frame_key = 2 * (u64)m.tb_cycle(frame.cycle) + (frame.lane4 ? 1 : 0);
+    if (frame_key < key && frame.bytes.size() == LongFrameLength) before[frame.port] += PerLongFrame;
+    if (frame_key >= key) after[frame.port]++;
+  }
+  for (unsigned n = 0; n < 8; n++) {
+    u32 drops = read_counter(h, KLT_CNT_PARSER(n, KLT_CNT_PARSER_FIFO_DROP));
+    c.check(before[n] == 3 * PerLongFrame && after[n] == 100 && drops > 0,
+            "port %u: %llu messages keyed before the boundary, %llu frames after it, %u event queue drops", n,
+            (unsigned long long)before[n], (unsigned long long)after[n], drops);
+  }
+
+  // nothing late or excluded, and the records as sent less the counted drops
+  std::vector<HostRecord> host;
+  for (const Beat &beat : read_ring(h, KLT_RING_RECORDS)) host.push_back(decode_record(beat));
+  c.check(read_counter(h, KLT_CNT_EXPORT_DROP(0)) == 0, "record ring drops");
+  c.check(read_counter(h, KLT_CNT_MERGER_LATE) == 0, "late events: %u", read_counter(h, KLT_CNT_MERGER_LATE));
+  c.check(read_counter(h, KLT_CNT_MERGER_SKEW_EXCLUDED) == 0, "skew exclusions: %u",
+          read_counter(h, KLT_CNT_MERGER_SKEW_EXCLUDED));
+  check_invariants(env, host);
+  check_port_accounting(env, host, sent);
+
+  // updates landed in the tracker during the copy that ends the hold; the merger numbers events
+  // after the drops, so they are counted by cycle rather than matched to the model
+  u64 hold = second.response - HeldWriteAnswer - pulse;
+  u64 copy_start = pulse + hold - env.cfg.num_streams - 1, during_copy = 0, after_copy = 0;
+  for (const auto &update : probe_log.update_cycle) {
+    if (update.second >= copy_start && update.second < pulse + hold) during_copy++;
+    if (update.second >= pulse + hold) after_copy++;
+  }
+  std::printf("%llu histogram updates in the last %u cycles of the hold, %llu after it\n",
+              (unsigned long long)during_copy, env.cfg.num_streams + 1, (unsigned long long)after_copy);
+  c.check(during_copy > 0, "no update reached the tracker during its copy");
+
+  // the first write goes to the buffer, the second waits for the hold and is answered in E + 2
+  kltm::i64 handshake = m.tb_cycle(first.handshake);
+  c.check(handshake > boundary && handshake <= boundary + 3, "threshold write handshake %lld cycles after the boundary",
+          (long long)(handshake - boundary));
+  u64 first_answer = first.response - first.issued;
+  c.check(first.resp == 0 && first_answer <= plain.write,
+          "first threshold write answered after %llu cycles with resp %u", (unsigned long long)first_answer,
+          first.resp);
+  u64 limit = std::max(second.issued + plain.write, pulse + FullQueueHold.tracker + HeldWriteAnswer);
+  std::printf("tracker hold with every event queue full: %llu cycles from the boundary pulse (bound %llu), "
+              "held write answered %llu cycles after its start\n",
+              (unsigned long long)hold, (unsigned long long)FullQueueHold.tracker,
+              (unsigned long long)(second.response - second.issued));
+  c.check(second.resp == 0 && second.response <= limit,
+          "held threshold write answered %llu cycles after the pulse, limit %llu",
+          (unsigned long long)(second.response - pulse), (unsigned long long)(limit - pulse));
+  c.check(second.response > pulse + LongFrameHold.tracker,
+          "held threshold write answered %llu cycles after the pulse, before the events keyed ahead of the boundary "
+          "left", (unsigned long long)(second.response - pulse));
+  u32 ctrl = h.read32(KLT_THRESH_CTRL(StreamAb, 1)), count = h.read32(KLT_THRESH_MIN_COUNT(StreamAb, 1));
+  c.check(ctrl == first_value && count == changed.min_count, "threshold reads 0x%08x %u, written 0x%08x %u", ctrl,
+          count, first_value, changed.min_count);
+}
+
 // thresholds changed at a boundary with A/B updates of the alarm stream in flight on both sides
 void test_thresh_apply(Env &env) {
   struct Side {
@@ -490,6 +595,7 @@ void test_cfg_readback(Env &env) {
 void add_config_tests(std::map<std::string, std::function<void()>> &tests, Env &env) {
   tests["rule_hold"] = [&] { test_rule_hold(env); };
   tests["rule_hold_full"] = [&] { test_rule_hold_full(env); };
+  tests["thresh_hold_full"] = [&] { test_thresh_hold_full(env); };
   tests["thresh_apply"] = [&] { test_thresh_apply(env); };
   tests["cfg_readback"] = [&] { test_cfg_readback(env); };
 }
