@@ -351,15 +351,16 @@ Tests
        the counted drops, with no late event and no skew exclusion.
    * - ``top_thresh_hold_full``
      - the frames of ``top_rule_hold_full``, an apply that writes a threshold
-       of every stream, and 100 one-update A/B frames on every port over the 9
-       us after the boundary, so that updates reach the tracker during its
+       of every stream and moves the A/B streams to the last two, and 100
+       one-update A/B frames on every port over the 9 us after the boundary,
+       so that updates of streams not yet copied reach the tracker during its
        copy. A threshold write whose handshake comes in the cycle after the
        applying boundary must be answered at once, and a second write right
        behind it within the registers section's tracker hold for full event
        queues and payload buffers of six-byte messages, and not before the
        long-frame hold. The test prints the hold as ``top_rule_hold_full``
-       does, checks the records as it does, and requires a histogram update
-       in the last ``Cfg.NumStreams`` + 1 cycles of the hold.
+       does, checks the records as it does, and requires an update of a stream
+       not yet copied in the last ``Cfg.NumStreams`` + 1 cycles of the hold.
    * - ``top_thresh_apply``
      - new thresholds of the A/B stream applied at the first boundary, with
        same-bin A/B pairs every 40 ns on both sides of the boundary key. Each

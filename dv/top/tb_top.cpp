@@ -27,10 +27,12 @@ using kltm::i128;
 struct ProbeLog {
   Harness *harness = nullptr;
   std::map<u32, u64> update_cycle;  // msg_idx to the cycle of its HupdUpdate
+  std::vector<std::pair<u64, unsigned>> updates;  // cycle and stream of every HupdUpdate
   u64 repeated = 0;
   std::vector<std::pair<unsigned, u64>> alarm_pulses;  // stream * 4 + pct, cycle
   void clear() {
     update_cycle.clear();
+    updates.clear();
     repeated = 0;
     alarm_pulses.clear();
   }
@@ -38,9 +40,10 @@ struct ProbeLog {
 
 static ProbeLog probe_log;
 
-void klt_probe_update(uint32_t msg_idx, uint32_t, uint32_t) {
+void klt_probe_update(uint32_t msg_idx, uint32_t stream, uint32_t) {
   if (!probe_log.harness) return;
   if (!probe_log.update_cycle.emplace(msg_idx, probe_log.harness->cycle).second) probe_log.repeated++;
+  probe_log.updates.push_back({probe_log.harness->cycle, stream});
 }
 
 void klt_probe_alarm(uint32_t stream, uint32_t pct) {

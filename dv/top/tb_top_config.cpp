@@ -320,11 +320,18 @@ void test_thresh_hold_full(Env &env) {
   probe_log.clear();
   load_case(h, "thresh_hold_full", env.test, env.seed, env.model.cycle0);
 
-  // the apply: thresholds left disabled, so that no alarm fires
+  // the apply: thresholds left disabled, so that no alarm fires, and the A/B streams moved to the
+  // last two streams, which the copy reaches last
   kltm::Config next = env.cfg;
   for (unsigned s = 0; s < env.cfg.num_streams; s++) {
     next.thresh[s][0] = {false, 300 + s, 320 + s, 5};
     write_threshold(h, s, 0, next.thresh[s][0]);
+  }
+  unsigned last_stream = env.cfg.num_streams - 1;
+  for (unsigned r = 0; r < 2; r++) {
+    next.rules[r].action.stream_a = last_stream;
+    next.rules[r].action.stream_b = last_stream - 1;
+    write_rule(h, r, next.rules[r]);
   }
   h.write32(KLT_CTRL, KLT_CTRL_APPLY);
   env.model.request_apply(h.write_log.back().cycle + 2, next);
@@ -375,17 +382,18 @@ void test_thresh_hold_full(Env &env) {
   check_invariants(env, host);
   check_port_accounting(env, host, sent);
 
-  // updates landed in the tracker during the copy that ends the hold; the merger numbers events
-  // after the drops, so they are counted by cycle rather than matched to the model
+  // updates of streams not yet copied landed in the tracker during the copy that ends the hold;
+  // the merger numbers events after the drops, so they are counted by cycle and stream
   u64 hold = second.response - HeldWriteAnswer - pulse;
-  u64 copy_start = pulse + hold - env.cfg.num_streams - 1, during_copy = 0, after_copy = 0;
-  for (const auto &update : probe_log.update_cycle) {
-    if (update.second >= copy_start && update.second < pulse + hold) during_copy++;
-    if (update.second >= pulse + hold) after_copy++;
+  u64 swap = pulse + hold - env.cfg.num_streams - 1, ahead_of_copy = 0, after_copy = 0;
+  for (const auto &update : probe_log.updates) {
+    if (update.first > swap && update.first < swap + 1 + update.second) ahead_of_copy++;
+    if (update.first >= pulse + hold) after_copy++;
   }
-  std::printf("%llu histogram updates in the last %u cycles of the hold, %llu after it\n",
-              (unsigned long long)during_copy, env.cfg.num_streams + 1, (unsigned long long)after_copy);
-  c.check(during_copy > 0, "no update reached the tracker during its copy");
+  std::printf("%llu histogram updates of streams not yet copied during the last %u cycles of the hold, %llu after "
+              "it\n",
+              (unsigned long long)ahead_of_copy, env.cfg.num_streams + 1, (unsigned long long)after_copy);
+  c.check(ahead_of_copy > 0, "no update of a stream not yet copied reached the tracker during its copy");
 
   // the first write goes to the buffer, the second waits for the hold and is answered in E + 2
   kltm::i64 handshake = m.tb_cycle(first.handshake);
