@@ -502,6 +502,13 @@ Tests
        frames, which the test states by hand and the model must give too, with
        two ``ip_bad_cksum``, six ``rollback`` and no event of those frames
        seen.
+   * - ``top_udp_short_ip``
+     - four line A frames with a good FCS that end 70 bytes into a 100-byte
+       update or 250 bytes into a 300-byte one, with an IPv4 total length and
+       header checksum that claim a further 60-byte update. The payload ends
+       at the first FCS byte, so each frame counts one ``framing_err`` and
+       none of the cut updates is seen, also in the long frames whose lookup
+       is answered before they end.
    * - ``top_path_packet_seq``
      - a profile with a 4-byte packet sequence number ahead of the first
        message, big-endian at offset 0 on line A and little-endian at offset 2

@@ -234,4 +234,26 @@ def case_udp_trunc_cuts(case):
         case.add(0, t + 1, feed_frame("A", update_msg(1, 500 + n)))
 
 
+def claim_ip_length(frame, keep, total):
+    # the frame cut after keep bytes, with an IPv4 total length and header checksum of its own
+    frame = bytearray(frame[:keep])
+    frame[16:18] = struct.pack(">H", total)
+    frame[24:26] = b"\0\0"
+    words = sum(struct.unpack(">10H", bytes(frame[14:34])))
+    while words >> 16:
+        words = (words & 0xFFFF) + (words >> 16)
+    frame[24:26] = struct.pack(">H", ~words & 0xFFFF)
+    return bytes(frame)
+
+
+def case_udp_short_ip(case):
+    # good frames that end 70 bytes into a 100-byte update or 250 bytes into a
+    # 300-byte one, with IPv4 total lengths that claim a 60-byte update behind
+    # it, each followed by a plain one-update frame
+    for n, (length, keep) in enumerate(((100, 112), (300, 292), (100, 112), (300, 292))):
+        payload = update_msg(0, 10 + 2 * n, length=length) + update_msg(0, 11 + 2 * n, length=60)
+        case.add(0, 1000 + 1000 * n, claim_ip_length(feed_frame("A", payload), keep, 28 + len(payload)))
+        case.add(0, 1500 + 1000 * n, feed_frame("A", update_msg(1, 500 + n)))
+
+
 CASES = {name[5:]: fn for name, fn in globals().items() if name.startswith("case_")}

@@ -821,6 +821,28 @@ void test_udp_trunc_cuts(Env &env) {
   traffic_test(env, "udp_trunc_cuts", options);
 }
 
+// good frames that end inside a message, short of their ip length: the payload ends at the
+// first FCS byte, so the cut message is a framing error and yields no event, however early the
+// flow table answers
+void test_udp_short_ip(Env &env) {
+  TrafficOptions options;
+  options.extra = [](Env &e, std::vector<HostRecord> &host) {
+    constexpr unsigned Frames = 4;
+    unsigned cut = 0, plain = 0;
+    for (const HostRecord &r : host) {
+      if (r.port != 0) continue;
+      (r.channel == 0 ? cut : plain)++;
+    }
+    u32 framing = read_counter(*e.h, KLT_CNT_PARSER(0, KLT_CNT_PARSER_FRAMING_ERR));
+    u32 messages = read_counter(*e.h, KLT_CNT_PARSER(0, KLT_CNT_PARSER_MESSAGES));
+    e.check.check(cut == 0 && plain == Frames && messages == Frames && framing == Frames,
+                  "port 0: %u records of cut messages, %u of plain frames, %u messages, %u framing errors, expected "
+                  "0, %u, %u and %u",
+                  cut, plain, messages, framing, Frames, Frames, Frames);
+  };
+  traffic_test(env, "udp_short_ip", options);
+}
+
 void add_path_tests(std::map<std::string, std::function<void()>> &tests, Env &env) {
   tests["order_overflow"] = [&] { test_order_overflow(env); };
   tests["order_reuse"] = [&] { test_order_reuse(env); };
@@ -831,6 +853,7 @@ void add_path_tests(std::map<std::string, std::function<void()>> &tests, Env &en
   for (const char *error : {"fcs", "echar", "trunc"})
     tests[std::string("udp_long_") + error] = [&env, error] { test_udp_long_bad(env, error); };
   tests["udp_trunc_cuts"] = [&] { test_udp_trunc_cuts(env); };
+  tests["udp_short_ip"] = [&] { test_udp_short_ip(env); };
   tests["packet_seq"] = [&] { test_packet_seq(env); };
   tests["vlan"] = [&] { test_vlan(env); };
   tests["ring_restart"] = [&] { test_ring_restart(env); };
