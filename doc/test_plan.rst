@@ -361,6 +361,9 @@ Tests
        long-frame hold. The test prints the hold as ``top_rule_hold_full``
        does, checks the records as it does, and requires an update of a stream
        not yet copied in the last ``Cfg.NumStreams`` + 1 cycles of the hold.
+       The swap that the hold gives (its end less ``Cfg.NumStreams`` + 1
+       cycles) must fall after the last update of the old A/B streams and
+       before the first of the new ones.
    * - ``top_thresh_apply``
      - new thresholds of the A/B stream applied at the first boundary, with
        same-bin A/B pairs every 40 ns on both sides of the boundary key. Each

@@ -395,6 +395,20 @@ void test_thresh_hold_full(Env &env) {
               (unsigned long long)ahead_of_copy, env.cfg.num_streams + 1, (unsigned long long)after_copy);
   c.check(ahead_of_copy > 0, "no update of a stream not yet copied reached the tracker during its copy");
 
+  // the swap that ends the hold lies between the last update of the old A/B streams and the first
+  // of the new ones
+  u64 last_old = 0, first_new = ~0ull;
+  for (const auto &update : probe_log.updates) {
+    if (update.second == StreamAb || update.second == StreamBLeads) last_old = std::max(last_old, update.first);
+    if (update.second + 1 >= last_stream) first_new = std::min(first_new, update.first);
+  }
+  std::printf("swap %lld cycles after the pulse by the hold, last update of the old streams %lld, first of the new "
+              "%lld\n",
+              (long long)(swap - pulse), (long long)(last_old - pulse), (long long)(first_new - pulse));
+  c.check(last_old < swap && first_new > swap,
+          "swap %lld cycles after the pulse by the hold, last update of the old streams %lld, first of the new %lld",
+          (long long)(swap - pulse), (long long)(last_old - pulse), (long long)(first_new - pulse));
+
   // the first write goes to the buffer, the second waits for the hold and is answered in E + 2
   kltm::i64 handshake = m.tb_cycle(first.handshake);
   c.check(handshake > boundary && handshake <= boundary + 3, "threshold write handshake %lld cycles after the boundary",
