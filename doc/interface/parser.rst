@@ -237,7 +237,7 @@ A UDP frame that is truncated, or ended by a control character other than /T/,
 before the end of its IPv4 total length has its payload end at the first FCS
 byte, four bytes before the end of the bytes delivered. This point is called
 the cut below. The frame is counted as if its IPv4 total length ended at the
-cut: the messages that end at or before the cut count ``messages`` and
+cut. The messages that end at or before the cut count ``messages`` and
 ``unmapped``, and a message or length field that the cut splits is a framing
 error.
 
