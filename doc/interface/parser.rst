@@ -92,8 +92,8 @@ Byte offsets below count from the first byte of the destination MAC address.
        SYN is bit 1 of byte 13 of the TCP header.
    * - Payload end
      - IPv4 header start plus the total length, or the first FCS byte (the
-       frame length less 4) when that comes first. Ethernet padding and the
-       FCS are never payload.
+       frame length less 4) when that comes first (see Short UDP frames).
+       Ethernet padding and the FCS are never payload.
 
 A frame is counted by the first check that it fails and then ignored (no
 lookup, no events). The checks run in the order of the table below, except
@@ -213,43 +213,48 @@ Events
      - from the rule's action
 
 All events of a frame are written in message order. They become visible when
-the verdict is good, and are removed when it is not (``rollback`` counts the
-frame). The FIFO holds ``Cfg.EventFifoDepth`` events, visible or not. An event
-that finds it full is dropped and counts ``fifo_drop``, and the frame's later
-events may still be kept once entries have been read out. ``messages`` counts
-every event written, including those later rolled back.
+the verdict is good and the frame is not a short UDP frame (see Short UDP
+frames). Otherwise they are removed and ``rollback`` counts the frame. The FIFO
+holds ``Cfg.EventFifoDepth`` events, visible or not. An event that finds it
+full is dropped and counts ``fifo_drop``, and the frame's later events may
+still be kept once entries have been read out. ``messages`` counts every event
+written, including those later rolled back.
 
 The extractor decides a UDP message once its length field and its first 32
 bytes are in, against the payload end of the IPv4 total length, so the event
 of a message longer than 32 bytes can be written before the frame has ended.
-When that frame then ends with a CRC error, an /E/ or a truncation, its verdict
-is not good and it is handled like any other frame with a bad verdict: none of
-its events becomes visible, the events already written are removed and
-``rollback`` counts the frame once. The front end counts the same frame by its
-flag (``crc_err``, ``err_char`` or ``truncated``). A CRC error or an /E/ leaves
-the frame length unchanged, so ``messages``, ``unmapped`` and ``framing_err``
-count exactly as they would for the same frame with a good verdict.
+A frame with a CRC error, an /E/ or a truncation counts ``messages``,
+``unmapped`` and ``framing_err`` as a frame of the same bytes with a good
+verdict would, and the front end counts it by its flag (``crc_err``,
+``err_char`` or ``truncated``).
 
-Truncated UDP frames
-~~~~~~~~~~~~~~~~~~~~
+Short UDP frames
+~~~~~~~~~~~~~~~~
 
-A UDP frame that is truncated, or ended by a control character other than /T/,
-before the end of its IPv4 total length has its payload end at the first FCS
-byte, four bytes before the end of the bytes delivered. This point is called
-the cut below. The frame is counted as if its IPv4 total length ended at the
-cut. The messages that end at or before the cut count ``messages`` and
-``unmapped``, and a message or length field that the cut splits is a framing
-error.
+A UDP frame is short when its first FCS byte (the frame length less 4) comes
+before the end of its IPv4 total length. Its payload then ends at the first
+FCS byte, which is called the cut below. A frame can be short whatever its
+verdict. A truncation or a control character other than /T/ can end it early,
+and the IPv4 total length can claim more bytes than a frame with a good CRC
+carries.
 
-A message that was decided before the truncation became known was checked
-against the IPv4 total length instead, and it counts as in a good frame even
-when it runs past the cut. Whether that happened depends on when the flow table
-answered, so the count is a range. Messages are framed in order from the
-payload start against the IPv4 total length, and one that runs past the cut can
-have been decided early only when its length field and its first 32 bytes (all
-of its bytes when it is shorter) were delivered, the four bytes taken as FCS
-included. A delivered length field that makes a framing error against the IPv4
-total length can likewise have been decided early.
+None of the events of a short frame becomes visible, also when its verdict is
+good. The events already written are removed and ``rollback`` counts the frame
+once. A short frame that fails a header check or gets no usable rule is not
+extracted (see Headers), so it yields no event and is not rolled back.
+
+A short frame is counted as if its IPv4 total length ended at the cut. The
+messages that end at or before the cut count ``messages`` and ``unmapped``, and
+a message or length field that the cut splits is a framing error. A message
+that was decided before the end of the frame was known was checked against the
+IPv4 total length instead, and it counts as in a whole frame even when it runs
+past the cut. Whether that happened depends on when the flow table answered,
+so the count is a range. Messages are framed in order from the payload start
+against the IPv4 total length, and one that runs past the cut can have been
+decided early only when its length field and its first 32 bytes (all of its
+bytes when it is shorter) were delivered, the four bytes taken as FCS included.
+A delivered length field that makes a framing error against the IPv4 total
+length can likewise have been decided early.
 
 .. list-table::
    :header-rows: 1
@@ -267,9 +272,6 @@ total length can likewise have been decided early.
        framing error past the cut can have been decided early
      - as if the IPv4 total length ended at the cut, or 1 when a message or
        framing error past the cut can have been decided early
-   * - ``rollback``
-     - 1
-     - 1
 
 For messages longer than four bytes with valid length fields, the count is
 therefore exact when the cut falls on a message boundary, inside a length field,
@@ -277,10 +279,6 @@ or inside a message whose first 32 bytes were not all delivered. For example, a
 cut 42 bytes into a first message of 100 bytes counts 0 or 1 in ``messages``
 and 0 or 1 in ``framing_err``, and a cut 17 bytes into a 60-byte message that
 follows a 33-byte one counts exactly 1 in each.
-
-A cut inside the Ethernet, IPv4 or UDP header fails a header check (see
-Headers), so the frame is counted there, sends no lookup and is not rolled back.
-In every case none of the frame's events becomes visible.
 
 TCP tracking
 ------------
@@ -430,7 +428,8 @@ Counters
      - one per event dropped at a full FIFO, or per frame dropped on arrival;
        two drops in one cycle count once
    * - ``rollback``
-     - one per extracted frame with a bad verdict
+     - one per extracted frame with a bad verdict, and one per short UDP frame
+       with a good verdict
    * - ``tcp_retrans``, ``tcp_gap``, ``tcp_carry_drop``, ``tcp_resync_fail``
      - one per committed segment, see TCP tracking
    * - ``tcp_stale_wb``
