@@ -515,7 +515,10 @@ void Model::parse(const WireFrame &frame, u64 index, u64 key, unsigned step_cnt)
     hit = (int)r;
   }
   if (hit < 0 || rules_->rules[hit].action.role == RoleNone) return count(KLT_CNT_PARSER_NO_RULE);
-  if (counting_only_) count(KLT_CNT_PARSER_ROLLBACK);
+
+  // a udp frame that ends short of its ip length is rolled back whatever its verdict
+  bool short_udp = proto == 17 && at + total > frame_end;
+  if (counting_only_ || short_udp) count(KLT_CNT_PARSER_ROLLBACK);
 
   const Rule &rule = rules_->rules[hit];
   size_t payload_offset = l4_at + header;
@@ -524,19 +527,22 @@ void Model::parse(const WireFrame &frame, u64 index, u64 key, unsigned step_cnt)
   bool syn = tcp && (l4[13] & 0x02);
   unsigned framing_index = KLT_CNT_PARSER(frame.port, KLT_CNT_PARSER_FRAMING_ERR);
   u64 framing_before = counters.get(framing_index);
+  bool counting_before = counting_only_;
+  counting_only_ = counting_only_ || short_udp;
   extract(rule, hit, frame, index, b + payload_offset, payload_end - payload_offset, payload_offset, key, step_cnt,
           tcp, tcp_seq, syn);
+  counting_only_ = counting_before;
 
   // the count above is that of the cut frame, the lower end of the range
-  if ((frame.truncated || frame.ended_other) && !tcp && at + total > frame_end)
-    widen_truncated(rule, frame, b + payload_offset, at + total - payload_offset, delivered - payload_offset,
-                    payload_end - payload_offset, counters.get(framing_index) - framing_before);
+  if (short_udp)
+    widen_short(rule, frame, b + payload_offset, at + total - payload_offset, delivered - payload_offset,
+                payload_end - payload_offset, counters.get(framing_index) - framing_before);
 }
 
-// messages of a truncated udp frame that run past its cut but may have been decided early,
+// messages of a short udp frame that run past its cut but may have been decided early,
 // against the ip length, because their length field and first 32 bytes were delivered
-void Model::widen_truncated(const Rule &rule, const WireFrame &frame, const u8 *payload, size_t ip_length,
-                            size_t delivered, size_t cut, u64 framing_counted) {
+void Model::widen_short(const Rule &rule, const WireFrame &frame, const u8 *payload, size_t ip_length,
+                        size_t delivered, size_t cut, u64 framing_counted) {
   const Profile &profile = rules_->profiles[rule.action.profile];
   bool feed = rule.action.role == RoleFeed;
   size_t length_end = profile.len.width ? profile.len.offset + profile.len.width : 0;
