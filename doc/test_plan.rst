@@ -32,8 +32,9 @@ its rules, profiles and streams within the counts of the build.
      - one per port. Sends pcap frames with preamble, SFD, a computed FCS and
        /T/, starting /S/ in lane 0 or 4 only, no earlier than the frame's pcap
        time and with at least 12 idle bytes between frames, /T/ included
-       (configurable). Injects a bad FCS, /E/, truncation by the next /S/,
-       runts, oversize frames and local fault ordered sets.
+       (configurable). Injects a bad FCS, /E/ within a frame or in place of
+       /T/, truncation by the next /S/, runts, oversize frames and local
+       fault ordered sets.
    * - AXI4-Lite master
      - one access at a time, AW and W together, addresses and fields from
        ``klt_regs.h``. Logs the handshake cycle of every write, from which the
@@ -501,17 +502,23 @@ Tests
        60-byte message, 186 bytes into an unmapped 200-byte message and 46
        bytes into a 60-byte one, on a message boundary, and past the end of
        the IPv4 total length. ``messages``, ``unmapped`` and ``framing_err``
-       must lie within the ranges of the parser section for truncated UDP
+       must lie within the ranges of the parser section for short UDP
        frames, which the test states by hand and the model must give too, with
        two ``ip_bad_cksum``, six ``rollback`` and no event of those frames
        seen.
    * - ``top_udp_short_ip``
-     - four line A frames with a good FCS that end 70 bytes into a 100-byte
-       update or 250 bytes into a 300-byte one, with an IPv4 total length and
-       header checksum that claim a further 60-byte update. The payload ends
-       at the first FCS byte, so each frame counts one ``framing_err`` and
-       none of the cut updates is seen, also in the long frames whose lookup
-       is answered before they end.
+     - eight line A frames whose IPv4 total length and header checksum claim a
+       further 60-byte update behind the update that the frame cuts. Six are
+       cut 70 bytes into a 100-byte update or 250 bytes into a 300-byte one
+       and end with a good FCS, a bad CRC or an /E/ in place of /T/, and two
+       are cut 20 bytes into a 100-byte update and end with a good FCS or an
+       /E/. The /E/ is delivered as a data byte and moves the cut one byte
+       on. None of the cut updates is seen, also in the long frames whose
+       lookup is answered before they end, and each frame counts one
+       ``rollback`` whatever its verdict. ``messages`` and ``framing_err``
+       must lie within the ranges of the parser section for short UDP frames
+       (8 to 14 and 2 to 8 with the eight plain frames), which the test
+       states by hand and the model must give too.
    * - ``top_path_packet_seq``
      - a profile with a 4-byte packet sequence number ahead of the first
        message, big-endian at offset 0 on line A and little-endian at offset 2

@@ -247,12 +247,17 @@ def claim_ip_length(frame, keep, total):
 
 
 def case_udp_short_ip(case):
-    # good frames that end 70 bytes into a 100-byte update or 250 bytes into a
-    # 300-byte one, with IPv4 total lengths that claim a 60-byte update behind
-    # it, each followed by a plain one-update frame
-    for n, (length, keep) in enumerate(((100, 112), (300, 292), (100, 112), (300, 292))):
+    # frames that end 70 bytes into a 100-byte update, 250 bytes into a 300-byte
+    # one or 20 bytes into a 100-byte one, with IPv4 total lengths that claim a
+    # 60-byte update behind it, each followed by a plain one-update frame
+    frames = (
+        (100, 112, None), (300, 292, None), (100, 112, "fcs"), (300, 292, "fcs"),
+        (100, 112, "echar_end"), (300, 292, "echar_end"), (100, 62, None), (100, 62, "echar_end"),
+    )
+    for n, (length, keep, error) in enumerate(frames):
         payload = update_msg(0, 10 + 2 * n, length=length) + update_msg(0, 11 + 2 * n, length=60)
-        case.add(0, 1000 + 1000 * n, claim_ip_length(feed_frame("A", payload), keep, 28 + len(payload)))
+        frame = claim_ip_length(feed_frame("A", payload), keep, 28 + len(payload))
+        case.add(0, 1000 + 1000 * n, frame, error=error)
         case.add(0, 1500 + 1000 * n, feed_frame("A", update_msg(1, 500 + n)))
 
 

@@ -42,6 +42,7 @@ static void put(Wide &wide, const Layout &layout, const char *name, u64 value) {
 FrameError parse_error(const std::string &name) {
   if (name == "fcs") return FrameError::BadFcs;
   if (name == "echar") return FrameError::ErrorChar;
+  if (name == "echar_end") return FrameError::ErrorEnd;
   if (name == "trunc") return FrameError::Truncate;
   if (name == "runt") return FrameError::Runt;
   if (name == "oversize") return FrameError::Oversize;
@@ -94,6 +95,13 @@ void XgmiiPort::next_word(u64 cycle, u64 &data, u8 &ctrl, std::vector<kltm::Wire
         wire_[8 + at] = {0xFE, true};
         bytes[at] = 0xFE;
         record.err_char = true;
+      }
+      if (frame.error == FrameError::ErrorEnd) {
+        // /E/ in place of /T/ is delivered as a data byte, and the idle after it ends the frame
+        wire_.back() = {0xFE, true};
+        bytes.push_back(0xFE);
+        record.err_char = true;
+        record.ended_other = true;
       }
       if (frame.error == FrameError::Truncate) {
         // cut on a column edge so that the next frame's /S/ ends this one, and on a word edge

@@ -19,7 +19,7 @@ namespace tb {
 
 // xgmii receive words of one port
 
-enum class FrameError { None, BadFcs, ErrorChar, Truncate, Runt, Oversize };
+enum class FrameError { None, BadFcs, ErrorChar, ErrorEnd, Truncate, Runt, Oversize };
 
 FrameError parse_error(const std::string &name);
 

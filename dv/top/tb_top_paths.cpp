@@ -776,41 +776,42 @@ void test_udp_long_bad(Env &env, const std::string &error) {
   traffic_test(env, "udp_long_" + error, options);
 }
 
+// counters of port 0 against ranges worked out by hand from the stimulus, which the model must give too
+struct HandRange {
+  unsigned index;
+  const char *name;
+  u64 low, high;
+};
+
+void check_hand_ranges(Env &e, const std::vector<HandRange> &ranges) {
+  const kltm::Counters &model = e.model.counters;
+  for (const HandRange &want : ranges) {
+    u32 seen = read_counter(*e.h, want.index);
+    std::printf("port 0 %s: %u, expected %llu to %llu\n", want.name, seen, (unsigned long long)want.low,
+                (unsigned long long)want.high);
+    e.check.check(model.lowest(want.index) == want.low && model.highest(want.index) == want.high,
+                  "model range of %s %llu to %llu, expected %llu to %llu", want.name,
+                  (unsigned long long)model.lowest(want.index), (unsigned long long)model.highest(want.index),
+                  (unsigned long long)want.low, (unsigned long long)want.high);
+    e.check.check(seen >= want.low && seen <= want.high, "port 0 %s %u, expected %llu to %llu", want.name, seen,
+                  (unsigned long long)want.low, (unsigned long long)want.high);
+  }
+}
+
 // line A frames truncated inside the headers, inside a length field, inside a message before and
 // after its first 32 bytes were delivered, on a message boundary and past the ip length
 void test_udp_trunc_cuts(Env &env) {
   TrafficOptions options;
   options.extra = [](Env &e, std::vector<HostRecord> &) {
-    Harness &h = *e.h;
-    const kltm::Counters &model = e.model.counters;
     constexpr unsigned Truncated = 8, Extracted = 6, HeaderCuts = 2;
-
-    // per counter the lowest and highest count, from the cut points of the stimulus
-    struct Expected {
-      unsigned item;
-      const char *name;
-      u64 low, high;
-    };
-    const Expected expected[] = {
-        {KLT_CNT_PARSER_MESSAGES, "messages", 15, 17},
-        {KLT_CNT_PARSER_UNMAPPED, "unmapped", 1, 2},
-        {KLT_CNT_PARSER_FRAMING_ERR, "framing_err", 2, 4},
-        {KLT_CNT_PARSER_ROLLBACK, "rollback", Extracted, Extracted},
-        {KLT_CNT_PARSER_IP_BAD_CKSUM, "ip_bad_cksum", HeaderCuts, HeaderCuts},
-    };
-    for (const Expected &want : expected) {
-      unsigned index = KLT_CNT_PARSER(0, want.item);
-      u32 seen = read_counter(h, index);
-      std::printf("port 0 %s: %u, expected %llu to %llu\n", want.name, seen, (unsigned long long)want.low,
-                  (unsigned long long)want.high);
-      e.check.check(model.lowest(index) == want.low && model.highest(index) == want.high,
-                    "model range of %s %llu to %llu, expected %llu to %llu", want.name,
-                    (unsigned long long)model.lowest(index), (unsigned long long)model.highest(index),
-                    (unsigned long long)want.low, (unsigned long long)want.high);
-      e.check.check(seen >= want.low && seen <= want.high, "port 0 %s %u, expected %llu to %llu", want.name, seen,
-                    (unsigned long long)want.low, (unsigned long long)want.high);
-    }
-    u32 flagged = read_counter(h, KLT_CNT_FE(0, KLT_CNT_FE_TRUNCATED));
+    check_hand_ranges(e, {
+        {KLT_CNT_PARSER(0, KLT_CNT_PARSER_MESSAGES), "messages", 15, 17},
+        {KLT_CNT_PARSER(0, KLT_CNT_PARSER_UNMAPPED), "unmapped", 1, 2},
+        {KLT_CNT_PARSER(0, KLT_CNT_PARSER_FRAMING_ERR), "framing_err", 2, 4},
+        {KLT_CNT_PARSER(0, KLT_CNT_PARSER_ROLLBACK), "rollback", Extracted, Extracted},
+        {KLT_CNT_PARSER(0, KLT_CNT_PARSER_IP_BAD_CKSUM), "ip_bad_cksum", HeaderCuts, HeaderCuts},
+    });
+    u32 flagged = read_counter(*e.h, KLT_CNT_FE(0, KLT_CNT_FE_TRUNCATED));
     e.check.check(flagged == Truncated, "port 0: %u truncated frames, sent %u", flagged, Truncated);
 
     // only the frames that cut them are seen
@@ -821,24 +822,34 @@ void test_udp_trunc_cuts(Env &env) {
   traffic_test(env, "udp_trunc_cuts", options);
 }
 
-// good frames that end inside a message, short of their ip length: the payload ends at the
-// first FCS byte, so the cut message is a framing error and yields no event, however early the
-// flow table answers
+// frames that end short of their ip length with a good FCS, a CRC error and an /E/ in place of /T/:
+// each is rolled back, none of its events is seen, and its counts lie within the short frame ranges
 void test_udp_short_ip(Env &env) {
   TrafficOptions options;
   options.extra = [](Env &e, std::vector<HostRecord> &host) {
-    constexpr unsigned Frames = 4;
+    constexpr unsigned Short = 8, Plain = 8, BadFcs = 2, ErrorChars = 3;
+
+    // six frames cut after the first 32 bytes of an update count 0 or 1 message and 0 or 1 framing
+    // error each, and two cut before them count exactly one framing error each
+    check_hand_ranges(e, {
+        {KLT_CNT_PARSER(0, KLT_CNT_PARSER_MESSAGES), "messages", Plain, Plain + 6},
+        {KLT_CNT_PARSER(0, KLT_CNT_PARSER_UNMAPPED), "unmapped", 0, 0},
+        {KLT_CNT_PARSER(0, KLT_CNT_PARSER_FRAMING_ERR), "framing_err", 2, 8},
+        {KLT_CNT_PARSER(0, KLT_CNT_PARSER_ROLLBACK), "rollback", Short, Short},
+        {KLT_CNT_FE(0, KLT_CNT_FE_CRC_ERR), "crc_err", BadFcs, BadFcs},
+        {KLT_CNT_FE(0, KLT_CNT_FE_ERR_CHAR), "err_char", ErrorChars, ErrorChars},
+    });
+
     unsigned cut = 0, plain = 0;
     for (const HostRecord &r : host) {
       if (r.port != 0) continue;
       (r.channel == 0 ? cut : plain)++;
     }
-    u32 framing = read_counter(*e.h, KLT_CNT_PARSER(0, KLT_CNT_PARSER_FRAMING_ERR));
-    u32 messages = read_counter(*e.h, KLT_CNT_PARSER(0, KLT_CNT_PARSER_MESSAGES));
-    e.check.check(cut == 0 && plain == Frames && messages == Frames && framing == Frames,
-                  "port 0: %u records of cut messages, %u of plain frames, %u messages, %u framing errors, expected "
-                  "0, %u, %u and %u",
-                  cut, plain, messages, framing, Frames, Frames, Frames);
+    e.check.check(cut == 0 && plain == Plain,
+                  "port 0: %u records of short frames, %u of plain frames, expected 0 and %u", cut, plain, Plain);
+    u64 committed = 0;
+    for (const kltm::Event &event : e.model.events) committed += event.port == 0 && event.channel == 0;
+    e.check.check(committed == 0, "model commits %llu events of short frames", (unsigned long long)committed);
   };
   traffic_test(env, "udp_short_ip", options);
 }
