@@ -32,8 +32,9 @@ its rules, profiles and streams within the counts of the build.
      - one per port. Sends pcap frames with preamble, SFD, a computed FCS and
        /T/, starting /S/ in lane 0 or 4 only, no earlier than the frame's pcap
        time and with at least 12 idle bytes between frames, /T/ included
-       (configurable). Injects a bad FCS, /E/, truncation by the next /S/,
-       runts, oversize frames and local fault ordered sets.
+       (configurable). Injects a bad FCS, /E/ within a frame or in place of
+       /T/, truncation by the next /S/, runts, oversize frames and local
+       fault ordered sets.
    * - AXI4-Lite master
      - one access at a time, AW and W together, addresses and fields from
        ``klt_regs.h``. Logs the handshake cycle of every write, from which the
@@ -352,6 +353,21 @@ Tests
        the hold (B valid of the second write less two cycles, from the
        boundary). Records on each port are the sent messages in order less
        the counted drops, with no late event and no skew exclusion.
+   * - ``top_thresh_hold_full``
+     - the frames of ``top_rule_hold_full``, an apply that writes a threshold
+       of every stream and moves the A/B streams to the last two, and 100
+       one-update A/B frames on every port over the 9 us after the boundary,
+       so that updates of streams not yet copied reach the tracker during its
+       copy. A threshold write whose handshake comes in the cycle after the
+       applying boundary must be answered at once, and a second write right
+       behind it within the registers section's tracker hold for full event
+       queues and payload buffers of six-byte messages, and not before the
+       long-frame hold. The test prints the hold as ``top_rule_hold_full``
+       does, checks the records as it does, and requires an update of a stream
+       not yet copied in the last ``Cfg.NumStreams`` + 1 cycles of the hold.
+       The swap that the hold gives (its end less ``Cfg.NumStreams`` + 1
+       cycles) must fall after the last update of the old A/B streams and
+       before the first of the new ones.
    * - ``top_thresh_apply``
      - new thresholds of the A/B stream applied at the first boundary, with
        same-bin A/B pairs every 40 ns on both sides of the boundary key. Each
@@ -426,7 +442,8 @@ Tests
    * - ``top_random_errors``
      - as ``top_random`` with a SLVERR on one record burst: the ring stops
        with the error status and interrupt, the records before it are
-       correct, and the snapshots and markers are checked as in
+       correct, every counter but the ring writes and the record ring's drops
+       equals the model, and the snapshots and markers are checked as in
        ``top_random``
    * - ``top_path_order_overflow``
      - six orders whose keys share one set of the order table, then an order
@@ -490,8 +507,33 @@ Tests
        first message or a truncation by the next frame's /S/. No message of
        those frames is seen on line A, each counts its front-end flag and one
        ``rollback``, and with a bad CRC or an /E/ ``messages`` and
-       ``framing_err`` count as for good frames. Every record and every
-       counter that the parser section specifies must match the model.
+       ``framing_err`` count as for good frames. With a truncation, 42 bytes
+       into the first message, each bad frame counts 0 or 1 in ``messages``
+       and in ``framing_err``. Every record and every counter that the parser
+       section specifies must match the model, or lie within its range.
+   * - ``top_udp_trunc_cuts``
+     - eight line A frames truncated by the next frame's /S/: inside the IPv4
+       header, inside the UDP header, inside a length field, 17 bytes into a
+       60-byte message, 186 bytes into an unmapped 200-byte message and 46
+       bytes into a 60-byte one, on a message boundary, and past the end of
+       the IPv4 total length. ``messages``, ``unmapped`` and ``framing_err``
+       must lie within the ranges of the parser section for short UDP
+       frames, which the test states by hand and the model must give too, with
+       two ``ip_bad_cksum``, six ``rollback`` and no event of those frames
+       seen.
+   * - ``top_udp_short_ip``
+     - eight line A frames whose IPv4 total length and header checksum claim a
+       further 60-byte update behind the update that the frame cuts. Six are
+       cut 70 bytes into a 100-byte update or 250 bytes into a 300-byte one
+       and end with a good FCS, a bad CRC or an /E/ in place of /T/, and two
+       are cut 20 bytes into a 100-byte update and end with a good FCS or an
+       /E/. The /E/ is delivered as a data byte and moves the cut one byte
+       on. None of the cut updates is seen, also in the long frames whose
+       lookup is answered before they end, and each frame counts one
+       ``rollback`` whatever its verdict. ``messages`` and ``framing_err``
+       must lie within the ranges of the parser section for short UDP frames
+       (8 to 14 and 2 to 8 with the eight plain frames), which the test
+       states by hand and the model must give too.
    * - ``top_path_packet_seq``
      - a profile with a 4-byte packet sequence number ahead of the first
        message, big-endian at offset 0 on line A and little-endian at offset 2

@@ -6,7 +6,7 @@ from scapy.layers.inet import IP, UDP
 from scapy.layers.l2 import Dot1AD, Dot1Q, Ether
 from scapy.packet import Raw
 
-from klt_stim import (ACK, FILL, FEED_GROUP, FEED_SRC, HEARTBEAT, ORDER, Session, feed_frame,
+from klt_stim import (ACK, FILL, FEED_GROUP, FEED_SRC, HEARTBEAT, ORDER, UPDATE, Session, feed_frame,
                       feed_traffic, order_msg, pad, update_msg)
 
 PACKET_DPORT = {"A": 6003, "B": 6004}
@@ -204,6 +204,61 @@ def case_udp_long_echar(case):
 
 def case_udp_long_trunc(case):
     long_bad(case, "trunc")
+
+
+def case_udp_trunc_cuts(case):
+    # line A frames cut by the next frame's /S/ after the given number of bytes, so
+    # that the first FCS byte falls at cut - 4, each followed by a one-update frame
+    frames = (
+        # inside the IPv4 header and inside the UDP header
+        ([(100, UPDATE)], 32),
+        ([(100, UPDATE)], 40),
+        # inside the length field of the second message
+        ([(33, UPDATE), (40, UPDATE)], 80),
+        # 17 bytes into a message, whose first 32 bytes were not delivered
+        ([(33, UPDATE), (60, UPDATE)], 96),
+        # 186 bytes into an unmapped 200-byte message and 46 bytes into a 60-byte one
+        ([(200, HEARTBEAT), (40, UPDATE)], 232),
+        ([(12, UPDATE), (60, UPDATE), (30, UPDATE)], 104),
+        # on the boundary after the second message
+        ([(30, HEARTBEAT), (36, UPDATE), (40, UPDATE)], 112),
+        # past the end of the IPv4 total length
+        ([(12, UPDATE), (12, UPDATE)], 88),
+    )
+    for n, (messages, cut) in enumerate(frames):
+        t = 1000 + 1000 * n
+        seq = 10 * (n + 1)
+        payload = b"".join(update_msg(0, seq + i, length=length, kind=kind)
+                           for i, (length, kind) in enumerate(messages))
+        case.add(0, t, feed_frame("A", payload), error=f"trunc:{cut}")
+        case.add(0, t + 1, feed_frame("A", update_msg(1, 500 + n)))
+
+
+def claim_ip_length(frame, keep, total):
+    # the frame cut after keep bytes, with an IPv4 total length and header checksum of its own
+    frame = bytearray(frame[:keep])
+    frame[16:18] = struct.pack(">H", total)
+    frame[24:26] = b"\0\0"
+    words = sum(struct.unpack(">10H", bytes(frame[14:34])))
+    while words >> 16:
+        words = (words & 0xFFFF) + (words >> 16)
+    frame[24:26] = struct.pack(">H", ~words & 0xFFFF)
+    return bytes(frame)
+
+
+def case_udp_short_ip(case):
+    # frames that end 70 bytes into a 100-byte update, 250 bytes into a 300-byte
+    # one or 20 bytes into a 100-byte one, with IPv4 total lengths that claim a
+    # 60-byte update behind it, each followed by a plain one-update frame
+    frames = (
+        (100, 112, None), (300, 292, None), (100, 112, "fcs"), (300, 292, "fcs"),
+        (100, 112, "echar_end"), (300, 292, "echar_end"), (100, 62, None), (100, 62, "echar_end"),
+    )
+    for n, (length, keep, error) in enumerate(frames):
+        payload = update_msg(0, 10 + 2 * n, length=length) + update_msg(0, 11 + 2 * n, length=60)
+        frame = claim_ip_length(feed_frame("A", payload), keep, 28 + len(payload))
+        case.add(0, 1000 + 1000 * n, frame, error=error)
+        case.add(0, 1500 + 1000 * n, feed_frame("A", update_msg(1, 500 + n)))
 
 
 CASES = {name[5:]: fn for name, fn in globals().items() if name.startswith("case_")}

@@ -42,6 +42,7 @@ static void put(Wide &wide, const Layout &layout, const char *name, u64 value) {
 FrameError parse_error(const std::string &name) {
   if (name == "fcs") return FrameError::BadFcs;
   if (name == "echar") return FrameError::ErrorChar;
+  if (name == "echar_end") return FrameError::ErrorEnd;
   if (name == "trunc") return FrameError::Truncate;
   if (name == "runt") return FrameError::Runt;
   if (name == "oversize") return FrameError::Oversize;
@@ -77,7 +78,7 @@ void XgmiiPort::next_word(u64 cycle, u64 &data, u8 &ctrl, std::vector<kltm::Wire
       std::vector<u8> bytes = frame.bytes;
       if (frame.error == FrameError::Runt) bytes.resize(40);
       if (frame.error == FrameError::Oversize && bytes.size() < oversize_len) bytes.resize(oversize_len, 0);
-      if (frame.error == FrameError::Truncate && bytes.size() < 124) bytes.resize(124, 0);
+      if (frame.error == FrameError::Truncate && bytes.size() < frame.cut + 36) bytes.resize(frame.cut + 36, 0);
       u32 fcs = kltm::crc32(bytes.data(), bytes.size());
       for (int i = 0; i < 4; i++) bytes.push_back((u8)(fcs >> (8 * i)));
       if (frame.error == FrameError::BadFcs) bytes.back() ^= 0x5A;
@@ -95,10 +96,18 @@ void XgmiiPort::next_word(u64 cycle, u64 &data, u8 &ctrl, std::vector<kltm::Wire
         bytes[at] = 0xFE;
         record.err_char = true;
       }
+      if (frame.error == FrameError::ErrorEnd) {
+        // /E/ in place of /T/ is delivered as a data byte, and the idle after it ends the frame
+        wire_.back() = {0xFE, true};
+        bytes.push_back(0xFE);
+        record.err_char = true;
+        record.ended_other = true;
+      }
       if (frame.error == FrameError::Truncate) {
-        // cut on a column edge so that the next frame's /S/ ends this one
-        size_t keep = 8 + 88;
-        while ((lane + keep) % 4) keep++;
+        // cut on a column edge so that the next frame's /S/ ends this one, and on a word edge
+        // after a start in lane 0, because an /S/ in lane 4 would also take the four bytes before it
+        size_t keep = 8 + frame.cut;
+        while ((lane + keep) % 4 || (lane == 0 && keep % 8)) keep++;
         wire_.resize(keep);
         bytes.resize(keep - 8);
         record.truncated = true;

@@ -19,7 +19,7 @@ namespace tb {
 
 // xgmii receive words of one port
 
-enum class FrameError { None, BadFcs, ErrorChar, Truncate, Runt, Oversize };
+enum class FrameError { None, BadFcs, ErrorChar, ErrorEnd, Truncate, Runt, Oversize };
 
 FrameError parse_error(const std::string &name);
 
@@ -27,6 +27,7 @@ struct TxFrame {
   std::vector<u8> bytes;  // without FCS
   u64 earliest_cycle = 0;
   FrameError error = FrameError::None;
+  size_t cut = 88;  // frame bytes kept by a truncation, FCS included
 };
 
 class XgmiiPort {

@@ -13,9 +13,13 @@ void compare_counters_except(Env &env, const std::set<unsigned> &excluded) {
   }
   for (unsigned ch = 0; ch < 4; ch++) skipped.insert(KLT_CNT_FEED(ch, KLT_CNT_FEED_SCRUBBED));
   for (unsigned index : counter_indices(8, env.cfg.num_streams)) {
-    if (skipped.count(index) || env.model.counters.unspecified.count(index)) continue;
+    if (skipped.count(index)) continue;
     u64 expected = env.model.counters.get(index);
     u32 value = read_counter(*env.h, index);
+    if (env.model.counters.spread.count(index)) {
+      check_counter_range(env, index, value);
+      continue;
+    }
     env.check.check(value == expected, "counter %u (%s) = %u, model %llu", index, counter_name(index).c_str(), value,
                     (unsigned long long)expected);
   }
@@ -877,14 +881,107 @@ void test_udp_long_bad(Env &env, const std::string &error) {
     u32 messages = read_counter(h, KLT_CNT_PARSER(0, KLT_CNT_PARSER_MESSAGES));
     u32 framing = read_counter(h, KLT_CNT_PARSER(0, KLT_CNT_PARSER_FRAMING_ERR));
     std::printf("port 0: %u messages, %u framing errors, %u rollbacks\n", messages, framing, rollback);
-    if (error != "trunc")
+    if (error != "trunc") {
       e.check.check(messages == 2 * Frames && framing == 0,
                     "port 0: %u messages and %u framing errors, expected %u and 0", messages, framing, 2 * Frames);
-    else
-      e.check.check(m.counters.unspecified.count(KLT_CNT_PARSER(0, KLT_CNT_PARSER_MESSAGES)) == 1,
-                    "model does not see the truncation short of the ip length");
+      return;
+    }
+
+    // a cut 42 bytes into the 100-byte message, whose first 32 bytes were delivered: each bad frame
+    // counts 0 or 1 message and 0 or 1 framing error, and the frames that cut them count one each
+    unsigned index = KLT_CNT_PARSER(0, KLT_CNT_PARSER_MESSAGES), framing_index = KLT_CNT_PARSER(0, KLT_CNT_PARSER_FRAMING_ERR);
+    u64 low = Frames + BadFrames, high = low + BadFrames;
+    e.check.check(m.counters.lowest(index) == low && m.counters.highest(index) == high &&
+                      m.counters.lowest(framing_index) == 0 && m.counters.highest(framing_index) == BadFrames,
+                  "model range of port 0: %llu to %llu messages, %llu to %llu framing errors, expected %llu to %llu "
+                  "and 0 to %u",
+                  (unsigned long long)m.counters.lowest(index), (unsigned long long)m.counters.highest(index),
+                  (unsigned long long)m.counters.lowest(framing_index),
+                  (unsigned long long)m.counters.highest(framing_index), (unsigned long long)low,
+                  (unsigned long long)high, BadFrames);
+    e.check.check(messages >= low && messages <= high && framing <= BadFrames,
+                  "port 0: %u messages and %u framing errors, expected %llu to %llu and 0 to %u", messages, framing,
+                  (unsigned long long)low, (unsigned long long)high, BadFrames);
   };
   traffic_test(env, "udp_long_" + error, options);
+}
+
+// counters of port 0 against ranges worked out by hand from the stimulus, which the model must give too
+struct HandRange {
+  unsigned index;
+  const char *name;
+  u64 low, high;
+};
+
+void check_hand_ranges(Env &e, const std::vector<HandRange> &ranges) {
+  const kltm::Counters &model = e.model.counters;
+  for (const HandRange &want : ranges) {
+    u32 seen = read_counter(*e.h, want.index);
+    std::printf("port 0 %s: %u, expected %llu to %llu\n", want.name, seen, (unsigned long long)want.low,
+                (unsigned long long)want.high);
+    e.check.check(model.lowest(want.index) == want.low && model.highest(want.index) == want.high,
+                  "model range of %s %llu to %llu, expected %llu to %llu", want.name,
+                  (unsigned long long)model.lowest(want.index), (unsigned long long)model.highest(want.index),
+                  (unsigned long long)want.low, (unsigned long long)want.high);
+    e.check.check(seen >= want.low && seen <= want.high, "port 0 %s %u, expected %llu to %llu", want.name, seen,
+                  (unsigned long long)want.low, (unsigned long long)want.high);
+  }
+}
+
+// line A frames truncated inside the headers, inside a length field, inside a message before and
+// after its first 32 bytes were delivered, on a message boundary and past the ip length
+void test_udp_trunc_cuts(Env &env) {
+  TrafficOptions options;
+  options.extra = [](Env &e, std::vector<HostRecord> &) {
+    constexpr unsigned Truncated = 8, Extracted = 6, HeaderCuts = 2;
+    check_hand_ranges(e, {
+        {KLT_CNT_PARSER(0, KLT_CNT_PARSER_MESSAGES), "messages", 15, 17},
+        {KLT_CNT_PARSER(0, KLT_CNT_PARSER_UNMAPPED), "unmapped", 1, 2},
+        {KLT_CNT_PARSER(0, KLT_CNT_PARSER_FRAMING_ERR), "framing_err", 2, 4},
+        {KLT_CNT_PARSER(0, KLT_CNT_PARSER_ROLLBACK), "rollback", Extracted, Extracted},
+        {KLT_CNT_PARSER(0, KLT_CNT_PARSER_IP_BAD_CKSUM), "ip_bad_cksum", HeaderCuts, HeaderCuts},
+    });
+    u32 flagged = read_counter(*e.h, KLT_CNT_FE(0, KLT_CNT_FE_TRUNCATED));
+    e.check.check(flagged == Truncated, "port 0: %u truncated frames, sent %u", flagged, Truncated);
+
+    // only the frames that cut them are seen
+    u64 bad = 0;
+    for (const kltm::Event &event : e.model.events) bad += event.port == 0 && event.channel == 0;
+    e.check.check(bad == 0, "model commits %llu events of truncated frames", (unsigned long long)bad);
+  };
+  traffic_test(env, "udp_trunc_cuts", options);
+}
+
+// frames that end short of their ip length with a good FCS, a CRC error and an /E/ in place of /T/:
+// each is rolled back, none of its events is seen, and its counts lie within the short frame ranges
+void test_udp_short_ip(Env &env) {
+  TrafficOptions options;
+  options.extra = [](Env &e, std::vector<HostRecord> &host) {
+    constexpr unsigned Short = 8, Plain = 8, BadFcs = 2, ErrorChars = 3;
+
+    // six frames cut after the first 32 bytes of an update count 0 or 1 message and 0 or 1 framing
+    // error each, and two cut before them count exactly one framing error each
+    check_hand_ranges(e, {
+        {KLT_CNT_PARSER(0, KLT_CNT_PARSER_MESSAGES), "messages", Plain, Plain + 6},
+        {KLT_CNT_PARSER(0, KLT_CNT_PARSER_UNMAPPED), "unmapped", 0, 0},
+        {KLT_CNT_PARSER(0, KLT_CNT_PARSER_FRAMING_ERR), "framing_err", 2, 8},
+        {KLT_CNT_PARSER(0, KLT_CNT_PARSER_ROLLBACK), "rollback", Short, Short},
+        {KLT_CNT_FE(0, KLT_CNT_FE_CRC_ERR), "crc_err", BadFcs, BadFcs},
+        {KLT_CNT_FE(0, KLT_CNT_FE_ERR_CHAR), "err_char", ErrorChars, ErrorChars},
+    });
+
+    unsigned cut = 0, plain = 0;
+    for (const HostRecord &r : host) {
+      if (r.port != 0) continue;
+      (r.channel == 0 ? cut : plain)++;
+    }
+    e.check.check(cut == 0 && plain == Plain,
+                  "port 0: %u records of short frames, %u of plain frames, expected 0 and %u", cut, plain, Plain);
+    u64 committed = 0;
+    for (const kltm::Event &event : e.model.events) committed += event.port == 0 && event.channel == 0;
+    e.check.check(committed == 0, "model commits %llu events of short frames", (unsigned long long)committed);
+  };
+  traffic_test(env, "udp_short_ip", options);
 }
 
 void add_path_tests(std::map<std::string, std::function<void()>> &tests, Env &env) {
@@ -897,6 +994,8 @@ void add_path_tests(std::map<std::string, std::function<void()>> &tests, Env &en
   tests["slew_step"] = [&] { test_slew_step(env); };
   for (const char *error : {"fcs", "echar", "trunc"})
     tests[std::string("udp_long_") + error] = [&env, error] { test_udp_long_bad(env, error); };
+  tests["udp_trunc_cuts"] = [&] { test_udp_trunc_cuts(env); };
+  tests["udp_short_ip"] = [&] { test_udp_short_ip(env); };
   tests["packet_seq"] = [&] { test_packet_seq(env); };
   tests["vlan"] = [&] { test_vlan(env); };
   tests["ring_restart"] = [&] { test_ring_restart(env); };
