@@ -70,7 +70,7 @@ The target fails unless every row is killed, proven or waived.
    * - ``--rows N``, ``-j N``
      - rows run at once, and jobs given to the runner of each row
    * - ``ID ...``
-     - runs only the rows named (``make mutants MUTANTS='m15 m40'``)
+     - runs only the rows named (``make mutants MUTANTS='m15 m39'``)
 
 Results
 -------
@@ -196,11 +196,6 @@ every test of their unit, and the test column holds the first test in
      - data
      - and-to-or
      - killed by ``klt_hist_engine_basic``
-   * - m31
-     - tracker
-     - control
-     - eq-to-ne
-     - killed by ``klt_pct_tracker_basic``
    * - m33
      - convert
      - control
@@ -231,11 +226,6 @@ every test of their unit, and the test column holds the first test in
      - data
      - zero-to-one
      - proven equivalent by ``proofs/m39.tcl``
-   * - m40
-     - parser
-     - data
-     - plus-to-minus
-     - proven equivalent by ``proofs/m40.ys``
    * - m41
      - histogram engine
      - control
@@ -246,27 +236,33 @@ every test of their unit, and the test column holds the first test in
      - data
      - plus-to-minus
      - killed by ``parser_tcp_random``
+   * - m43
+     - convert
+     - control
+     - lt-to-le
+     - killed by ``klt_convert_basic``
+   * - m44
+     - time base
+     - data
+     - minus-to-plus
+     - killed by ``timebase_slew``
 
-Of the 31 rows, 27 are killed, 3 are proven equivalent and 1 is waived.
+Of the 31 rows, 28 are killed, 2 are proven equivalent and 1 is waived.
 Rows m01, m02, m16, m17, m19, m23, m26, m27, m30 and m32 left the table
 because reworked RTL removed their lines or left their text on more than one
 line. Rows m31 to m40 were drawn to replace them. Row m37 left the table when
 the probe arbiter was rebuilt and its line was rewritten, and m41 and m42 were
 drawn on the reworked RTL, one control and one datapath line as the draw
-takes them in pairs. The other rows point at the lines their text moved to.
+takes them in pairs. Rows m31 and m40 left the table when the tracker's
+forwarding moved into one store and the parser's position unit lost its field
+end, and m43 and m44 were drawn in their place. The other rows point at the
+lines their text moved to.
 
 The m15 fault widens the cast of ``MaxOctave`` (30) from 5 to 15 bits, and
 the unsigned compare with the 5-bit octave gives the same result for every
 input. The proof compares ``klt_convert`` at the default configuration, with
-its FIFO and result memory as black boxes. In m40 the step of ``u_field_end`` is
-cast to ``OffW - 1`` bits instead of ``OffW + 1``. The step is an adjustment
-sign-extended from 8 bits or a minimum length below 256, so it fits the
-narrower cast and sign-extends back to the same value. The proof compares
-``klt_parser_position`` with its ``klt_parser_advance`` instances at the
-default ``RingWords`` (8). The m40 proof reads the position unit as it stands,
-so it must be run again whenever that file changes. As a check that the
-proofs can fail, the m40 script fails when the cast is cut to ``OffW - 9``
-bits, and the m15 script when the constant is lowered to 29.
+its FIFO and result memory as black boxes. As a check that the proof can fail,
+the m15 script fails when the constant is lowered to 29.
 
 The reset value of ``cnt_rd_region_q`` in m39 is never read, because every
 read loads the flag in ``RdSample`` before ``RdMux`` uses it. Its script reads
