@@ -13,7 +13,11 @@ the findings CR-1 to CR-10. The timing rework (a hold for the slew, a
 registered head for the parser's answers, a registered probe pick, counters
 and statistics sums with registered carries, forwarding decided a stage early)
 and the move of the large queues into register files were reviewed by one
-reviewer from the same documents, and added the findings TR-1 to TR-13.
+reviewer from the same documents, and added the findings TR-1 to TR-13. The
+second timing rework (the time base's reach decided from registered flags, the
+parser's length loop on split distances, the order table's forwarding take
+registered a cycle ahead) was reviewed the same way and added the findings
+TR-14 to TR-18.
 
 .. list-table::
    :header-rows: 1
@@ -392,7 +396,8 @@ reviewer from the same documents, and added the findings TR-1 to TR-13.
      - A push goes straight into the head only when the RAM holds no entry
        and a head slot is free, and head slots are filled in queue order, so
        an idle queue keeps the flop FIFO's latency and order holds.
-     - fifo_ram_tiled, fifo_ram_behavioral, the FIFO proof (one-cycle read)
+     - fifo_ram_tiled, fifo_ram_behavioral, the FIFO proofs at a one-cycle and a
+       two-cycle read
    * - TR-11
      - The histogram engine drops what it cannot queue by the queue's count.
        A count of the RAM alone admits entries that the head already holds
@@ -419,3 +424,62 @@ reviewer from the same documents, and added the findings TR-1 to TR-13.
        only flop FIFO above 4,096 bits was the histogram engine's queue,
        which moved to the register-file FIFO with the export's two queues.
      - make lint and make elab on both configurations
+   * - TR-14
+     - A step or slew time 4096.5 ns is compared with a time of 4096.0 ns
+       in halves of the nanoseconds only. The fraction borrows through an
+       equal low word, the halves read "reached", and the step fires a cycle
+       early.
+     - major
+     - Each 80-bit reach is built from five registered flags (fraction
+       above, low above, low not below, high above, high not below), and the
+       borrow into the high word is taken from the low word's flags as the
+       fraction decides. Assertions compare both reaches with the full
+       80-bit subtract every cycle.
+     - timebase_reach_fraction (fractions above, at and below the coming
+       nanosecond, and a time 2^31 ns behind), a_step_reached and
+       a_slew_reached in every time base test
+   * - TR-15
+     - A UDP rule without a length field has a minimum length of 8 and the
+       payload holds 19 bytes. At the third message the fit is -5, whose
+       low 16 bits read as a large positive fit, so the message is accepted
+       from FCS bytes instead of counting a framing error.
+     - critical
+     - The sign and bit 16 of the fit come from its resolved upper half and
+       are merged after the two byte compares, and the length bounds are
+       merged the same way. Assertions check every decision input against a
+       full-width position every cycle.
+     - parser_fit_sign (payloads of 8k to 8k + 7 bytes without a length
+       field, adjusts of +4 ending in FF, FF FF and FF FF 00, a
+       resynchronized TCP segment)
+   * - TR-16
+     - A new frame's first length byte is in the window before its flow
+       table answer. The length selects decode the old ring position in the
+       cycle after the start, so the first length is read from the previous
+       frame's bytes.
+     - critical
+     - The one-hot selects load every cycle from the decode of the ring
+       position's next value, from the start, an advance or a hold, and an
+       assertion compares them with the decode of the ring position every
+       cycle.
+     - parser_late_answers (answers 20 to 60 cycles late, first offsets 0
+       and 12, TCP overlaps of 1 to 63 bytes, carried messages)
+   * - TR-17
+     - A payload-buffer full flag registered from the write pointer misses
+       the word written in the cycle before, so the next word of the frame
+       overwrites the oldest frame.
+     - critical
+     - Does not apply to the design as built. The full flag was not moved
+       to a register, because the path met with margin after the length
+       loop was reworked.
+     - parser_long_burst, top_long_overload, top_long_overload2
+   * - TR-18
+     - A UDP frame with a good FCS carries 292 bytes and its IPv4 total
+       length claims 388. A message decided early against the IPv4 end runs
+       past the first FCS byte, and its event becomes visible under the good
+       verdict, although the payload ends at the first FCS byte.
+     - major
+     - Every UDP frame that ends before its IPv4 total length is a short
+       frame, whatever its verdict. None of its events becomes visible, it
+       counts one rollback, and its message and framing counts lie in the
+       ranges of the parser section (Short UDP frames).
+     - parser_short_ip (unit), top_udp_short_ip, top_udp_trunc_cuts
