@@ -92,8 +92,8 @@ Missed targets and steps not passed
        tracker's word occupancy bits (8,192) and snapshot capture (1,920 bits
        of markers and 72 bits of percentiles, taken in one cycle at the swap).
        The histogram engine's input queue and the export's record and snapshot
-       queues are held in register files behind a registered head, and the
-       flop FIFO refuses any size above 4,096 bits.
+       queues are held in register files behind a registered head, because the
+       FIFO builds its body from register files above 4,096 bits.
    * - arrays across unit borders
      - After the configuration moved into the units that use it, the only
        per-stream or per-rule array that crosses a unit border is the
@@ -128,11 +128,11 @@ Weaknesses and limits
      - A moving marker follows a jump of its percentile by moving its window
        to an update's own word when no sample lies between. It cannot do so
        when the percentile falls back through a dense bulk, where a probe must
-       still move it. At revision b867988 the tracker's random unit tests at
-       seeds 1 to 5 under both simulators ended 99.48% to 100% of interval
-       ends within one bin, and every remaining miss had the marker above the
-       exact bin. They were not run at every seed after the tracker's rework,
-       where klt_pct_tracker_basic at seed 1 gives 100%.
+       still move it, nor when the percentile drops across empty bins in the
+       last cycles of an interval, where a probe issued a few cycles before
+       the swap cannot return in time. The tracker's random unit tests at
+       seeds 1 to 5 under both simulators (see the README for the figures)
+       show misses with the marker above and, once, below the exact bin.
    * - apply-now and the tracker
      - An apply-now restarts the tracker's counts but does not clear the
        histogram, so it is meant only for a block without traffic.
@@ -165,31 +165,43 @@ Weaknesses and limits
        event queues and payload buffers of six-byte messages, and about 6,310
        cycles with one-byte messages (the register section derives the bounds
        from the parser's and merger's figures, and ``top_rule_hold_full``
-       measures 2,497 cycles). The first derivation, 2,350 cycles, left out
+       measures 2,497 cycles). The tracker's bound for full event queues is
+       3,220 cycles, and ``top_thresh_hold_full`` measures 2,587. The first
+       derivation, 2,350 cycles, left out
        the frames still waiting in the parser's payload buffers, and the test
        measured above it. The one-entry write buffer of each owner lets other
        register writes pass one held write, but a second write to the same
        owner holds the write channel.
-   * - slew and step in the model
-     - The transaction-level model decides a slew's firing before a step's in
-       the same cycle, so a slew whose scheduled time lies across a step is
-       not modelled exactly. No top-level test schedules one, and no directed
-       unit test puts a slew's time across a backward step.
-   * - truncated UDP frames in the model
-     - For a UDP frame truncated before the end of its IPv4 total length the
-       parser section leaves ``messages`` and ``framing_err`` open, and the
-       model then leaves that port's ``messages``, ``unmapped`` and
-       ``framing_err`` out of its comparison for the whole run rather than
-       checking a range.
-   * - register-file FIFO proof
-     - The proof of the register-file FIFO covers a RAM with a one-cycle read
-       only, because a two-cycle read needs more than 4,096 bits and the
-       bounded check at that size was too slow. The two-cycle read is checked
-       by the unit tests fifo_ram_tiled and fifo_ram_behavioral.
+   * - FIFO size choice
+     - The FIFO chooses flops or register files by its size. The proofs cover
+       the flop forms and the register-file form (at a one-cycle and a
+       two-cycle read) each built directly, and the choice itself is only
+       exercised at the shipped sizes. The tiled register files are checked
+       by the unit test fifo_ram_tiled only.
    * - tracker hold
-     - The tracker column of the register section's hold table is derived
-       only. top_rule_hold_full measures the flow table's hold, and no test
-       measures the tracker's at its worst case.
+     - ``top_thresh_hold_full`` measures the tracker's hold with every event
+       queue full and the applied thresholds copied for all 64 streams, but it
+       never fills the histogram engine's queue, and only four streams carry
+       updates during the copy, so the queue term of the derived bound is not
+       exercised. The measured figure is not a proof of the worst case.
+   * - short TCP segments
+     - The rule for UDP frames that end before their IPv4 total length (parser
+       section, Short UDP frames) is not stated for TCP segments, and no test
+       sends a TCP segment with a good verdict that ends before its IPv4
+       total length.
+   * - schedule lead
+     - The time base's lead multiples are ready exactly two cycles before the
+       length switch that uses them, and the prediction's 140 cycles after
+       the step's arm against the 138 that its flags need. A slower multiple
+       would leave a flag stale, which the assertions ``a_lead_above`` and
+       ``a_prediction_ready`` report in simulation.
+   * - register copies kept for timing
+     - The merger's key copies and the front end's CRC state copy carry a keep
+       attribute. A flow that ignores it joins each copy with its original,
+       which loses the timing gain but leaves the function unchanged.
+   * - time base reference models
+     - The time base's unit testbench keeps its own cycle-level reference
+       beside the transaction-level model, and the two can drift apart.
    * - configuration registers without reset
      - The front end, the tables and the export copy their settings from the
        register block into registers of their own every cycle, also during

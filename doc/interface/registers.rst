@@ -482,7 +482,7 @@ the parser and merger sections. A measured figure names the top-level test
    * - full event queues and payload buffers of six-byte messages on eight
        ports, keyed before the boundary key
      - 3,010 cycles (7.7 us), measured 2,497 (``top_rule_hold_full``)
-     - 3,220 cycles (8.2 us)
+     - 3,220 cycles (8.2 us), measured 2,587 (``top_thresh_hold_full``)
    * - the same with one-byte messages
      - 6,310 cycles (16.2 us)
      - 6,520 cycles (16.7 us)
