@@ -18,8 +18,8 @@ Results
 -------
 
 Over the whole RTL, with every unit testbench and proof twin at seed 1, the
-coverage pass of .ci/run measured 99.3% of lines and 99.2% of branches at
-revision 487f1cb (``make coverage``). At an earlier revision the lowest units
+coverage pass of .ci/run measured 99.3% of lines and 99.3% of branches at
+revision 3cff134 (``make coverage``). At an earlier revision the lowest units
 were the register block at 96.4% of lines and 93.7% of branches and the time
 base at 96.0% of lines and 90.0% of branches. Those and the per-unit figures
 below were not measured again.

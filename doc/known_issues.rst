@@ -9,11 +9,8 @@ without failing the suite.
 Failing tests
 -------------
 
-No test of ``make test`` fails under Verilator at revision 487f1cb (249
-passed in the coverage pass of .ci/run). Under the team's simulator
-(``make test SIM=poppy``), which draws other random initial states from the
-same seed, all 230 tests of that time passed at revision d12e261. The full run
-under it was not repeated on this revision.
+No test of ``make test`` fails under Verilator at revision 941e28f. The
+tracker's random unit tests fail at two other seeds (see below).
 
 Missed targets and steps not passed
 -----------------------------------
@@ -24,51 +21,35 @@ Missed targets and steps not passed
 
    * - Item
      - Reason
-   * - 2.56 ns not met at full size by the path report
-     - ``make synth`` at the revision named in the README meets the clock by
-       the synthesis tool's layout estimate (3 ps to spare, latest path in the
-       front end) but misses it by the path report: worst slack -132.8 ps and
-       total negative slack -10.6 ns, with 1,589,825 cells and 2,170
-       register-file tiles. Worst slack per unit: time base -132.8 (the
-       boundary schedule, ``u_clock.slice1_d2_q`` to
-       ``u_schedule.skipped_q``), parser -98.4 (the loop from the length-byte
-       select into the extractor position, ``u_extract.u_position.low_sel_q``
-       to ``u_pos.ahead_q``) and order table -31.9 (``write_q`` to
-       ``way_part_q``, a unit whose RTL did not change, which met by 118.8 ps
-       and 143.8 ps in the two runs before). Every other unit meets the clock
-       (merger +42.7, tracker +66.3, front end +81.4, register block +153.2,
-       the rest above +185). The five paths named before this round were
-       closed in the RTL: the time base's slew has a hold of 4 cycles and its
-       sums are registered, the parser's answer and transit queues have
-       registered heads, the tracker's probe pick is a registered one-hot mask,
-       the register block's counters carry between two 16-bit halves, and the
-       histogram engine chooses its forwarding source a stage early. Alone,
-       ``make synth-unit`` gave the time base +81 ps, the parser +136 ps, the
-       tracker +100.5 ps, the register block +126 ps and the histogram engine
-       +263 ps. The time base and the parser each had two redesigns in this
-       round after the first whole-design run showed new paths (time base
-       -192 ps at the lead choice of the schedule, parser -124 ps from the
-       forwarding compare into the transit queue and -186 ps from the transit
-       queue's read pointer into the watermark), and the remaining paths are
-       the next candidates. Whole-design runs move by up to 150 ps on paths
-       that did not change, because the synthesis tool trades spare time for
-       area. The tool's higher effort, which the synthesis script now takes
-       from ``SYNTH_EFFORT``, was tried once on the same RTL and came out
-       worse (-208.4 ps by the path report, a miss of 33 ps by the layout
-       estimate), so the figures above use the default effort. No timing
-       exception beyond the PPS and reset false paths was added. Hold is not
-       timed at full size.
+   * - tracked markers in two short runs
+     - Over the tracker's five random unit tests at seeds 1 to 5 under both
+       simulators on revision 941e28f, 43,037 of 43,050 interval ends (99.97%)
+       have the marker within one bin of the exact scan. Two runs of the
+       reduced configuration under Verilator stay below 99% and fail at
+       those seeds: klt_pct_tracker_reduced_basic at seed 4 (190 of 192,
+       98.96%, stream 2 at the 99.9th percentile with the marker at bin 448
+       and the exact bin at 141, and stream 3 at 944 against 942) and
+       klt_pct_tracker_reduced_reset at seed 5 (59 of 60, 98.33%, 848 against
+       674). In the first, the percentile fell from about bin 448 to bin 141
+       in the last updates before the swap, and the probe issued three cycles
+       before it could not return in time. The same traces and misses come
+       from revision ea7ffcb. ``make test`` runs these tests at seed 1, where
+       they pass.
    * - CI time on two cores
-     - .ci/run on a clean clone of 487f1cb with an empty HOME, pinned to two
-       cores of an eight-core machine whose other cores ran layout and
-       synthesis, passed every step (249 passed, 0 failed, coverage 99.3% of
-       lines and 99.2% of branches, every proof, 27 planted faults killed, 3
-       proven and 1 waived) in 55 minutes (3,303 s), over the 45-minute
-       budget. The tests with coverage took about 49 minutes of it, the
-       proofs 4 and the planted faults under 2. Two builds at a time, a
+     - .ci/run on a clean clone of 3cff134 with an empty HOME, pinned to two
+       cores of an eight-core machine whose other cores ran layout,
+       equivalence checks and simulations, passed every step (266 passed, 0
+       failed, coverage 99.3% of lines and 99.3% of branches, 17 proof tasks
+       and 9 simulation twins, 28 planted faults killed, 2 proven and 1
+       waived) in 54 minutes (3,222 s), over the half hour that the
+       requirements aim at. The lint, elaboration and the tests with coverage
+       took about 46 minutes of it, the proofs 6 and the planted faults 2. For
+       about half an hour of the run, a netlist simulation and a test run
+       under the team's simulator were not pinned and shared its two cores,
+       so the figure is an upper bound for this load. Two builds at a time, a
        compiler cache shared by the builds, builds and tests sharing the
        workers and a shorter random run at the reduced configuration are in,
-       against 57 minutes for 230 tests before. The long top-level tests on
+       against 55 minutes for 249 tests before. The long top-level tests on
        two workers are what remains, and no test, proof or planted fault was
        taken out of CI to shorten it.
    * - whole block not laid out
@@ -115,6 +96,20 @@ Weaknesses and limits
 
    * - Item
      - Reason
+   * - full-size timing margin
+     - ``make synth`` on revision 941e28f meets 2.56 ns by the path report
+       (worst slack +21.3 ps, no negative slack) and by the synthesis tool's
+       layout estimate (+41 ps, latest path in the merger). Two units stay
+       below 50 ps in that run: the parser at +21.3 ps
+       (``buf_wr_q`` to ``desc_bytes_q``, the payload buffer's write pointer
+       into the descriptor byte count, the path that design review finding
+       TR-17 warns against moving to a register without its write) and the
+       tracker at +22.7 ps (``valid_q`` into the write data of the marker's
+       window-row register file, through the forwarding store's write
+       select). Alone, ``make synth-unit`` gives the parser +344.8 ps and the
+       tracker +122.9 ps, and whole-design runs move paths that did not
+       change by up to 150 ps, because the synthesis tool trades spare time
+       for area. Hold is not timed at full size.
    * - alarm ring entry
      - An alarm record (``klt_alarm_t``, 300 bits) does not fit a 256-bit
        entry, so the entry leaves out the key and bits 79 to 64 of the time.
@@ -202,6 +197,11 @@ Weaknesses and limits
    * - time base reference models
      - The time base's unit testbench keeps its own cycle-level reference
        beside the transaction-level model, and the two can drift apart.
+   * - parser hold after route
+     - The parser's hold repair keeps 15 ps in hand, but after detailed
+       routing its worst hold slack at the BC corner is +1.4 ps (``make pnr``
+       on revision 941e28f, the write data of the event register files),
+       against +7.0 ps before the length loop was reworked.
    * - configuration registers without reset
      - The front end, the tables and the export copy their settings from the
        register block into registers of their own every cycle, also during
