@@ -9,8 +9,10 @@ without failing the suite.
 Failing tests
 -------------
 
-No test of ``make test`` fails under Verilator at revision 941e28f. The
-tracker's random unit tests fail at two other seeds (see below).
+No test of ``make test`` fails at revision 941e28f, under Verilator (266
+passed in the coverage pass of .ci/run) or under the team's simulator
+(``make test SIM=poppy``, 266 passed). Two of the tracker's random unit tests
+fail at seeds other than the one that ``make test`` uses (see below).
 
 Missed targets and steps not passed
 -----------------------------------
