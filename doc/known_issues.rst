@@ -46,7 +46,7 @@ Missed targets and steps not passed
        waived) in 54 minutes (3,222 s), over the half hour that the
        requirements aim at. The lint, elaboration and the tests with coverage
        took about 46 minutes of it, the proofs 6 and the planted faults 2. For
-       about half an hour of the run, a netlist simulation and a test run
+       about twenty minutes of the run, a netlist simulation and a test run
        under the team's simulator were not pinned and shared its two cores,
        so the figure is an upper bound for this load. Two builds at a time, a
        compiler cache shared by the builds, builds and tests sharing the
