@@ -24,21 +24,6 @@ struct TimedAccess {
   unsigned resp = 0;
 };
 
-TimedAccess timed_write(Env &env, u32 addr, u32 data, kltm::i64 cycle) {
-  Harness &h = *env.h;
-  u64 before = h.cycle;
-  h.write32(KLT_SCRATCH, 0);
-  u64 delay = h.write_log.back().cycle - before;
-  run_to(env, env.model.cycle0 + (u64)cycle - delay);
-  TimedAccess access;
-  access.issued = h.cycle;
-  h.write32(addr, data);
-  access.handshake = h.write_log.back().cycle;
-  access.response = h.last_b_cycle;
-  access.resp = h.last_resp;
-  return access;
-}
-
 TimedAccess timed_write_now(Env &env, u32 addr, u32 data) {
   Harness &h = *env.h;
   TimedAccess access;
@@ -48,6 +33,15 @@ TimedAccess timed_write_now(Env &env, u32 addr, u32 data) {
   access.response = h.last_b_cycle;
   access.resp = h.last_resp;
   return access;
+}
+
+TimedAccess timed_write(Env &env, u32 addr, u32 data, kltm::i64 cycle) {
+  Harness &h = *env.h;
+  u64 before = h.cycle;
+  h.write32(KLT_SCRATCH, 0);
+  u64 delay = h.write_log.back().cycle - before;
+  run_to(env, env.model.cycle0 + (u64)cycle - delay);
+  return timed_write_now(env, addr, data);
 }
 
 TimedAccess timed_read(Env &env, u32 addr) {
@@ -215,6 +209,64 @@ void test_rule_hold(Env &env) {
   traffic_test(env, "rule_hold", options);
 }
 
+// the model's first boundary is the expected one and the block applied at it; gives its key
+bool check_applied_boundary(Env &env, kltm::i64 boundary, u64 &key) {
+  Harness &h = *env.h;
+  Checker &c = env.check;
+  const kltm::Model &m = env.model;
+  if (!c.check(!m.boundary_cycles.empty() && m.boundary_cycles[0] == boundary,
+               "model boundary in cycle %lld, expected %lld",
+               m.boundary_cycles.empty() ? -1ll : (long long)m.boundary_cycles[0], (long long)boundary))
+    return false;
+  key = m.boundary_keys[0];
+  c.check(h.read32(KLT_TB_INTERVAL_NUM) == 1 && !(h.read32(KLT_STATUS) & KLT_STATUS_APPLY_PENDING),
+          "no apply at the boundary: TB_INTERVAL_NUM %u, STATUS 0x%x", h.read32(KLT_TB_INTERVAL_NUM),
+          h.read32(KLT_STATUS));
+  return true;
+}
+
+// nothing late or excluded, and the records as sent less the counted drops
+void check_records_as_sent(Env &env, const PortFrames &sent) {
+  Harness &h = *env.h;
+  Checker &c = env.check;
+  std::vector<HostRecord> host;
+  for (const Beat &beat : read_ring(h, KLT_RING_RECORDS)) host.push_back(decode_record(beat));
+  c.check(read_counter(h, KLT_CNT_EXPORT_DROP(0)) == 0, "record ring drops");
+  c.check(read_counter(h, KLT_CNT_MERGER_LATE) == 0, "late events: %u", read_counter(h, KLT_CNT_MERGER_LATE));
+  c.check(read_counter(h, KLT_CNT_MERGER_SKEW_EXCLUDED) == 0, "skew exclusions: %u",
+          read_counter(h, KLT_CNT_MERGER_SKEW_EXCLUDED));
+  check_invariants(env, host);
+  check_port_accounting(env, host, sent);
+}
+
+// the first write after the boundary goes to the owner's buffer, and the second waits for the
+// hold and is answered in E + 2, within the bound and after the events of one long frame left
+void check_held_writes(Env &env, const char *owner, const char *what, const PlainTiming &plain,
+                       const TimedAccess &first, const TimedAccess &second, kltm::i64 boundary, u64 bound,
+                       u64 long_frame_bound) {
+  Checker &c = env.check;
+  const kltm::Model &m = env.model;
+  u64 pulse = m.cycle0 + (u64)boundary;
+  kltm::i64 handshake = m.tb_cycle(first.handshake);
+  c.check(handshake > boundary && handshake <= boundary + 3, "%s write handshake %lld cycles after the boundary",
+          what, (long long)(handshake - boundary));
+  u64 first_answer = first.response - first.issued;
+  c.check(first.resp == 0 && first_answer <= plain.write, "first %s write answered after %llu cycles with resp %u",
+          what, (unsigned long long)first_answer, first.resp);
+  u64 limit = std::max(second.issued + plain.write, pulse + bound + HeldWriteAnswer);
+  u64 hold = second.response - HeldWriteAnswer - pulse;
+  std::printf("%s hold with every event queue full: %llu cycles from the boundary pulse (bound %llu), "
+              "held write answered %llu cycles after its start\n",
+              owner, (unsigned long long)hold, (unsigned long long)bound,
+              (unsigned long long)(second.response - second.issued));
+  c.check(second.resp == 0 && second.response <= limit,
+          "held %s write answered %llu cycles after the pulse, limit %llu", what,
+          (unsigned long long)(second.response - pulse), (unsigned long long)(limit - pulse));
+  c.check(second.response > pulse + long_frame_bound,
+          "held %s write answered %llu cycles after the pulse, before the events keyed ahead of the boundary left",
+          what, (unsigned long long)(second.response - pulse));
+}
+
 // the flow table's hold at its worst case: every event queue full of events keyed before an
 // applying boundary, then two rule writes right after it, the second of which waits for the hold
 void test_rule_hold_full(Env &env) {
@@ -236,7 +288,6 @@ void test_rule_hold_full(Env &env) {
 
   PlainTiming plain = plain_timing(env);
   kltm::i64 boundary = plain_reaching(env, 100000);
-  u64 pulse = env.model.cycle0 + (u64)boundary;
   kltm::Rule changed = next.rules[1];
   changed.action.stream_a = apply_stream_a(env.cfg) + 1;
   u32 first_value = rule_word(changed, KLT_RULE_STREAMS);
@@ -249,14 +300,8 @@ void test_rule_hold_full(Env &env) {
 
   // the boundary and its apply
   const kltm::Model &m = env.model;
-  if (!c.check(!m.boundary_cycles.empty() && m.boundary_cycles[0] == boundary,
-               "model boundary in cycle %lld, expected %lld",
-               m.boundary_cycles.empty() ? -1ll : (long long)m.boundary_cycles[0], (long long)boundary))
-    return;
-  u64 key = m.boundary_keys[0];
-  c.check(h.read32(KLT_TB_INTERVAL_NUM) == 1 && !(h.read32(KLT_STATUS) & KLT_STATUS_APPLY_PENDING),
-          "no apply at the boundary: TB_INTERVAL_NUM %u, STATUS 0x%x", h.read32(KLT_TB_INTERVAL_NUM),
-          h.read32(KLT_STATUS));
+  u64 key = 0;
+  if (!check_applied_boundary(env, boundary, key)) return;
 
   // every queue was full of events keyed before the boundary
   std::array<u64, 8> before{};
@@ -271,36 +316,11 @@ void test_rule_hold_full(Env &env) {
             (unsigned long long)before[n], drops);
   }
 
-  // nothing late or excluded, and the records as sent less the counted drops
-  std::vector<HostRecord> host;
-  for (const Beat &beat : read_ring(h, KLT_RING_RECORDS)) host.push_back(decode_record(beat));
-  c.check(read_counter(h, KLT_CNT_EXPORT_DROP(0)) == 0, "record ring drops");
-  c.check(read_counter(h, KLT_CNT_MERGER_LATE) == 0, "late events: %u", read_counter(h, KLT_CNT_MERGER_LATE));
-  c.check(read_counter(h, KLT_CNT_MERGER_SKEW_EXCLUDED) == 0, "skew exclusions: %u",
-          read_counter(h, KLT_CNT_MERGER_SKEW_EXCLUDED));
-  check_invariants(env, host);
-  check_port_accounting(env, host, sent);
+  check_records_as_sent(env, sent);
 
-  // the first write goes to the buffer, the second waits for the hold and is answered in E + 2
-  kltm::i64 handshake = m.tb_cycle(first.handshake);
-  c.check(handshake > boundary && handshake <= boundary + 3, "rule write handshake %lld cycles after the boundary",
-          (long long)(handshake - boundary));
-  u64 first_answer = first.response - first.issued;
-  c.check(first.resp == 0 && first_answer <= plain.write, "first rule write answered after %llu cycles with resp %u",
-          (unsigned long long)first_answer, first.resp);
-  u64 limit = std::max(second.issued + plain.write, pulse + FullQueueHold.flow + HeldWriteAnswer);
-  u64 hold = second.response - HeldWriteAnswer - pulse;
-  std::printf("flow table hold with every event queue full: %llu cycles from the boundary pulse (bound %llu), "
-              "held write answered %llu cycles after its start\n",
-              (unsigned long long)hold, (unsigned long long)FullQueueHold.flow,
-              (unsigned long long)(second.response - second.issued));
-  c.check(second.resp == 0 && second.response <= limit,
-          "held rule write answered %llu cycles after the pulse, limit %llu",
-          (unsigned long long)(second.response - pulse), (unsigned long long)(limit - pulse));
   // the last frames commit about 260 cycles after the pulse, and their kept events leave one per cycle at most
-  c.check(second.response > pulse + LongFrameHold.flow,
-          "held rule write answered %llu cycles after the pulse, before the events keyed ahead of the boundary left",
-          (unsigned long long)(second.response - pulse));
+  check_held_writes(env, "flow table", "rule", plain, first, second, boundary, FullQueueHold.flow,
+                    LongFrameHold.flow);
   u32 streams = h.read32(KLT_RULE(1, KLT_RULE_STREAMS)), ports = h.read32(KLT_RULE(1, KLT_RULE_PORTS));
   c.check(streams == first_value && ports == second_value, "rule 1 reads 0x%08x 0x%08x, written 0x%08x 0x%08x",
           ports, streams, second_value, first_value);
@@ -349,14 +369,8 @@ void test_thresh_hold_full(Env &env) {
 
   // the boundary and its apply
   const kltm::Model &m = env.model;
-  if (!c.check(!m.boundary_cycles.empty() && m.boundary_cycles[0] == boundary,
-               "model boundary in cycle %lld, expected %lld",
-               m.boundary_cycles.empty() ? -1ll : (long long)m.boundary_cycles[0], (long long)boundary))
-    return;
-  u64 key = m.boundary_keys[0];
-  c.check(h.read32(KLT_TB_INTERVAL_NUM) == 1 && !(h.read32(KLT_STATUS) & KLT_STATUS_APPLY_PENDING),
-          "no apply at the boundary: TB_INTERVAL_NUM %u, STATUS 0x%x", h.read32(KLT_TB_INTERVAL_NUM),
-          h.read32(KLT_STATUS));
+  u64 key = 0;
+  if (!check_applied_boundary(env, boundary, key)) return;
 
   // every queue was full of events keyed before the boundary, and updates keyed after it followed
   std::array<u64, 8> before{}, after{};
@@ -372,15 +386,7 @@ void test_thresh_hold_full(Env &env) {
             (unsigned long long)before[n], (unsigned long long)after[n], drops);
   }
 
-  // nothing late or excluded, and the records as sent less the counted drops
-  std::vector<HostRecord> host;
-  for (const Beat &beat : read_ring(h, KLT_RING_RECORDS)) host.push_back(decode_record(beat));
-  c.check(read_counter(h, KLT_CNT_EXPORT_DROP(0)) == 0, "record ring drops");
-  c.check(read_counter(h, KLT_CNT_MERGER_LATE) == 0, "late events: %u", read_counter(h, KLT_CNT_MERGER_LATE));
-  c.check(read_counter(h, KLT_CNT_MERGER_SKEW_EXCLUDED) == 0, "skew exclusions: %u",
-          read_counter(h, KLT_CNT_MERGER_SKEW_EXCLUDED));
-  check_invariants(env, host);
-  check_port_accounting(env, host, sent);
+  check_records_as_sent(env, sent);
 
   // updates of streams not yet copied landed in the tracker during the copy that ends the hold;
   // the merger numbers events after the drops, so they are counted by cycle and stream
@@ -409,25 +415,8 @@ void test_thresh_hold_full(Env &env) {
           "swap %lld cycles after the pulse by the hold, last update of the old streams %lld, first of the new %lld",
           (long long)(swap - pulse), (long long)(last_old - pulse), (long long)(first_new - pulse));
 
-  // the first write goes to the buffer, the second waits for the hold and is answered in E + 2
-  kltm::i64 handshake = m.tb_cycle(first.handshake);
-  c.check(handshake > boundary && handshake <= boundary + 3, "threshold write handshake %lld cycles after the boundary",
-          (long long)(handshake - boundary));
-  u64 first_answer = first.response - first.issued;
-  c.check(first.resp == 0 && first_answer <= plain.write,
-          "first threshold write answered after %llu cycles with resp %u", (unsigned long long)first_answer,
-          first.resp);
-  u64 limit = std::max(second.issued + plain.write, pulse + FullQueueHold.tracker + HeldWriteAnswer);
-  std::printf("tracker hold with every event queue full: %llu cycles from the boundary pulse (bound %llu), "
-              "held write answered %llu cycles after its start\n",
-              (unsigned long long)hold, (unsigned long long)FullQueueHold.tracker,
-              (unsigned long long)(second.response - second.issued));
-  c.check(second.resp == 0 && second.response <= limit,
-          "held threshold write answered %llu cycles after the pulse, limit %llu",
-          (unsigned long long)(second.response - pulse), (unsigned long long)(limit - pulse));
-  c.check(second.response > pulse + LongFrameHold.tracker,
-          "held threshold write answered %llu cycles after the pulse, before the events keyed ahead of the boundary "
-          "left", (unsigned long long)(second.response - pulse));
+  check_held_writes(env, "tracker", "threshold", plain, first, second, boundary, FullQueueHold.tracker,
+                    LongFrameHold.tracker);
   u32 ctrl = h.read32(KLT_THRESH_CTRL(StreamAb, 1)), count = h.read32(KLT_THRESH_MIN_COUNT(StreamAb, 1));
   c.check(ctrl == first_value && count == changed.min_count, "threshold reads 0x%08x %u, written 0x%08x %u", ctrl,
           count, first_value, changed.min_count);
