@@ -1,4 +1,5 @@
 rtl/pkg/klt_pkg.sv
+rtl/common/klt_crc_pkg.sv
 rtl/common/klt_ram_1r1w.sv
 rtl/common/klt_ram_1rw.sv
 rtl/common/klt_fifo.sv

@@ -1,5 +1,6 @@
 module klt_port_fe
   import klt_pkg::*;
+  import klt_crc_pkg::*;
 #(
     parameter klt_cfg_t Cfg = KltCfgFull,
     parameter int unsigned Port = 0
@@ -31,9 +32,6 @@ module klt_port_fe
   localparam int unsigned UpperW = TimeW - TsLowW - MidW;
   localparam int unsigned MinFrameBytes = 64;
   localparam int unsigned StartToSofCycles = 8;
-  localparam logic [31:0] CrcPoly = 32'hedb88320;
-  localparam logic [31:0] CrcInit = 32'hffffffff;
-  localparam logic [31:0] CrcResidue = 32'hdebb20e3;
   localparam logic [63:0] IdleData = {Lanes{XgmiiIdle}};
 
   typedef logic [LaneIdxW-1:0] lane_idx_t;
@@ -67,17 +65,6 @@ module klt_port_fe
     logic runt;
     logic check_crc;
   } verdict_info_t;
-
-  // reflected CRC-32, least significant byte first
-  function automatic logic [31:0] crc_bytes(logic [31:0] crc, logic [63:0] data, int nbytes);
-    logic [31:0] value;
-    value = crc;
-    for (int b = 0; b < nbytes; b++) begin
-      value = value ^ 32'(data[8*b+:8]);
-      for (int i = 0; i < 8; i++) value = value[0] ? ((value >> 1) ^ CrcPoly) : (value >> 1);
-    end
-    return value;
-  endfunction
 
   // input registers, stamped with the time base of the cycle the word arrived
   logic [63:0] in_data_q;
@@ -426,8 +413,8 @@ module klt_port_fe
 
   always_ff @(posedge clk_i) begin
     e_ts_q <= d_ts;
-    e_data8_q <= crc_bytes(32'h0, d_slot_q.data, 8);
-    e_data4_q <= crc_bytes(32'h0, d_slot_q.data, 4);
+    e_data8_q <= crc32_bytes(32'h0, CrcDataW'(d_slot_q.data), 8);
+    e_data4_q <= crc32_bytes(32'h0, CrcDataW'(d_slot_q.data), 4);
   end
 
   assign word_valid_o = e_slot_q.valid;
@@ -460,7 +447,7 @@ module klt_port_fe
 
   // the crc is linear, so the data terms are computed a stage early and only
   // the state terms remain in the loop
-  assign crc_full = crc_bytes(crc_q, 64'h0, 8) ^ e_data8_q;
+  assign crc_full = crc32_bytes(crc_q, '0, 8) ^ e_data8_q;
 
   always_comb begin
     e_info.valid = e_slot_q.valid && e_slot_q.eof;
@@ -492,12 +479,12 @@ module klt_port_fe
       p1_crc_q  <= crc_full;
       p1_left_q <= 2'd0;
     end else begin
-      p1_crc_q  <= e_slot_q.nbytes[2] ? (crc_bytes(crc_tail_q, 64'h0, 4) ^ e_data4_q) : crc_tail_q;
+      p1_crc_q  <= e_slot_q.nbytes[2] ? (crc32_bytes(crc_tail_q, '0, 4) ^ e_data4_q) : crc_tail_q;
       p1_left_q <= e_slot_q.nbytes[1:0];
     end
     p1_rest_q <= e_slot_q.nbytes[2] ? e_slot_q.data[63:32] : e_slot_q.data[31:0];
 
-    p2_crc_q  <= p1_left_q[1] ? crc_bytes(p1_crc_q, 64'(p1_rest_q), 2) : p1_crc_q;
+    p2_crc_q  <= p1_left_q[1] ? crc32_bytes(p1_crc_q, CrcDataW'(p1_rest_q), 2) : p1_crc_q;
     p2_rest_q <= p1_left_q[1] ? p1_rest_q[23:16] : p1_rest_q[7:0];
     p2_left_q <= p1_left_q[0];
   end
@@ -510,7 +497,7 @@ module klt_port_fe
     else if (e_slot_q.valid && !e_slot_q.eof) crc_tail_q <= crc_full;
   end
 
-  assign crc_final = p2_left_q ? crc_bytes(p2_crc_q, 64'(p2_rest_q), 1) : p2_crc_q;
+  assign crc_final = p2_left_q ? crc32_bytes(p2_crc_q, CrcDataW'(p2_rest_q), 1) : p2_crc_q;
 
   // verdict and counters
   logic crc_err;

@@ -1,5 +1,6 @@
 module klt_fe100_crc
   import klt_pkg::*;
+  import klt_crc_pkg::*;
   import klt_fe100_pkg::*;
 (
     input  logic                                   clk_i,
@@ -20,32 +21,18 @@ module klt_fe100_crc
 
   localparam int unsigned WordW = 8 * WordBytes;
   localparam int unsigned LaneW = 8 * LaneBytes;
-  localparam logic [31:0] CrcPoly = 32'hedb88320;
-  localparam logic [31:0] CrcInit = 32'hffffffff;
-  localparam logic [31:0] CrcResidue = 32'hdebb20e3;
 
   typedef logic [31:0] crc_t;
 
   // The functions below only build constants at elaboration, so they are kept out of line
   // coverage.
   // verilator coverage_off
-  // reflected CRC-32, least significant byte first
-  function automatic crc_t crc_shift(crc_t crc, logic [WordW-1:0] data, int nbytes);
-    crc_t value;
-    value = crc;
-    for (int b = 0; b < nbytes; b++) begin
-      value = value ^ 32'(data[8*b+:8]);
-      for (int i = 0; i < 8; i++) value = value[0] ? ((value >> 1) ^ CrcPoly) : (value >> 1);
-    end
-    return value;
-  endfunction
-
   // rows of the linear maps over one whole word: output bit k is the parity of the masked input
   function automatic logic [31:0][31:0] state_rows();
     logic [31:0][31:0] rows;
     crc_t column;
     for (int p = 0; p < 32; p++) begin
-      column = crc_shift(crc_t'(1) << p, '0, WordBytes);
+      column = crc32_bytes(crc_t'(1) << p, '0, WordBytes);
       for (int k = 0; k < 32; k++) rows[k][p] = column[k];
     end
     return rows;
@@ -55,7 +42,7 @@ module klt_fe100_crc
     logic [31:0][WordW-1:0] rows;
     crc_t column;
     for (int p = 0; p < WordW; p++) begin
-      column = crc_shift('0, WordW'(1) << p, WordBytes);
+      column = crc32_bytes('0, WordW'(1) << p, WordBytes);
       for (int k = 0; k < 32; k++) rows[k][p] = column[k];
     end
     return rows;
@@ -66,7 +53,7 @@ module klt_fe100_crc
   function automatic logic [GroupLanes-1:0][31:0] start_states();
     logic [GroupLanes-1:0][31:0] states;
     for (int b = 0; b < GroupLanes; b++) begin
-      states[b] = crc_shift(CrcInit, '0, LaneBytes * (GroupLanes - 1 - b));
+      states[b] = crc32_bytes(CrcInit, '0, LaneBytes * (GroupLanes - 1 - b));
     end
     return states;
   endfunction
@@ -75,7 +62,7 @@ module klt_fe100_crc
   // the residue into its own constant, so the check compares against the one for z.
   function automatic logic [WordBytes-1:0][31:0] residues();
     logic [WordBytes-1:0][31:0] values;
-    for (int z = 0; z < WordBytes; z++) values[z] = crc_shift(CrcResidue, '0, z);
+    for (int z = 0; z < WordBytes; z++) values[z] = crc32_bytes(CrcResidue, '0, z);
     return values;
   endfunction
 
