@@ -783,6 +783,7 @@ void Model::parse(const WireFrame &frame, u64 index, u64 key, unsigned step_cnt)
   u64 framing_before = parser_count(KLT_CNT_PARSER_FRAMING_ERR);
   bool counting_before = counting_only_;
   counting_only_ = counting_only_ || short_frame;
+  tcp_framed_from_ = SIZE_MAX;
   extract(rule, hit, frame, index, b + payload_offset, payload_end - payload_offset, payload_offset, key, step_cnt,
           tcp, tcp_seq, syn);
   counting_only_ = counting_before;
@@ -791,6 +792,45 @@ void Model::parse(const WireFrame &frame, u64 index, u64 key, unsigned step_cnt)
   if (short_udp)
     widen_short(rule, frame, b + payload_offset, at + total - payload_offset, delivered - payload_offset,
                 payload_end - payload_offset, parser_count(KLT_CNT_PARSER_FRAMING_ERR) - framing_before);
+  else if (short_frame && tcp && tcp_framed_from_ != SIZE_MAX)
+    widen_short_tcp(rule, b + payload_offset, at + total - payload_offset, delivered - payload_offset,
+                    payload_end - payload_offset);
+}
+
+// messages of a short tcp segment framed against its ip length past the cut, where the cut frame has a
+// cut message that counts nothing. A message still carried into the segment, or a resynchronized segment,
+// is not widened.
+void Model::widen_short_tcp(const Rule &rule, const u8 *payload, size_t ip_length, size_t delivered,
+                            size_t cut) {
+  const Profile &profile = rules_->profiles[rule.action.profile];
+  bool feed = rule.action.role == RoleFeed;
+  size_t length_end = profile.len.width ? profile.len.offset + profile.len.width : 0;
+  u64 events = 0, unmapped = 0;
+  bool early = false;
+  size_t at = tcp_framed_from_;
+  while (at < ip_length && at + length_end <= delivered) {
+    i64 msg_len = message_length(profile, payload + at, delivered - at);
+    if (msg_len == 0) {
+      // a length field that the cut splits or leaves out can still make an early framing error
+      early = early || at + length_end > cut;
+      break;
+    }
+    if ((size_t)msg_len > ip_length - at) break;
+    size_t decided = std::max(length_end, std::min<size_t>(32, (size_t)msg_len));
+    if (at + decided > delivered) break;
+    if (at + (size_t)msg_len > cut) {
+      bool skipped = false;
+      int kind = message_kind(profile, feed, payload + at, std::min((size_t)msg_len, delivered - at), skipped);
+      events += kind != KindNone;
+      unmapped += skipped;
+      early = true;
+    }
+    at += (size_t)msg_len;
+  }
+  if (!early) return;
+  widen_parser(KLT_CNT_PARSER_MESSAGES, 0, events);
+  widen_parser(KLT_CNT_PARSER_UNMAPPED, 0, unmapped);
+  widen_parser(KLT_CNT_PARSER_FRAMING_ERR, 0, 1);
 }
 
 // messages of a short udp frame that run past its cut but may have been decided early,
@@ -1011,6 +1051,7 @@ void Model::extract(const Rule &rule, int rule_index, const WireFrame &frame, u6
     }
   }
 
+  if (!failed && !state.carry_valid) tcp_framed_from_ = at;
   while (!failed && at < length) {
     i64 msg_len = message_length(profile, payload + at, length - at);
     if (msg_len == 0) {

@@ -539,6 +539,7 @@ class Model {
   bool counting_only_ = false;
   bool holding_ = false;
   size_t message_end_ = 0;
+  size_t tcp_framed_from_ = SIZE_MAX;  // payload byte of the first message framed in an in-order segment
   std::vector<Event> held_;
   const Config *rules_ = &cfg;    // rule set in force for the frame being parsed
   const Config *tracker_ = &cfg;  // thresholds in force for the current interval
@@ -560,6 +561,7 @@ class Model {
                size_t payload_offset, u64 key, unsigned step_cnt, bool tcp, u32 tcp_seq, bool syn);
   void widen_short(const Rule &rule, const WireFrame &frame, const u8 *payload, size_t ip_length, size_t delivered,
                    size_t cut, u64 framing_counted);
+  void widen_short_tcp(const Rule &rule, const u8 *payload, size_t ip_length, size_t delivered, size_t cut);
   void make_event(const Rule &rule, int rule_index, const WireFrame &frame, u64 index, const u8 *message,
                   size_t available, unsigned msg_index, i128 ts, u64 key, unsigned step_cnt, const u8 *packet_payload,
                   size_t packet_length);
