@@ -671,7 +671,7 @@ them, which added HG-9 and the findings after it.
      - Stated in the merger section: late events can reorder the events of a
        100G port, and the per-port order check skips late events. The merger
        is unchanged.
-     - none; stated as a limit
+     - top_wide_late_order
    * - HG-23
      - A TCP rule that matches two sessions sends them to two parsers at 100G,
        whose write-backs then race on one rule's state.

@@ -232,7 +232,20 @@ Weaknesses and limits
      - A long frame of very short messages on one parser of a 100G port can
        lag past the skew while the group's other parsers release later frames
        of the same port, so the port's records leave key order (design review
-       finding HG-22, stated in the merger section). No test sends that case.
+       finding HG-22, stated in the merger section). ``top_wide_late_order``
+       sends that case. The exported record carries no late flag and the
+       model does not predict which events are late, so the test bounds the
+       late events counter below by the records released after a record with
+       a later key and above by all the records of the lagging parser, and it
+       checks key order only for the other parsers' records. With seed 1 it
+       counts 500 late events, exactly the records released after a later
+       key, of 1,300 records of the lagging parser.
+   * - ranges of short TCP segments in the model
+     - The model widens the ``messages``, ``unmapped`` and ``framing_err``
+       counts of a short TCP segment for messages framed after any carried
+       message, as the parser section states. It gives no range for a carried
+       message whose completion runs past the cut, or for a resynchronized
+       segment, and the tests send neither as a short segment.
    * - dealer input bounds
      - The dealer relies on the wide front end's bounds (a verdict within 12
        cycles of the last block, the first block within 49 cycles of /S/, the

@@ -534,6 +534,25 @@ Tests
        must lie within the ranges of the parser section for short UDP frames
        (8 to 14 and 2 to 8 with the eight plain frames), which the test
        states by hand and the model must give too.
+   * - ``top_tcp_short_ip``
+     - one order session on port 2 whose segments carry 18 orders, each
+       citing a line A update, with the acknowledgments on port 3. The IPv4
+       total length of some segments ends before the frame: behind two orders
+       with an order-like tail, five bytes into an order in a minimum frame
+       with Ethernet padding, ten bytes into an order with junk in its place,
+       and inside the TCP header. The parser section makes the tail and the
+       padding no payload, the order cut by the total length a carried
+       message completed by the next segment, and the cut header one
+       ``ip_bad_cksum``. Four segments are short, their total length claiming
+       more than the frame holds: cut with 14 bytes of an order delivered,
+       with an order ending in the bytes taken as the FCS (0 or 1 in
+       ``messages`` and ``framing_err``), while a carried order is completed
+       in it, and ahead of the expected sequence number. Each is rolled back
+       and leaves the stream as it was, with no TCP tracking count, and the
+       same bytes sent again are measured. Every record and counter must
+       match the model or lie within its range, and by hand four
+       ``rollback``, one ``ip_bad_cksum``, no TCP tracking count and every
+       order recorded once.
    * - ``top_path_packet_seq``
      - a profile with a 4-byte packet sequence number ahead of the first
        message, big-endian at offset 0 on line A and little-endian at offset 2
@@ -632,6 +651,25 @@ the records and checks the drop counter against them.
      - a negative time-base step between the messages of one 100G frame
    * - ``top_wide_both``
      - both groups in 100G mode with a feed each
+   * - ``top_wide_tcp_short``
+     - the segments of ``top_tcp_short_ip`` on the 100G port, dealt by the
+       dealer, with the line A updates on port 4 and the acknowledgments on
+       port 5, and the same checks summed over the group's four parsers
+   * - ``top_wide_late_order``
+     - the case of design review finding HG-22: on the 100G port, 13
+       back-to-back segments of one session, each a skipped 64-byte message
+       and 100 one-byte acknowledgments, hold one parser for about 120 cycles
+       each, so its later segments commit more than the skew after their
+       keys, while three sessions of 20-byte orders on the other parsers go
+       on for 8 us. Every record must match one of the model's, each used
+       once, and every counter but the merger's two must match the model.
+       The model does not predict which events are late, because that
+       depends on the cycle in which the parser is first left out. The test
+       therefore checks the rule instead: the other parsers' records keep
+       key order, the slow parser's keep their own order, every record of
+       the slow parser released after a record with a later key counts as
+       late, the late events counter lies between that number and the slow
+       parser's records, and a release while a port was left out is counted.
    * - ``top_wide_load_full``
      - both groups at 100G with 64-byte one-message UDP frames at line rate:
        nothing lost, every measurement within 104 cycles, distribution
