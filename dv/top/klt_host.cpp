@@ -435,14 +435,20 @@ TopBench::TopBench(TopContext &context)
 bool TopBench::set_group_mode(unsigned group, bool wide, u64 limit) {
   u32 mode = h.read32(PortGroupMode);
   mode = wide ? mode | (1u << group) : mode & ~(1u << group);
+  u64 earliest = h.cycle;
   h.write32(PortGroupMode, mode);
-  u64 start = h.cycle;
+
+  // the change falls after every status read that still showed the old mode, and no later than the
+  // response of the first read that shows the new one
+  u64 latest = 0, start = h.cycle;
   bool done = false;
   while (h.cycle - start < limit) {
     if (((h.read32(PortGroupStatus) >> group) & 1) == (u32)wide) {
+      latest = h.last_r_cycle;
       done = true;
       break;
     }
+    earliest = h.last_ar_cycle + 1;
     h.run(20);
   }
   if (!check.check(done, "group %u not in %s mode %llu cycles after the request (mode 0x%x, status 0x%x)", group,
@@ -450,8 +456,27 @@ bool TopBench::set_group_mode(unsigned group, bool wide, u64 limit) {
                    h.read32(PortGroupStatus)))
     return false;
   h.wide_lanes[group] = wide;
-  check.check(probe_group_wide(group) == wide, "group %u: status and probe disagree on the mode", group);
-  model.mode_changes.push_back({probe_mode_cycle(group), group, wide});
+
+  if (probe_bound()) {
+    check.check(probe_group_wide(group) == wide, "group %u: status and probe disagree on the mode", group);
+    u64 changed = probe_mode_cycle(group);
+    check.check(changed >= earliest && changed <= latest,
+                "group %u: mode changed in cycle %llu, the status reads place it in cycles %llu to %llu", group,
+                (unsigned long long)changed, (unsigned long long)earliest, (unsigned long long)latest);
+    model.mode_changes.push_back({changed, group, wide});
+    return true;
+  }
+
+  // Without the probe the change is known only to lie within the status reads' window, and the
+  // model takes its last cycle. That is exact for every frame outside the window, so a frame of the
+  // group that starts inside it fails the test. The cross-check of the status against the mode the
+  // groups use is lost.
+  u64 inside = 0;
+  for (const auto &frame : h.sent)
+    inside += frame.port / 4 == (int)group && frame.cycle >= earliest && frame.cycle <= latest;
+  check.check(inside == 0, "group %u: %llu frames started in cycles %llu to %llu, while the mode changed", group,
+              (unsigned long long)inside, (unsigned long long)earliest, (unsigned long long)latest);
+  model.mode_changes.push_back({latest, group, wide});
   return true;
 }
 

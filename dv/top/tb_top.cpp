@@ -13,6 +13,11 @@
 // the netlist build has no latency probe, and so no DPI header
 #if __has_include("Vklt_top__Dpi.h")
 #include "Vklt_top__Dpi.h"
+#ifdef KLT_NO_PROBE
+#error "KLT_NO_PROBE given to a build that binds the probe"
+#endif
+#elif !defined(KLT_NO_PROBE)
+#error "a build without the probe must define KLT_NO_PROBE"
 #endif
 #include "harness.h"
 #include "klt_host.h"
@@ -60,11 +65,34 @@ void klt_probe_mode(uint32_t group, uint8_t wide) {
   probe_wide_cycle[group] = probe_log.harness ? probe_log.harness->cycle : 0;
 }
 
-const std::map<uint32_t, uint64_t> &probe_update_cycles() { return probe_log.update_cycle; }
-uint64_t probe_repeats() { return probe_log.repeated; }
+#ifdef KLT_NO_PROBE
+bool probe_bound() { return false; }
+#else
+bool probe_bound() { return true; }
+#endif
+
+// every read of the probe's findings goes through here, so that a test which needs them fails in
+// the netlist build instead of finding nothing to compare
+static const ProbeLog &probe_seen() {
+  static bool refused = false;
+  if (!probe_bound() && !refused && probe_log.harness) {
+    refused = true;
+    probe_log.harness->check.check(false, "this test reads the probe bound into klt_top, which the netlist build lacks");
+  }
+  return probe_log;
+}
+
+const std::map<uint32_t, uint64_t> &probe_update_cycles() { return probe_seen().update_cycle; }
+uint64_t probe_repeats() { return probe_seen().repeated; }
 void probe_clear() { probe_log.clear(); }
-bool probe_group_wide(unsigned group) { return group < 2 && probe_wide[group]; }
-uint64_t probe_mode_cycle(unsigned group) { return group < 2 ? probe_wide_cycle[group] : 0; }
+bool probe_group_wide(unsigned group) {
+  probe_seen();
+  return group < 2 && probe_wide[group];
+}
+uint64_t probe_mode_cycle(unsigned group) {
+  probe_seen();
+  return group < 2 ? probe_wide_cycle[group] : 0;
+}
 
 namespace {
 
@@ -1506,8 +1534,8 @@ void check_latency(Env &env, long long limit) {
   std::map<u64, long long> latency_of;
   u64 unseen = 0, unplaced = 0;
   for (const auto &meas : m.measurements) {
-    auto seen = probe_log.update_cycle.find((u32)meas.msg_idx);
-    if (seen == probe_log.update_cycle.end()) {
+    auto seen = probe_seen().update_cycle.find((u32)meas.msg_idx);
+    if (seen == probe_seen().update_cycle.end()) {
       if (++unseen <= 5) c.note("no histogram update for message %llu", (unsigned long long)meas.msg_idx);
       continue;
     }
@@ -1525,9 +1553,9 @@ void check_latency(Env &env, long long limit) {
   c.check(unseen == 0, "%llu of %zu measurements without a histogram update", (unsigned long long)unseen,
           m.measurements.size());
   c.check(unplaced == 0, "%llu measurements whose frame was not found", (unsigned long long)unplaced);
-  c.check(probe_log.repeated == 0, "%llu messages with two histogram updates", (unsigned long long)probe_log.repeated);
-  c.check(probe_log.update_cycle.size() == m.measurements.size(), "%zu histogram updates, model %zu",
-          probe_log.update_cycle.size(), m.measurements.size());
+  c.check(probe_seen().repeated == 0, "%llu messages with two histogram updates", (unsigned long long)probe_seen().repeated);
+  c.check(probe_seen().update_cycle.size() == m.measurements.size(), "%zu histogram updates, model %zu",
+          probe_seen().update_cycle.size(), m.measurements.size());
 
   std::printf("measurement latency in cycles (last byte to alarm decision), %zu measurements:\n", latency_of.size());
   for (const auto &entry : spread) std::printf("  %4lld %8llu\n", entry.first, (unsigned long long)entry.second);
@@ -1538,20 +1566,20 @@ void check_latency(Env &env, long long limit) {
 
   // each alarm pulse one cycle after its decision
   for (const kltm::Alarm &alarm : m.alarms) {
-    auto update = probe_log.update_cycle.find((u32)alarm.msg_idx);
-    if (!c.check(update != probe_log.update_cycle.end(), "alarm on message %llu without its update",
+    auto update = probe_seen().update_cycle.find((u32)alarm.msg_idx);
+    if (!c.check(update != probe_seen().update_cycle.end(), "alarm on message %llu without its update",
                  (unsigned long long)alarm.msg_idx))
       continue;
     bool pulsed = false;
-    for (const auto &pulse : probe_log.alarm_pulses)
+    for (const auto &pulse : probe_seen().alarm_pulses)
       pulsed = pulsed || (pulse.first == alarm.stream * 4 + alarm.pct && pulse.second == update->second + 3);
     c.check(pulsed, "stream %u p%u: no alarm pulse three cycles after the update of message %llu", alarm.stream,
             alarm.pct, (unsigned long long)alarm.msg_idx);
     std::printf("alarm stream %u p%u at count %llu (message %llu): %lld cycles\n", alarm.stream, alarm.pct,
                 (unsigned long long)alarm.count, (unsigned long long)alarm.msg_idx, latency_of[alarm.msg_idx]);
   }
-  c.check(probe_log.alarm_pulses.size() == m.alarms.size(), "%zu alarm pulses, model %zu alarms",
-          probe_log.alarm_pulses.size(), m.alarms.size());
+  c.check(probe_seen().alarm_pulses.size() == m.alarms.size(), "%zu alarm pulses, model %zu alarms",
+          probe_seen().alarm_pulses.size(), m.alarms.size());
 }
 
 void test_full_load(Env &env) {
@@ -1672,8 +1700,8 @@ void test_conv_load(Env &env) {
     std::vector<std::pair<u64, unsigned>> samples;
     for (const auto &meas : m.measurements) {
       if (meas.stream != StreamAb || meas.interval != 0) continue;
-      auto seen = probe_log.update_cycle.find((u32)meas.msg_idx);
-      if (seen != probe_log.update_cycle.end()) samples.push_back({seen->second, meas.bin});
+      auto seen = probe_seen().update_cycle.find((u32)meas.msg_idx);
+      if (seen != probe_seen().update_cycle.end()) samples.push_back({seen->second, meas.bin});
     }
     std::sort(samples.begin(), samples.end());
     std::vector<u64> bins(kltm::NumBins, 0);

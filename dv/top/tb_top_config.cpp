@@ -392,7 +392,7 @@ void test_thresh_hold_full(Env &env) {
   // the merger numbers events after the drops, so they are counted by cycle and stream
   u64 hold = second.response - HeldWriteAnswer - pulse;
   u64 swap = pulse + hold - env.cfg.num_streams - 1, ahead_of_copy = 0, after_copy = 0;
-  for (const auto &update : probe_log.updates) {
+  for (const auto &update : probe_seen().updates) {
     if (update.first > swap && update.first < swap + 1 + update.second) ahead_of_copy++;
     if (update.first >= pulse + hold) after_copy++;
   }
@@ -404,7 +404,7 @@ void test_thresh_hold_full(Env &env) {
   // the swap that ends the hold lies between the last update of the old A/B streams and the first
   // of the new ones
   u64 last_old = 0, first_new = ~0ull;
-  for (const auto &update : probe_log.updates) {
+  for (const auto &update : probe_seen().updates) {
     if (update.second == StreamAb || update.second == StreamBLeads) last_old = std::max(last_old, update.first);
     if (update.second + 1 >= last_stream) first_new = std::min(first_new, update.first);
   }
@@ -484,8 +484,8 @@ void test_thresh_apply(Env &env) {
     e.check.check(last_before >= 0 && first_after >= 0 && first_after - last_before <= 80,
                   "no updates close to the boundary key on both sides (%lld, %lld, key %llu)", (long long)last_before,
                   (long long)first_after, (unsigned long long)key);
-    e.check.check(probe_log.alarm_pulses.size() == m.alarms.size(), "%zu alarm pulses, model %zu alarms",
-                  probe_log.alarm_pulses.size(), m.alarms.size());
+    e.check.check(probe_seen().alarm_pulses.size() == m.alarms.size(), "%zu alarm pulses, model %zu alarms",
+                  probe_seen().alarm_pulses.size(), m.alarms.size());
     u32 status = e.h->read32(KLT_ALARM_STATUS(0, 0)) | e.h->read32(KLT_ALARM_STATUS(1, 0)) |
                  e.h->read32(KLT_ALARM_STATUS(2, 0));
     e.check.check(status & (1u << StreamAb), "ALARM_STATUS of stream %u not set", StreamAb);
