@@ -59,24 +59,122 @@ module tb_netsim_reset;
     irq
   };
 
-  int unsigned unknown_cycles;
+  localparam logic [31:0] PortGroupMode = 32'h4080;
+  localparam logic [31:0] PortGroupStatus = 32'h4084;
+  localparam int unsigned AccessLimit = 100;
 
-  initial begin
-    unknown_cycles = 0;
-    repeat (ResetCycles) @(posedge clk);
-    rst_n = 1'b1;
+  // every control output is watched from the release on, through both mode changes
+  bit watching = 1'b0;
+  int unsigned watched_cycles = 0;
+  int unsigned unknown_cycles = 0;
+  int unsigned errors = 0;
 
-    repeat (WatchCycles) begin
-      @(negedge clk);
+  always @(negedge clk) begin
+    if (watching) begin
+      watched_cycles++;
       if ($isunknown(controls)) begin
         unknown_cycles++;
         if (unknown_cycles <= 10) $display("control outputs %b at %0t", controls, $time);
       end
     end
+  end
+
+  // inputs change just after a falling edge, and ready and valid are judged once they have settled
+  task automatic write_reg(input logic [31:0] addr, input logic [31:0] data);
+    bit aw_done = 1'b0, w_done = 1'b0, b_done = 1'b0;
+    int unsigned cycles = 0;
+    @(negedge clk);
+    axil_req.aw.addr = addr;
+    axil_req.aw_valid = 1'b1;
+    axil_req.w.data = data;
+    axil_req.w.strb = 4'hf;
+    axil_req.w_valid = 1'b1;
+    axil_req.b_ready = 1'b1;
+    while (!b_done && cycles < AccessLimit) begin
+      #1;
+      if (axil_req.aw_valid && axil_rsp.aw_ready === 1'b1) aw_done = 1'b1;
+      if (axil_req.w_valid && axil_rsp.w_ready === 1'b1) w_done = 1'b1;
+      if (axil_rsp.b_valid === 1'b1) begin
+        b_done = 1'b1;
+        if (axil_rsp.b_resp !== 2'b00) begin
+          $error("write of 0x%08x to 0x%04x answered %b", data, addr, axil_rsp.b_resp);
+          errors++;
+        end
+      end
+      @(negedge clk);
+      cycles++;
+      if (aw_done) axil_req.aw_valid = 1'b0;
+      if (w_done) axil_req.w_valid = 1'b0;
+    end
+    axil_req = '0;
+    if (!b_done) begin
+      $error("write to 0x%04x not answered in %0d cycles", addr, AccessLimit);
+      errors++;
+    end
+  endtask
+
+  task automatic read_reg(input logic [31:0] addr, output logic [31:0] data);
+    bit ar_done = 1'b0, r_done = 1'b0;
+    int unsigned cycles = 0;
+    data = 'x;
+    @(negedge clk);
+    axil_req.ar.addr = addr;
+    axil_req.ar_valid = 1'b1;
+    axil_req.r_ready = 1'b1;
+    while (!r_done && cycles < AccessLimit) begin
+      #1;
+      if (axil_req.ar_valid && axil_rsp.ar_ready === 1'b1) ar_done = 1'b1;
+      if (axil_rsp.r_valid === 1'b1) begin
+        r_done = 1'b1;
+        data = axil_rsp.r_data;
+        if (axil_rsp.r_resp !== 2'b00) begin
+          $error("read of 0x%04x answered %b", addr, axil_rsp.r_resp);
+          errors++;
+        end
+      end
+      @(negedge clk);
+      cycles++;
+      if (ar_done) axil_req.ar_valid = 1'b0;
+    end
+    axil_req = '0;
+    if (!r_done) begin
+      $error("read of 0x%04x not answered in %0d cycles", addr, AccessLimit);
+      errors++;
+    end
+  endtask
+
+  // both groups to the given mode, then a quiet spell in it
+  task automatic change_mode(input logic [1:0] mode);
+    logic [31:0] status;
+    int unsigned polls = 0;
+    write_reg(PortGroupMode, 32'(mode));
+    do begin
+      read_reg(PortGroupStatus, status);
+      polls++;
+    end while (status !== 32'(mode) && polls < 50);
+    if (status !== 32'(mode)) begin
+      $error("PORT_GROUP_STATUS %b after %0d reads, 0x%0x requested", status, polls, mode);
+      errors++;
+    end else begin
+      $display("PORT_GROUP_STATUS 0x%0x after %0d reads", status, polls);
+    end
+    repeat (WatchCycles) @(negedge clk);
+  endtask
+
+  initial begin
+    repeat (ResetCycles) @(posedge clk);
+    rst_n = 1'b1;
+    watching = 1'b1;
+    repeat (WatchCycles) @(negedge clk);
+
+    change_mode(2'b11);
+    change_mode(2'b00);
+    watching = 1'b0;
 
     if (unknown_cycles != 0) begin
-      $error("control outputs unknown in %0d of %0d cycles after reset", unknown_cycles, WatchCycles);
-    end else begin
+      $error("control outputs unknown in %0d of %0d cycles after reset", unknown_cycles, watched_cycles);
+    end else if (errors == 0) begin
+      $display("control outputs known in all %0d cycles after reset", watched_cycles);
       $display("TEST PASSED");
     end
     $finish;
