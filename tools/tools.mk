@@ -70,7 +70,8 @@ NETSIM_RESET_CMD = $(POPPY) sim -nospecify +define+KLT_REDUCED rtl/pkg/klt_pkg.s
 NETSIM_BUILD_CMD = $(POPPY) verilate --cc --exe --build -j 2 -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique --Mdir build/netsim/top -o $(CURDIR)/build/netsim/top/sim \
   -CFLAGS -O1 --top-module klt_top $(NETSIM_MODELS) \
-  dv/top/tb_top.cpp dv/top/harness.cpp dv/top/klt_host.cpp dv/model/klt_model.cpp \
+  dv/top/tb_top.cpp dv/top/tb_top_wide.cpp dv/top/tb_top_wide_load.cpp dv/top/harness.cpp \
+  dv/top/klt_host.cpp dv/model/klt_model.cpp \
   -CFLAGS -I$(CURDIR)/dv/model -CFLAGS -I$(CURDIR)/dv/top -CFLAGS -I$(CURDIR)/include \
-  > build/netsim/build.log 2>&1
+  -CFLAGS -DKLT_REDUCED -CFLAGS -DKLT_NO_PROBE > build/netsim/build.log 2>&1
 NETSIM_RUN = build/netsim/top/sim +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED)
