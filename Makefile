@@ -137,25 +137,29 @@ eqcheck-unit:
 
 .PHONY: netsim
 
-# the synthesized netlist of the reduced configuration: reset from unknown
-# state, then the listed top-level tests
-NETSIM_TESTS ?= single_ab feed_orders
+# the synthesized netlist of the reduced configuration: reset from unknown state and both port
+# groups to 100G and back, then the listed top-level tests, with their wall time
+NETSIM_TESTS ?= single_ab feed_orders wide_udp_feed
 NETSIM_TIMEOUT ?= 3600
 
 netsim:
 	mkdir -p build/netsim
 	test -f $(NETSIM_NETLIST) || { $(MAKE) --no-print-directory UNIT=klt_top layout-synth; }
 	@status=0; \
-	$(NETSIM_RESET_CMD); rc=$$?; \
-	if [ $$rc = 0 ] && grep -q "TEST PASSED" build/netsim/reset.log; then echo "PASS reset from unknown state"; \
-	else echo "FAIL reset from unknown state (build/netsim/reset.log)"; status=1; fi; \
-	$(NETSIM_BUILD_CMD) || { echo "FAIL netlist build (build/netsim/build.log)"; exit 1; }; \
+	start=$$(date +%s); $(NETSIM_RESET_CMD); rc=$$?; took="($$(( $$(date +%s) - start )) s)"; \
+	if [ $$rc = 0 ] && grep -q "TEST PASSED" build/netsim/reset.log; then \
+	  echo "PASS reset from unknown state and group mode changes $$took"; \
+	else echo "FAIL reset from unknown state and group mode changes $$took (build/netsim/reset.log)"; status=1; fi; \
+	start=$$(date +%s); $(NETSIM_BUILD_CMD) || { echo "FAIL netlist build (build/netsim/build.log)"; exit 1; }; \
+	echo "netlist build done ($$(( $$(date +%s) - start )) s)"; \
 	for test in $(NETSIM_TESTS); do \
+	  start=$$(date +%s); \
 	  timeout $(NETSIM_TIMEOUT) $(NETSIM_RUN) +test=$$test > build/netsim/$$test.log 2>&1; rc=$$?; \
+	  took="($$(( $$(date +%s) - start )) s)"; \
 	  if [ $$rc = 0 ] && grep -q "TEST PASSED" build/netsim/$$test.log && \
 	     ! grep -qE "%Error|Assertion failed|%Fatal|TEST FAILED" build/netsim/$$test.log; then \
-	    echo "PASS top_$$test"; \
-	  else echo "FAIL top_$$test (build/netsim/$$test.log)"; status=1; fi; \
+	    echo "PASS top_$$test $$took"; \
+	  else echo "FAIL top_$$test $$took (build/netsim/$$test.log)"; status=1; fi; \
 	done; \
 	exit $$status
 
