@@ -485,11 +485,14 @@ void TopBench::drain(u64 limit) {
   h.run(200);
 }
 
-// register writes act two cycles after their handshake, an increment one cycle later
-void TopBench::replay_timebase() {
+// register writes act two cycles after their handshake, an increment one cycle later, because the
+// time base takes it through a register of its own
+void replay_timebase(const std::vector<Harness::WriteEvent> &writes, kltm::Model &model, Checker *no_slew) {
   u64 incr = 0x28F5C28F6ull, length = KLT_TB_INTERVAL_RESET_LO;
   u64 step_words[3] = {0, 0, 0}, at_words[3] = {0, 0, 0};
-  for (const auto &write : h.write_log) {
+  u64 slew_at_words[3] = {0, 0, 0};
+  u32 slew_offset = 0, slew_cycles = 0;
+  for (const auto &write : writes) {
     u64 effective = write.cycle + 2;
     switch (write.addr) {
       case KLT_TB_INCR_LO:
@@ -516,16 +519,35 @@ void TopBench::replay_timebase() {
           step.at = ((kltm::i128)(at_words[2] & 0xFFFF) << 64) | ((kltm::i128)at_words[1] << 32) | at_words[0];
           model.steps.push_back(step);
         }
-        check.check(!(write.data & KLT_TB_ARM_SLEW), "the bench replays no slew");
+        if (no_slew) {
+          no_slew->check(!(write.data & KLT_TB_ARM_SLEW), "the bench replays no slew");
+        } else if (write.data & KLT_TB_ARM_SLEW) {
+          kltm::Slew slew;
+          slew.arm_cycle = effective;
+          slew.offset = (int32_t)slew_offset;
+          slew.cycles = slew_cycles;
+          slew.at = ((kltm::i128)(slew_at_words[2] & 0xFFFF) << 64) | ((kltm::i128)slew_at_words[1] << 32) |
+                    slew_at_words[0];
+          model.slews.push_back(slew);
+        }
+        break;
+      case KLT_TB_SLEW_OFFSET:
+        slew_offset = write.data;
+        break;
+      case KLT_TB_SLEW_CYCLES:
+        slew_cycles = write.data;
         break;
       default:
         for (unsigned w = 0; w < 3; w++) {
           if (write.addr == KLT_TB_STEP_OFFSET(w)) step_words[w] = write.data;
           if (write.addr == KLT_TB_STEP_AT(w)) at_words[w] = write.data;
+          if (write.addr == KLT_TB_SLEW_AT(w)) slew_at_words[w] = write.data;
         }
     }
   }
 }
+
+void TopBench::replay_timebase() { tb::replay_timebase(h.write_log, model, &check); }
 
 void TopBench::run_model() {
   model.cfg = cfg;

@@ -59,6 +59,10 @@ struct TimeSample {
 TimeSample read_time(Harness &h);
 void arm_step(Harness &h, __int128 at, __int128 offset);
 
+// time base settings of the register writes into the model
+// A checker given makes every slew arm a failure, for benches that replay no slew.
+void replay_timebase(const std::vector<Harness::WriteEvent> &writes, kltm::Model &model, Checker *no_slew = nullptr);
+
 // records as exported
 
 struct HostRecord {

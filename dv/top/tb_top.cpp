@@ -357,65 +357,7 @@ void drain(Env &env, u64 limit = 2000000) {
   h.run(200);
 }
 
-// time base settings from the register writes, which act two cycles after their handshake, and
-// an increment one cycle later, because the time base takes it through a register of its own
-void replay_timebase(Env &env, kltm::Model &m) {
-  Harness &h = *env.h;
-  u64 incr = 0x28F5C28F6ull, length = KLT_TB_INTERVAL_RESET_LO;
-  u64 step_words[3] = {0, 0, 0}, at_words[3] = {0, 0, 0};
-  u64 slew_at_words[3] = {0, 0, 0};
-  u32 slew_offset = 0, slew_cycles = 0;
-  for (const auto &write : h.write_log) {
-    u64 effective = write.cycle + 2;
-    switch (write.addr) {
-      case KLT_TB_INCR_LO:
-        incr = (incr & ~0xFFFFFFFFull) | write.data;
-        m.incr_changes.push_back({effective + 1, incr});
-        break;
-      case KLT_TB_INCR_HI:
-        incr = (incr & 0xFFFFFFFFull) | ((u64)(write.data & KLT_TB_INCR_HI_MASK) << 32);
-        m.incr_changes.push_back({effective + 1, incr});
-        break;
-      case KLT_TB_INTERVAL_LO:
-        length = (length & ~0xFFFFFFFFull) | write.data;
-        m.interval_changes.push_back({effective, length});
-        break;
-      case KLT_TB_INTERVAL_HI:
-        length = (length & 0xFFFFFFFFull) | ((u64)(write.data & KLT_TB_INTERVAL_HI_MASK) << 32);
-        m.interval_changes.push_back({effective, length});
-        break;
-      case KLT_TB_ARM:
-        if (write.data & KLT_TB_ARM_STEP) {
-          kltm::Step step;
-          step.arm_cycle = effective;
-          step.offset = ((i128)(int16_t)step_words[2] << 64) | ((i128)step_words[1] << 32) | step_words[0];
-          step.at = ((i128)(at_words[2] & 0xFFFF) << 64) | ((i128)at_words[1] << 32) | at_words[0];
-          m.steps.push_back(step);
-        }
-        if (write.data & KLT_TB_ARM_SLEW) {
-          kltm::Slew slew;
-          slew.arm_cycle = effective;
-          slew.offset = (int32_t)slew_offset;
-          slew.cycles = slew_cycles;
-          slew.at = ((i128)(slew_at_words[2] & 0xFFFF) << 64) | ((i128)slew_at_words[1] << 32) | slew_at_words[0];
-          m.slews.push_back(slew);
-        }
-        break;
-      case KLT_TB_SLEW_OFFSET:
-        slew_offset = write.data;
-        break;
-      case KLT_TB_SLEW_CYCLES:
-        slew_cycles = write.data;
-        break;
-      default:
-        for (unsigned w = 0; w < 3; w++) {
-          if (write.addr == KLT_TB_STEP_OFFSET(w)) step_words[w] = write.data;
-          if (write.addr == KLT_TB_STEP_AT(w)) at_words[w] = write.data;
-          if (write.addr == KLT_TB_SLEW_AT(w)) slew_at_words[w] = write.data;
-        }
-    }
-  }
-}
+void replay_timebase(Env &env, kltm::Model &m) { tb::replay_timebase(env.h->write_log, m); }
 
 void run_model(Env &env) {
   kltm::Model &m = env.model;
