@@ -469,26 +469,37 @@ void check_drop_scan(TopBench &bench, const DropScan &scan) {
   }
 }
 
-void test_overflow(TopContext &context) {
-  TopBench bench(context);
-  feed_on_every_port(bench.cfg);
-  bench.cfg.group_wide = {true, false};
-  bench.cfg.port[0].enable = bench.cfg.port[4].enable = true;
-  Stimulus stimulus;
-  if (!generate(bench, "wide_overflow", stimulus)) return;
-  std::vector<unsigned> ports = note_numbers(stimulus.note("sessions"), 1);
-  if (!bench.check.check(ports.size() == 4, "generator named %zu sessions", ports.size())) return;
-  session_rules(bench.cfg, ports);
-  if (!bring_up(bench)) return;
+// the whole case on the 100G port of group 0, its drops marked before the model runs
+DropScan run_dealt(TopBench &bench, const Stimulus &stimulus, size_t order_len, std::vector<HostRecord> &host) {
   load_part(bench, stimulus, "", bench.traffic_start);
   bench.drain();
 
-  DropScan scan = mark_dealer_drops(bench, OrderBytes);
-  std::vector<HostRecord> host;
+  DropScan scan = mark_dealer_drops(bench, order_len);
   bench.check_all(host);
   check_nothing_lost(bench, true);
   check_drop_scan(bench, scan);
-  check_placed_measured(bench, host, OrderBytes);
+  check_placed_measured(bench, host, order_len);
+  return scan;
+}
+
+// four order sessions of the generator on the 100G port of group 0
+bool sessions_up(TopBench &bench, const std::string &case_name, Stimulus &stimulus) {
+  feed_on_every_port(bench.cfg);
+  bench.cfg.group_wide = {true, false};
+  bench.cfg.port[0].enable = bench.cfg.port[4].enable = true;
+  if (!generate(bench, case_name, stimulus)) return false;
+  std::vector<unsigned> ports = note_numbers(stimulus.note("sessions"), 1);
+  if (!bench.check.check(ports.size() == 4, "generator named %zu sessions", ports.size())) return false;
+  session_rules(bench.cfg, ports);
+  return bring_up(bench);
+}
+
+void test_overflow(TopContext &context) {
+  TopBench bench(context);
+  Stimulus stimulus;
+  if (!sessions_up(bench, "wide_overflow", stimulus)) return;
+  std::vector<HostRecord> host;
+  DropScan scan = run_dealt(bench, stimulus, OrderBytes, host);
 
   // drops only on the overloaded parser
   bench.check.check(scan.dropped > 0, "no segment dropped above the parser's rate");
@@ -501,24 +512,10 @@ void test_overflow(TopContext &context) {
 
 void test_sessions(TopContext &context) {
   TopBench bench(context);
-  feed_on_every_port(bench.cfg);
-  bench.cfg.group_wide = {true, false};
-  bench.cfg.port[0].enable = bench.cfg.port[4].enable = true;
   Stimulus stimulus;
-  if (!generate(bench, "wide_sessions", stimulus)) return;
-  std::vector<unsigned> ports = note_numbers(stimulus.note("sessions"), 1);
-  if (!bench.check.check(ports.size() == 4, "generator named %zu sessions", ports.size())) return;
-  session_rules(bench.cfg, ports);
-  if (!bring_up(bench)) return;
-  load_part(bench, stimulus, "", bench.traffic_start);
-  bench.drain();
-
-  DropScan scan = mark_dealer_drops(bench, OrderBytes);
+  if (!sessions_up(bench, "wide_sessions", stimulus)) return;
   std::vector<HostRecord> host;
-  bench.check_all(host);
-  check_nothing_lost(bench, true);
-  check_drop_scan(bench, scan);
-  check_placed_measured(bench, host, OrderBytes);
+  run_dealt(bench, stimulus, OrderBytes, host);
 
   // spread sessions lose nothing
   std::set<int> parsers;
@@ -819,15 +816,8 @@ void test_limit(TopContext &context) {
   session_rules(bench.cfg, {(unsigned)std::stoul(session[1])}, true);
   bench.cfg.port[0].max_len = LimitSegmentBytes;
   if (!bring_up(bench)) return;
-  load_part(bench, stimulus, "", bench.traffic_start);
-  bench.drain();
-
-  DropScan scan = mark_dealer_drops(bench, 6);
   std::vector<HostRecord> host;
-  bench.check_all(host);
-  check_nothing_lost(bench, true);
-  check_drop_scan(bench, scan);
-  check_placed_measured(bench, host, 6);
+  run_dealt(bench, stimulus, 6, host);
 
   // drops only in the burst
   u64 burst_start = bench.traffic_start + (40000 * 100 + 255) / 256;
