@@ -2,6 +2,7 @@
 #include <array>
 #include <cstdio>
 #include <cstdlib>
+#include <functional>
 #include <map>
 #include <string>
 #include <vector>
@@ -100,6 +101,17 @@ void check_lanes(TopBench &bench, unsigned group) {
     bench.check.check(starts[lane] > 0, "no frame of group %u started in lane %u", group, lane);
 }
 
+// one case from bring-up to the model's comparisons
+bool run_case(TopBench &bench, const std::string &case_name, std::vector<HostRecord> &host,
+              const std::function<void()> &during = {}) {
+  if (!bench.bring_up()) return false;
+  load_wide_case(bench.h, case_name, bench.name, bench.seed, bench.traffic_start);
+  if (during) during();
+  bench.drain();
+  bench.check_all(host);
+  return true;
+}
+
 // a 100G feed dealt over the four parsers meets the rule of port 0 only (HG-1)
 void test_udp_feed(TopContext &context) {
   TopBench bench(context);
@@ -109,12 +121,8 @@ void test_udp_feed(TopContext &context) {
   bench.cfg.rules[1] = feed_rule(0x01, FeedDportA, false);
   bench.cfg.rules[2] = feed_rule(0x10, FeedDportB, true);
   bench.cfg.group_wide[0] = true;
-  if (!bench.bring_up()) return;
-  load_wide_case(h, "wide_udp_feed", bench.name, bench.seed, bench.traffic_start);
-  bench.drain();
-
   std::vector<HostRecord> host;
-  bench.check_all(host);
+  if (!run_case(bench, "wide_udp_feed", host)) return;
   bench.check.check(port_records(host, 0, 0) == 0, "%llu records of port 0 hit the leftover rule of port 1",
                     (unsigned long long)port_records(host, 0, 0));
   bench.check.check(port_records(host, 0) > 0 && port_records(host, 0, 1) == port_records(host, 0),
@@ -134,12 +142,8 @@ void test_compact(TopContext &context) {
   compact_config(bench.cfg, 0x01, 0x10);
   bench.cfg.port[0].corr_ps = 1234;
   bench.cfg.group_wide[0] = true;
-  if (!bench.bring_up()) return;
-  load_wide_case(bench.h, "wide_compact", bench.name, bench.seed, bench.traffic_start);
-  bench.drain();
-
   std::vector<HostRecord> host;
-  bench.check_all(host);
+  if (!run_case(bench, "wide_compact", host)) return;
   check_lanes(bench, 0);
   u64 messages = 0;
   for (const auto *frame : wide_frames(bench.h, 0)) messages += (frame->bytes[46] << 8) | frame->bytes[47];
@@ -155,12 +159,8 @@ void test_keys(TopContext &context) {
   bench.cfg.rules[0] = feed_rule(0x01, FeedDportA, false);
   bench.cfg.rules[1] = feed_rule(0x10, FeedDportB, true);
   bench.cfg.group_wide[0] = true;
-  if (!bench.bring_up()) return;
-  load_wide_case(h, "wide_keys", bench.name, bench.seed, bench.traffic_start);
-  bench.drain();
-
   std::vector<HostRecord> host;
-  bench.check_all(host);
+  if (!run_case(bench, "wide_keys", host)) return;
   check_lanes(bench, 0);
 
   // keys worked out from the wire alone; equal keys leave the merger by port
@@ -197,13 +197,8 @@ void test_errors(TopContext &context) {
   clear_rules(bench.cfg);
   bench.cfg.rules[0] = feed_rule(0x01, FeedDportA, false);
   bench.cfg.group_wide[0] = true;
-  if (!bench.bring_up()) return;
-  load_wide_case(h, "wide_errors", bench.name, bench.seed, bench.traffic_start);
-  h.wide_ports[0].fault_words = 3;
-  bench.drain();
-
   std::vector<HostRecord> host;
-  bench.check_all(host);
+  if (!run_case(bench, "wide_errors", host, [&] { h.wide_ports[0].fault_words = 3; })) return;
   check_lanes(bench, 0);
 
   // tallies from the wire, apart from the model
@@ -249,12 +244,8 @@ void test_tcp(TopContext &context) {
     cfg.rules[3 + 2 * session] = order_rule(in_port, session, true, cfg);
   }
   cfg.group_wide[0] = true;
-  if (!bench.bring_up()) return;
-  load_wide_case(h, "wide_tcp", bench.name, bench.seed, bench.traffic_start);
-  bench.drain();
-
   std::vector<HostRecord> host;
-  bench.check_all(host);
+  if (!run_case(bench, "wide_tcp", host)) return;
   unsigned parsers = 0;
   for (unsigned parser = 0; parser < 4; parser++) parsers += read_counter(h, dealt_counter(parser)) > 0;
   bench.check.check(parsers >= 2, "the sessions of the 100G port were dealt to %u parsers", parsers);
@@ -277,7 +268,6 @@ void test_tcp(TopContext &context) {
 // sessions whose VLAN tags and IPv4 options put the TCP ports anywhere the dealer reads them
 void test_tcp_headers(TopContext &context) {
   TopBench bench(context);
-  Harness &h = bench.h;
   kltm::Config &cfg = bench.cfg;
   clear_rules(cfg);
   cfg.rules[0] = feed_rule(0x40, FeedDportA, false);
@@ -287,12 +277,8 @@ void test_tcp_headers(TopContext &context) {
     cfg.rules[3 + 2 * session] = order_rule(4, session, true, cfg);
   }
   cfg.group_wide[0] = true;
-  if (!bench.bring_up()) return;
-  load_wide_case(h, "wide_tcp_headers", bench.name, bench.seed, bench.traffic_start);
-  bench.drain();
-
   std::vector<HostRecord> host;
-  bench.check_all(host);
+  if (!run_case(bench, "wide_tcp_headers", host)) return;
   std::array<u64, 5> orders{};
   for (const HostRecord &r : host)
     if (r.kind == kltm::KindOrder && r.port == 0 && r.session < 5) orders[r.session]++;
@@ -303,7 +289,6 @@ void test_tcp_headers(TopContext &context) {
 // back-to-back segments with the TCP ports past the first 48 bytes keep their session on one parser (HG-12)
 void test_tcp_options(TopContext &context) {
   TopBench bench(context);
-  Harness &h = bench.h;
   kltm::Config &cfg = bench.cfg;
   clear_rules(cfg);
   for (unsigned session = 0; session < 2; session++) {
@@ -311,12 +296,8 @@ void test_tcp_options(TopContext &context) {
     cfg.rules[1 + 2 * session] = order_rule(4, session, true, cfg);
   }
   cfg.group_wide[0] = true;
-  if (!bench.bring_up()) return;
-  load_wide_case(h, "wide_tcp_options", bench.name, bench.seed, bench.traffic_start);
-  bench.drain();
-
   std::vector<HostRecord> host;
-  bench.check_all(host);
+  if (!run_case(bench, "wide_tcp_options", host)) return;
   std::array<u64, 2> orders{}, acks{};
   for (const HostRecord &r : host) {
     if (r.session > 1) continue;
@@ -335,12 +316,8 @@ void test_ab(TopContext &context) {
   bench.cfg.rules[0] = feed_rule(0x21, FeedDportA, false);
   bench.cfg.rules[1] = feed_rule(0x11, FeedDportB, true);
   bench.cfg.group_wide[0] = true;
-  if (!bench.bring_up()) return;
-  load_wide_case(bench.h, "wide_ab", bench.name, bench.seed, bench.traffic_start);
-  bench.drain();
-
   std::vector<HostRecord> host;
-  bench.check_all(host);
+  if (!run_case(bench, "wide_ab", host)) return;
   std::array<u64, 2> measured{};
   for (const HostRecord &r : host)
     if (r.outcome == kltm::OutMeasured || r.outcome == kltm::OutNegative) measured[r.channel & 1]++;
@@ -355,23 +332,21 @@ void test_step(TopContext &context) {
   clear_rules(bench.cfg);
   compact_config(bench.cfg, 0x01, 0x10);
   bench.cfg.group_wide[0] = true;
-  if (!bench.bring_up()) return;
-  load_wide_case(h, "wide_step", bench.name, bench.seed, bench.traffic_start);
 
   // each step aims at the 20th cycle of a frame, well inside its 48 cycles
   const i128 cycle_time = (i128)((bench.cfg.incr + (1u << 15)) >> 16);
   const std::pair<u64, i128> steps[2] = {{2000 + 1500 * 1 + 20, (i128)300 << 16}, {2000 + 1500 * 3 + 20, -((i128)200 << 16)}};
-  for (const auto &step : steps) {
-    TimeSample now = read_time(h);
-    u64 target = bench.traffic_start + step.first;
-    bench.check.check(now.read_cycle + 100 < target, "no time left to arm the step");
-    arm_step(h, now.time + (i128)(target - now.read_cycle - 1) * cycle_time, step.second);
-    h.run_until([&] { return h.cycle > target + 100; }, 20000);
-  }
-  bench.drain();
-
+  auto arm_steps = [&] {
+    for (const auto &step : steps) {
+      TimeSample now = read_time(h);
+      u64 target = bench.traffic_start + step.first;
+      bench.check.check(now.read_cycle + 100 < target, "no time left to arm the step");
+      arm_step(h, now.time + (i128)(target - now.read_cycle - 1) * cycle_time, step.second);
+      h.run_until([&] { return h.cycle > target + 100; }, 20000);
+    }
+  };
   std::vector<HostRecord> host;
-  bench.check_all(host);
+  if (!run_case(bench, "wide_step", host, arm_steps)) return;
   std::array<u64, 3> by_step{};
   for (const HostRecord &r : host)
     if (r.port == 0) by_step[std::min(r.step_cnt, 2u)]++;
@@ -405,12 +380,8 @@ void test_both(TopContext &context) {
   bench.cfg.rules[0] = feed_rule(0x01, FeedDportA, false);
   bench.cfg.rules[1] = feed_rule(0x10, FeedDportB, true);
   bench.cfg.group_wide = {true, true};
-  if (!bench.bring_up()) return;
-  load_wide_case(bench.h, "wide_both", bench.name, bench.seed, bench.traffic_start);
-  bench.drain();
-
   std::vector<HostRecord> host;
-  bench.check_all(host);
+  if (!run_case(bench, "wide_both", host)) return;
   bench.check.check(port_records(host, 0) > 0 && port_records(host, 4) > 0, "records: %llu of port 0, %llu of port 4",
                     (unsigned long long)port_records(host, 0), (unsigned long long)port_records(host, 4));
   for (unsigned port = 0; port < 8; port++)
