@@ -345,6 +345,17 @@ void check_line_rate(TopBench &bench, int port) {
   bench.check.check(shared > 0, "no word of port %d holds a frame end and the next start", port);
 }
 
+// the generator's whole case after bring-up, drained and compared with the model
+bool run_whole(TopBench &bench, const std::string &case_name, Stimulus &stimulus, std::vector<HostRecord> &host) {
+  if (!bring_up(bench)) return false;
+  if (!generate(bench, case_name, stimulus)) return false;
+  load_part(bench, stimulus, "", bench.traffic_start);
+  bench.drain();
+  bench.check_all(host);
+  check_nothing_lost(bench);
+  return true;
+}
+
 // tests
 
 void test_full(TopContext &context) {
@@ -352,15 +363,9 @@ void test_full(TopContext &context) {
   feed_on_every_port(bench.cfg);
   bench.cfg.group_wide = {true, true};
   bench.cfg.port[0].enable = bench.cfg.port[4].enable = true;
-  if (!bring_up(bench)) return;
   Stimulus stimulus;
-  if (!generate(bench, "wide_full", stimulus)) return;
-  load_part(bench, stimulus, "", bench.traffic_start);
-  bench.drain();
-
   std::vector<HostRecord> host;
-  bench.check_all(host);
-  check_nothing_lost(bench);
+  if (!run_whole(bench, "wide_full", stimulus, host)) return;
   auto sent = frames_by_port(bench);
   bench.check.check(sent[0] == 6000 && sent[4] == 6000, "frames sent: %llu on port 0, %llu on port 4",
                     (unsigned long long)sent[0], (unsigned long long)sent[4]);
@@ -379,15 +384,9 @@ void test_mixed(TopContext &context) {
   feed_on_every_port(bench.cfg);
   bench.cfg.group_wide = {true, false};
   for (unsigned n : {0u, 4u, 5u, 6u, 7u}) bench.cfg.port[n].enable = true;
-  if (!bring_up(bench)) return;
   Stimulus stimulus;
-  if (!generate(bench, "wide_mixed", stimulus)) return;
-  load_part(bench, stimulus, "", bench.traffic_start);
-  bench.drain();
-
   std::vector<HostRecord> host;
-  bench.check_all(host);
-  check_nothing_lost(bench);
+  if (!run_whole(bench, "wide_mixed", stimulus, host)) return;
   u64 measured_wide = records_by_kind(host, kltm::KindUpdate, kltm::OutMeasured, 0);
   u64 measured_lane = records_by_kind(host, kltm::KindUpdate, kltm::OutMeasured, 5) +
                       records_by_kind(host, kltm::KindUpdate, kltm::OutMeasured, 7);
@@ -410,15 +409,9 @@ void test_sizes(TopContext &context) {
 
   // the target is no dealer drop, so the model takes every frame as placed
   bench.model.deal_exact = false;
-  if (!bring_up(bench)) return;
   Stimulus stimulus;
-  if (!generate(bench, "wide_sizes", stimulus)) return;
-  load_part(bench, stimulus, "", bench.traffic_start);
-  bench.drain();
-
   std::vector<HostRecord> host;
-  bench.check_all(host);
-  check_nothing_lost(bench);
+  if (!run_whole(bench, "wide_sizes", stimulus, host)) return;
   auto messages = stimulus.note("messages");
   u64 sent = messages.size() > 1 ? std::stoull(messages[1]) : 0;
   u32 counted = 0;
