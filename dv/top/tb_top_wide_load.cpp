@@ -718,6 +718,18 @@ void test_mode(TopContext &context) {
   print_run(bench, bench.traffic_start);
 }
 
+// one order session of the generator on the 100G port of group 0
+bool one_session(TopBench &bench, const std::string &case_name, Stimulus &stimulus, bool short_orders = false) {
+  feed_on_every_port(bench.cfg);
+  bench.cfg.group_wide = {true, false};
+  bench.cfg.port[0].enable = bench.cfg.port[4].enable = true;
+  if (!generate(bench, case_name, stimulus)) return false;
+  auto session = stimulus.note("session");
+  if (!bench.check.check(session.size() == 4, "generator notes missing")) return false;
+  session_rules(bench.cfg, {(unsigned)std::stoul(session[1])}, short_orders);
+  return true;
+}
+
 // reset in mid-traffic
 
 u64 locate_cycle0(TopBench &bench) {
@@ -728,14 +740,8 @@ u64 locate_cycle0(TopBench &bench) {
 void test_reset(TopContext &context) {
   TopBench bench(context);
   Harness &h = bench.h;
-  feed_on_every_port(bench.cfg);
-  bench.cfg.group_wide = {true, false};
-  bench.cfg.port[0].enable = bench.cfg.port[4].enable = true;
   Stimulus stimulus;
-  if (!generate(bench, "wide_reset", stimulus)) return;
-  auto session = stimulus.note("session");
-  if (!bench.check.check(session.size() == 4, "generator notes missing")) return;
-  session_rules(bench.cfg, {(unsigned)std::stoul(session[1])});
+  if (!one_session(bench, "wide_reset", stimulus)) return;
   if (!bring_up(bench)) return;
   load_part(bench, stimulus, "a", bench.traffic_start);
   h.run(3000);
@@ -799,14 +805,8 @@ void test_reset(TopContext &context) {
 void test_limit(TopContext &context) {
   TopBench bench(context);
   Harness &h = bench.h;
-  feed_on_every_port(bench.cfg);
-  bench.cfg.group_wide = {true, false};
-  bench.cfg.port[0].enable = bench.cfg.port[4].enable = true;
   Stimulus stimulus;
-  if (!generate(bench, "wide_limit", stimulus)) return;
-  auto session = stimulus.note("session");
-  if (!bench.check.check(session.size() == 4, "generator notes missing")) return;
-  session_rules(bench.cfg, {(unsigned)std::stoul(session[1])}, true);
+  if (!one_session(bench, "wide_limit", stimulus, true)) return;
   bench.cfg.port[0].max_len = LimitSegmentBytes;
   if (!bring_up(bench)) return;
   std::vector<HostRecord> host;
