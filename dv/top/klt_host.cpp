@@ -24,6 +24,24 @@ const kltm::BuildSize *size_from_caps(u32 caps) {
   return nullptr;
 }
 
+kltm::Rule lab_feed_rule(u8 port_mask, unsigned dport, bool line_b) {
+  kltm::Rule rule;
+  rule.valid = true;
+  rule.port_mask = port_mask;
+  rule.proto = 17;
+  rule.dport_en = true;
+  rule.dport = dport;
+  rule.action.role = kltm::RoleFeed;
+  rule.action.profile = 0;
+  rule.action.channel_from_field = true;
+  rule.action.line_b = line_b;
+  rule.action.stream_a_en = true;
+  rule.action.stream_a = StreamAb;
+  rule.action.stream_b_en = true;
+  rule.action.stream_b = StreamBLeads;
+  return rule;
+}
+
 kltm::Config lab_config(const kltm::BuildSize &size) {
   kltm::Config cfg;
   cfg.size_for(size);
@@ -47,25 +65,8 @@ kltm::Config lab_config(const kltm::BuildSize &size) {
   orders.type_map[2] = {true, TypeFill, kltm::KindFill};
   cfg.profiles[1] = orders;
 
-  auto feed_rule = [](bool line_b) {
-    kltm::Rule rule;
-    rule.valid = true;
-    rule.port_mask = line_b ? 0xAA : 0x55;
-    rule.proto = 17;
-    rule.dport_en = true;
-    rule.dport = line_b ? 6001 : 6000;
-    rule.action.role = kltm::RoleFeed;
-    rule.action.profile = 0;
-    rule.action.channel_from_field = true;
-    rule.action.line_b = line_b;
-    rule.action.stream_a_en = true;
-    rule.action.stream_a = StreamAb;
-    rule.action.stream_b_en = true;
-    rule.action.stream_b = StreamBLeads;
-    return rule;
-  };
-  cfg.rules[0] = feed_rule(false);
-  cfg.rules[1] = feed_rule(true);
+  cfg.rules[0] = lab_feed_rule(0x55, 6000, false);
+  cfg.rules[1] = lab_feed_rule(0xAA, 6001, true);
 
   kltm::Rule out;
   out.valid = true;

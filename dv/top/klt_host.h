@@ -32,6 +32,9 @@ constexpr unsigned RingSizeLog2[3] = {16, 16, 10};
 
 kltm::Config lab_config(const kltm::BuildSize &size);
 
+// a feed line's rule of the lab setup, on the ports of the mask
+kltm::Rule lab_feed_rule(u8 port_mask, unsigned dport, bool line_b);
+
 // the shipped configuration whose counts CAPS reports, or none
 const kltm::BuildSize *size_from_caps(u32 caps);
 

@@ -24,24 +24,6 @@ constexpr unsigned CompactProfile = 2;
 constexpr unsigned ClientPort = 40000;
 constexpr unsigned ExchangePort = 9000;
 
-kltm::Rule feed_rule(u8 port_mask, unsigned dport, bool line_b) {
-  kltm::Rule rule;
-  rule.valid = true;
-  rule.port_mask = port_mask;
-  rule.proto = 17;
-  rule.dport_en = true;
-  rule.dport = dport;
-  rule.action.role = kltm::RoleFeed;
-  rule.action.profile = 0;
-  rule.action.channel_from_field = true;
-  rule.action.line_b = line_b;
-  rule.action.stream_a_en = true;
-  rule.action.stream_a = StreamAb;
-  rule.action.stream_b_en = true;
-  rule.action.stream_b = StreamBLeads;
-  return rule;
-}
-
 // one rule per session and direction, because a tcp rule names exactly one port
 kltm::Rule order_rule(unsigned port, unsigned session, bool inbound, const kltm::Config &cfg) {
   kltm::Rule rule;
@@ -75,8 +57,8 @@ void compact_config(kltm::Config &cfg, u8 mask_a, u8 mask_b) {
   compact.seq = {4, 2, true};
   compact.min_len = 6;
   cfg.profiles[CompactProfile] = compact;
-  cfg.rules[0] = feed_rule(mask_a, CompactDport, false);
-  cfg.rules[1] = feed_rule(mask_b, CompactDport, true);
+  cfg.rules[0] = lab_feed_rule(mask_a, CompactDport, false);
+  cfg.rules[1] = lab_feed_rule(mask_b, CompactDport, true);
   cfg.rules[0].action.profile = cfg.rules[1].action.profile = CompactProfile;
 }
 
@@ -117,9 +99,9 @@ void test_udp_feed(TopContext &context) {
   TopBench bench(context);
   Harness &h = bench.h;
   clear_rules(bench.cfg);
-  bench.cfg.rules[0] = feed_rule(0x02, FeedDportA, true);
-  bench.cfg.rules[1] = feed_rule(0x01, FeedDportA, false);
-  bench.cfg.rules[2] = feed_rule(0x10, FeedDportB, true);
+  bench.cfg.rules[0] = lab_feed_rule(0x02, FeedDportA, true);
+  bench.cfg.rules[1] = lab_feed_rule(0x01, FeedDportA, false);
+  bench.cfg.rules[2] = lab_feed_rule(0x10, FeedDportB, true);
   bench.cfg.group_wide[0] = true;
   std::vector<HostRecord> host;
   if (!run_case(bench, "wide_udp_feed", host)) return;
@@ -156,8 +138,8 @@ void test_keys(TopContext &context) {
   TopBench bench(context);
   Harness &h = bench.h;
   clear_rules(bench.cfg);
-  bench.cfg.rules[0] = feed_rule(0x01, FeedDportA, false);
-  bench.cfg.rules[1] = feed_rule(0x10, FeedDportB, true);
+  bench.cfg.rules[0] = lab_feed_rule(0x01, FeedDportA, false);
+  bench.cfg.rules[1] = lab_feed_rule(0x10, FeedDportB, true);
   bench.cfg.group_wide[0] = true;
   std::vector<HostRecord> host;
   if (!run_case(bench, "wide_keys", host)) return;
@@ -195,7 +177,7 @@ void test_errors(TopContext &context) {
   TopBench bench(context);
   Harness &h = bench.h;
   clear_rules(bench.cfg);
-  bench.cfg.rules[0] = feed_rule(0x01, FeedDportA, false);
+  bench.cfg.rules[0] = lab_feed_rule(0x01, FeedDportA, false);
   bench.cfg.group_wide[0] = true;
   std::vector<HostRecord> host;
   if (!run_case(bench, "wide_errors", host, [&] { h.wide_ports[0].fault_words = 3; })) return;
@@ -236,8 +218,8 @@ void test_tcp(TopContext &context) {
   Harness &h = bench.h;
   kltm::Config &cfg = bench.cfg;
   clear_rules(cfg);
-  cfg.rules[0] = feed_rule(0x40, FeedDportA, false);
-  cfg.rules[1] = feed_rule(0x80, FeedDportB, true);
+  cfg.rules[0] = lab_feed_rule(0x40, FeedDportA, false);
+  cfg.rules[1] = lab_feed_rule(0x80, FeedDportB, true);
   for (unsigned session = 0; session < 6; session++) {
     unsigned out_port = session < 4 ? 0 : 5, in_port = session < 4 ? 4 : 0;
     cfg.rules[2 + 2 * session] = order_rule(out_port, session, false, cfg);
@@ -270,8 +252,8 @@ void test_tcp_headers(TopContext &context) {
   TopBench bench(context);
   kltm::Config &cfg = bench.cfg;
   clear_rules(cfg);
-  cfg.rules[0] = feed_rule(0x40, FeedDportA, false);
-  cfg.rules[1] = feed_rule(0x80, FeedDportB, true);
+  cfg.rules[0] = lab_feed_rule(0x40, FeedDportA, false);
+  cfg.rules[1] = lab_feed_rule(0x80, FeedDportB, true);
   for (unsigned session = 0; session < 5; session++) {
     cfg.rules[2 + 2 * session] = order_rule(0, session, false, cfg);
     cfg.rules[3 + 2 * session] = order_rule(4, session, true, cfg);
@@ -313,8 +295,8 @@ void test_tcp_options(TopContext &context) {
 void test_ab(TopContext &context) {
   TopBench bench(context);
   clear_rules(bench.cfg);
-  bench.cfg.rules[0] = feed_rule(0x21, FeedDportA, false);
-  bench.cfg.rules[1] = feed_rule(0x11, FeedDportB, true);
+  bench.cfg.rules[0] = lab_feed_rule(0x21, FeedDportA, false);
+  bench.cfg.rules[1] = lab_feed_rule(0x11, FeedDportB, true);
   bench.cfg.group_wide[0] = true;
   std::vector<HostRecord> host;
   if (!run_case(bench, "wide_ab", host)) return;
@@ -377,8 +359,8 @@ void test_step(TopContext &context) {
 void test_both(TopContext &context) {
   TopBench bench(context);
   clear_rules(bench.cfg);
-  bench.cfg.rules[0] = feed_rule(0x01, FeedDportA, false);
-  bench.cfg.rules[1] = feed_rule(0x10, FeedDportB, true);
+  bench.cfg.rules[0] = lab_feed_rule(0x01, FeedDportA, false);
+  bench.cfg.rules[1] = lab_feed_rule(0x10, FeedDportB, true);
   bench.cfg.group_wide = {true, true};
   std::vector<HostRecord> host;
   if (!run_case(bench, "wide_both", host)) return;
