@@ -475,7 +475,7 @@ bool TopBench::bring_up() {
   return true;
 }
 
-void TopBench::drain(u64 limit) {
+void drain_traffic(Harness &h, Checker &check, u64 limit) {
   check.check(h.run_until([&] { return h.ports_idle(); }, limit), "traffic did not finish within %llu cycles",
               (unsigned long long)limit);
   h.run(3000);
@@ -485,6 +485,8 @@ void TopBench::drain(u64 limit) {
   }
   h.run(200);
 }
+
+void TopBench::drain(u64 limit) { drain_traffic(h, check, limit); }
 
 // register writes act two cycles after their handshake, an increment one cycle later, because the
 // time base takes it through a register of its own

@@ -62,6 +62,9 @@ struct TimeSample {
 TimeSample read_time(Harness &h);
 void arm_step(Harness &h, __int128 at, __int128 offset);
 
+// ports idle, then the last records and snapshots written to memory
+void drain_traffic(Harness &h, Checker &check, u64 limit = 2000000);
+
 // time base settings of the register writes into the model
 // A checker given makes every slew arm a failure, for benches that replay no slew.
 void replay_timebase(const std::vector<Harness::WriteEvent> &writes, kltm::Model &model, Checker *no_slew = nullptr);

@@ -345,17 +345,7 @@ void bring_up(Env &env) {
   env.traffic_start = h.cycle + 50;
 }
 
-void drain(Env &env, u64 limit = 2000000) {
-  Harness &h = *env.h;
-  env.check.check(h.run_until([&] { return h.ports_idle(); }, limit), "traffic did not finish within %llu cycles",
-                  (unsigned long long)limit);
-  h.run(3000);
-  for (int i = 0; i < 100; i++) {
-    if ((h.read32(KLT_STATUS) & KLT_STATUS_DMA_IDLE) && h.memory.idle()) break;
-    h.run(100);
-  }
-  h.run(200);
-}
+void drain(Env &env, u64 limit = 2000000) { drain_traffic(*env.h, env.check, limit); }
 
 void replay_timebase(Env &env, kltm::Model &m) { tb::replay_timebase(env.h->write_log, m); }
 
