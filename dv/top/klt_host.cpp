@@ -475,6 +475,17 @@ bool TopBench::bring_up() {
   return true;
 }
 
+std::set<unsigned> counters_left_out() {
+  std::set<unsigned> skipped = {KLT_CNT_HIST_PROBES, KLT_CNT_TRACKER_MISS, KLT_CNT_EXPORT_WRITE(1),
+                                KLT_CNT_EXPORT_WRITE(2), KLT_CNT_TRACKER_ALARM, KLT_CNT_ORDER(KLT_CNT_ORDER_SCRUBBED)};
+  for (unsigned n = 0; n < 8; n++) {
+    skipped.insert(KLT_CNT_PARSER(n, KLT_CNT_PARSER_TCP_STALE_WB));
+    skipped.insert(KLT_CNT_FE(n, KLT_CNT_FE_LINK_FAULT));
+  }
+  for (unsigned ch = 0; ch < 4; ch++) skipped.insert(KLT_CNT_FEED(ch, KLT_CNT_FEED_SCRUBBED));
+  return skipped;
+}
+
 void drain_traffic(Harness &h, Checker &check, u64 limit) {
   check.check(h.run_until([&] { return h.ports_idle(); }, limit), "traffic did not finish within %llu cycles",
               (unsigned long long)limit);
@@ -605,13 +616,7 @@ void TopBench::check_counter(unsigned index, u64 seen) {
 
 // a count shared by a group's parsers: each parser at or above its own part, the rest split freely
 void TopBench::compare_counters() {
-  std::set<unsigned> skipped = {KLT_CNT_HIST_PROBES, KLT_CNT_TRACKER_MISS, KLT_CNT_EXPORT_WRITE(1),
-                                KLT_CNT_EXPORT_WRITE(2), KLT_CNT_TRACKER_ALARM, KLT_CNT_ORDER(KLT_CNT_ORDER_SCRUBBED)};
-  for (unsigned n = 0; n < 8; n++) {
-    skipped.insert(KLT_CNT_PARSER(n, KLT_CNT_PARSER_TCP_STALE_WB));
-    skipped.insert(KLT_CNT_FE(n, KLT_CNT_FE_LINK_FAULT));
-  }
-  for (unsigned ch = 0; ch < 4; ch++) skipped.insert(KLT_CNT_FEED(ch, KLT_CNT_FEED_SCRUBBED));
+  std::set<unsigned> skipped = counters_left_out();
   std::vector<unsigned> indices = counter_indices(8, cfg.num_streams);
   for (unsigned index : wide_counter_indices()) indices.push_back(index);
 

@@ -3,6 +3,7 @@
 #include <algorithm>
 #include <functional>
 #include <map>
+#include <set>
 #include <string>
 #include <vector>
 
@@ -52,6 +53,9 @@ bool wait_init_done(Harness &h);
 u32 read_counter(Harness &h, unsigned index);
 std::string counter_name(unsigned index);
 std::vector<unsigned> counter_indices(unsigned ports, unsigned streams);
+
+// counters the traffic comparisons leave out
+std::set<unsigned> counters_left_out();
 
 // time base readout
 struct TimeSample {

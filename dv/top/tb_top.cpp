@@ -412,13 +412,7 @@ void check_counter_range(Env &env, unsigned index, u32 value) {
 
 void compare_counters(Env &env) {
   Harness &h = *env.h;
-  std::set<unsigned> skipped = {KLT_CNT_HIST_PROBES, KLT_CNT_TRACKER_MISS, KLT_CNT_EXPORT_WRITE(1),
-                                KLT_CNT_EXPORT_WRITE(2), KLT_CNT_TRACKER_ALARM, KLT_CNT_ORDER(KLT_CNT_ORDER_SCRUBBED)};
-  for (unsigned n = 0; n < 8; n++) {
-    skipped.insert(KLT_CNT_FE(n, KLT_CNT_FE_LINK_FAULT));
-    skipped.insert(KLT_CNT_PARSER(n, KLT_CNT_PARSER_TCP_STALE_WB));
-  }
-  for (unsigned ch = 0; ch < 4; ch++) skipped.insert(KLT_CNT_FEED(ch, KLT_CNT_FEED_SCRUBBED));
+  std::set<unsigned> skipped = counters_left_out();
   for (unsigned index : counter_indices(8, env.cfg.num_streams)) {
     if (skipped.count(index)) continue;
     u64 expected = env.model.counters.get(index);
