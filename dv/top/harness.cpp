@@ -669,7 +669,8 @@ u32 Harness::read32(u32 addr) {
   return lite_.rdata;
 }
 
-void Harness::queue_pcap(int port, const std::string &path, u64 start_cycle) {
+// a pcap's frames at their capture times from start_cycle, 2.56 ns a cycle
+static void queue_frames(Checker &check, std::deque<TxFrame> &queue, const std::string &path, u64 start_cycle) {
   std::vector<PcapPacket> packets;
   if (!read_pcap(path, packets)) {
     check.check(false, "cannot read %s", path.c_str());
@@ -679,22 +680,16 @@ void Harness::queue_pcap(int port, const std::string &path, u64 start_cycle) {
     TxFrame frame;
     frame.bytes = std::move(packet.bytes);
     frame.earliest_cycle = start_cycle + (packet.time_ns * 100 + 255) / 256;
-    ports[port].queue.push_back(std::move(frame));
+    queue.push_back(std::move(frame));
   }
 }
 
+void Harness::queue_pcap(int port, const std::string &path, u64 start_cycle) {
+  queue_frames(check, ports[port].queue, path, start_cycle);
+}
+
 void Harness::queue_wide_pcap(int group, const std::string &path, u64 start_cycle) {
-  std::vector<PcapPacket> packets;
-  if (!read_pcap(path, packets)) {
-    check.check(false, "cannot read %s", path.c_str());
-    return;
-  }
-  for (auto &packet : packets) {
-    TxFrame frame;
-    frame.bytes = std::move(packet.bytes);
-    frame.earliest_cycle = start_cycle + (packet.time_ns * 100 + 255) / 256;
-    wide_ports[group].queue.push_back(std::move(frame));
-  }
+  queue_frames(check, wide_ports[group].queue, path, start_cycle);
 }
 
 }  // namespace tb
