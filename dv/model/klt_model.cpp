@@ -438,6 +438,14 @@ bool Model::group_wide(unsigned group, u64 cycle) const {
   return wide;
 }
 
+void Model::parse_counting_only(const WireFrame &frame, u64 index) {
+  counting_only_ = true;
+  rules_ = &cfg;
+  set_ = 0;
+  parse(frame, index, 0, 0);
+  counting_only_ = false;
+}
+
 void Model::front_end(const WireFrame &frame, u64 index) {
   // the lanes of a group reach only the front end of the group's mode
   if (frame.wide != group_wide(frame.port / 4, frame.cycle)) return;
@@ -467,14 +475,7 @@ void Model::front_end(const WireFrame &frame, u64 index) {
   if (err_char) counters.add(KLT_CNT_FE(frame.port, KLT_CNT_FE_ERR_CHAR));
   if (frame.truncated) counters.add(KLT_CNT_FE(frame.port, KLT_CNT_FE_TRUNCATED));
   // the parser still works on a bad frame and counts it, then rolls its events back
-  if (!good) {
-    counting_only_ = true;
-    rules_ = &cfg;
-    set_ = 0;
-    parse(frame, index, 0, 0);
-    counting_only_ = false;
-    return;
-  }
+  if (!good) return parse_counting_only(frame, index);
 
   i64 start = tb_cycle(frame.cycle);
   i128 correction = (i128)port.corr_ps * 65536;
@@ -539,14 +540,7 @@ void Model::wide_front_end(const WireFrame &frame, u64 index) {
 
   i64 start = tb_cycle(frame.cycle);
   correction_ = correction_of(port.corr_ps);
-  if (!good) {
-    counting_only_ = true;
-    rules_ = &cfg;
-    set_ = 0;
-    parse(frame, index, 0, 0);
-    counting_only_ = false;
-    return;
-  }
+  if (!good) return parse_counting_only(frame, index);
   i128 ts = wrap_time(now(start) + (i128)frame.lane * (half_incr(start) >> 1) + correction_);
   u64 key = 2 * (u64)start + (frame.lane >= 2 ? 1 : 0);
   port_ts[frame.port].push_back(ts);

@@ -556,6 +556,8 @@ class Model {
   u64 parser_count(unsigned item) const;
   void widen_parser(unsigned item, u64 below, u64 above);
   void parse(const WireFrame &frame, u64 index, u64 key, unsigned step_cnt);
+  // a bad frame's parse, for its counts only
+  void parse_counting_only(const WireFrame &frame, u64 index);
   void extract(const Rule &rule, int rule_index, const WireFrame &frame, u64 index, const u8 *payload, size_t length,
                size_t payload_offset, u64 key, unsigned step_cnt, bool tcp, u32 tcp_seq, bool syn);
   void widen_short(const Rule &rule, const WireFrame &frame, const u8 *payload, size_t ip_length, size_t delivered,
