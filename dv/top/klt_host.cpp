@@ -24,6 +24,24 @@ const kltm::BuildSize *size_from_caps(u32 caps) {
   return nullptr;
 }
 
+kltm::Rule lab_feed_rule(u8 port_mask, unsigned dport, bool line_b) {
+  kltm::Rule rule;
+  rule.valid = true;
+  rule.port_mask = port_mask;
+  rule.proto = 17;
+  rule.dport_en = true;
+  rule.dport = dport;
+  rule.action.role = kltm::RoleFeed;
+  rule.action.profile = 0;
+  rule.action.channel_from_field = true;
+  rule.action.line_b = line_b;
+  rule.action.stream_a_en = true;
+  rule.action.stream_a = StreamAb;
+  rule.action.stream_b_en = true;
+  rule.action.stream_b = StreamBLeads;
+  return rule;
+}
+
 kltm::Config lab_config(const kltm::BuildSize &size) {
   kltm::Config cfg;
   cfg.size_for(size);
@@ -47,25 +65,8 @@ kltm::Config lab_config(const kltm::BuildSize &size) {
   orders.type_map[2] = {true, TypeFill, kltm::KindFill};
   cfg.profiles[1] = orders;
 
-  auto feed_rule = [](bool line_b) {
-    kltm::Rule rule;
-    rule.valid = true;
-    rule.port_mask = line_b ? 0xAA : 0x55;
-    rule.proto = 17;
-    rule.dport_en = true;
-    rule.dport = line_b ? 6001 : 6000;
-    rule.action.role = kltm::RoleFeed;
-    rule.action.profile = 0;
-    rule.action.channel_from_field = true;
-    rule.action.line_b = line_b;
-    rule.action.stream_a_en = true;
-    rule.action.stream_a = StreamAb;
-    rule.action.stream_b_en = true;
-    rule.action.stream_b = StreamBLeads;
-    return rule;
-  };
-  cfg.rules[0] = feed_rule(false);
-  cfg.rules[1] = feed_rule(true);
+  cfg.rules[0] = lab_feed_rule(0x55, 6000, false);
+  cfg.rules[1] = lab_feed_rule(0xAA, 6001, true);
 
   kltm::Rule out;
   out.valid = true;
@@ -499,7 +500,18 @@ bool TopBench::bring_up() {
   return true;
 }
 
-void TopBench::drain(u64 limit) {
+std::set<unsigned> counters_left_out() {
+  std::set<unsigned> skipped = {KLT_CNT_HIST_PROBES, KLT_CNT_TRACKER_MISS, KLT_CNT_EXPORT_WRITE(1),
+                                KLT_CNT_EXPORT_WRITE(2), KLT_CNT_TRACKER_ALARM, KLT_CNT_ORDER(KLT_CNT_ORDER_SCRUBBED)};
+  for (unsigned n = 0; n < 8; n++) {
+    skipped.insert(KLT_CNT_PARSER(n, KLT_CNT_PARSER_TCP_STALE_WB));
+    skipped.insert(KLT_CNT_FE(n, KLT_CNT_FE_LINK_FAULT));
+  }
+  for (unsigned ch = 0; ch < 4; ch++) skipped.insert(KLT_CNT_FEED(ch, KLT_CNT_FEED_SCRUBBED));
+  return skipped;
+}
+
+void drain_traffic(Harness &h, Checker &check, u64 limit) {
   check.check(h.run_until([&] { return h.ports_idle(); }, limit), "traffic did not finish within %llu cycles",
               (unsigned long long)limit);
   h.run(3000);
@@ -510,11 +522,16 @@ void TopBench::drain(u64 limit) {
   h.run(200);
 }
 
-// register writes act two cycles after their handshake, an increment one cycle later
-void TopBench::replay_timebase() {
+void TopBench::drain(u64 limit) { drain_traffic(h, check, limit); }
+
+// register writes act two cycles after their handshake, an increment one cycle later, because the
+// time base takes it through a register of its own
+void replay_timebase(const std::vector<Harness::WriteEvent> &writes, kltm::Model &model, Checker *no_slew) {
   u64 incr = 0x28F5C28F6ull, length = KLT_TB_INTERVAL_RESET_LO;
   u64 step_words[3] = {0, 0, 0}, at_words[3] = {0, 0, 0};
-  for (const auto &write : h.write_log) {
+  u64 slew_at_words[3] = {0, 0, 0};
+  u32 slew_offset = 0, slew_cycles = 0;
+  for (const auto &write : writes) {
     u64 effective = write.cycle + 2;
     switch (write.addr) {
       case KLT_TB_INCR_LO:
@@ -541,16 +558,35 @@ void TopBench::replay_timebase() {
           step.at = ((kltm::i128)(at_words[2] & 0xFFFF) << 64) | ((kltm::i128)at_words[1] << 32) | at_words[0];
           model.steps.push_back(step);
         }
-        check.check(!(write.data & KLT_TB_ARM_SLEW), "the bench replays no slew");
+        if (no_slew) {
+          no_slew->check(!(write.data & KLT_TB_ARM_SLEW), "the bench replays no slew");
+        } else if (write.data & KLT_TB_ARM_SLEW) {
+          kltm::Slew slew;
+          slew.arm_cycle = effective;
+          slew.offset = (int32_t)slew_offset;
+          slew.cycles = slew_cycles;
+          slew.at = ((kltm::i128)(slew_at_words[2] & 0xFFFF) << 64) | ((kltm::i128)slew_at_words[1] << 32) |
+                    slew_at_words[0];
+          model.slews.push_back(slew);
+        }
+        break;
+      case KLT_TB_SLEW_OFFSET:
+        slew_offset = write.data;
+        break;
+      case KLT_TB_SLEW_CYCLES:
+        slew_cycles = write.data;
         break;
       default:
         for (unsigned w = 0; w < 3; w++) {
           if (write.addr == KLT_TB_STEP_OFFSET(w)) step_words[w] = write.data;
           if (write.addr == KLT_TB_STEP_AT(w)) at_words[w] = write.data;
+          if (write.addr == KLT_TB_SLEW_AT(w)) slew_at_words[w] = write.data;
         }
     }
   }
 }
+
+void TopBench::replay_timebase() { tb::replay_timebase(h.write_log, model, &check); }
 
 void TopBench::run_model() {
   model.cfg = cfg;
@@ -605,13 +641,7 @@ void TopBench::check_counter(unsigned index, u64 seen) {
 
 // a count shared by a group's parsers: each parser at or above its own part, the rest split freely
 void TopBench::compare_counters() {
-  std::set<unsigned> skipped = {KLT_CNT_HIST_PROBES, KLT_CNT_TRACKER_MISS, KLT_CNT_EXPORT_WRITE(1),
-                                KLT_CNT_EXPORT_WRITE(2), KLT_CNT_TRACKER_ALARM, KLT_CNT_ORDER(KLT_CNT_ORDER_SCRUBBED)};
-  for (unsigned n = 0; n < 8; n++) {
-    skipped.insert(KLT_CNT_PARSER(n, KLT_CNT_PARSER_TCP_STALE_WB));
-    skipped.insert(KLT_CNT_FE(n, KLT_CNT_FE_LINK_FAULT));
-  }
-  for (unsigned ch = 0; ch < 4; ch++) skipped.insert(KLT_CNT_FEED(ch, KLT_CNT_FEED_SCRUBBED));
+  std::set<unsigned> skipped = counters_left_out();
   std::vector<unsigned> indices = counter_indices(8, cfg.num_streams);
   for (unsigned index : wide_counter_indices()) indices.push_back(index);
 

@@ -3,6 +3,7 @@
 #include <algorithm>
 #include <functional>
 #include <map>
+#include <set>
 #include <string>
 #include <vector>
 
@@ -32,6 +33,9 @@ constexpr unsigned RingSizeLog2[3] = {16, 16, 10};
 
 kltm::Config lab_config(const kltm::BuildSize &size);
 
+// a feed line's rule of the lab setup, on the ports of the mask
+kltm::Rule lab_feed_rule(u8 port_mask, unsigned dport, bool line_b);
+
 // the shipped configuration whose counts CAPS reports, or none
 const kltm::BuildSize *size_from_caps(u32 caps);
 
@@ -50,6 +54,9 @@ u32 read_counter(Harness &h, unsigned index);
 std::string counter_name(unsigned index);
 std::vector<unsigned> counter_indices(unsigned ports, unsigned streams);
 
+// counters the traffic comparisons leave out
+std::set<unsigned> counters_left_out();
+
 // time base readout
 struct TimeSample {
   __int128 time;
@@ -58,6 +65,13 @@ struct TimeSample {
 };
 TimeSample read_time(Harness &h);
 void arm_step(Harness &h, __int128 at, __int128 offset);
+
+// ports idle, then the last records and snapshots written to memory
+void drain_traffic(Harness &h, Checker &check, u64 limit = 2000000);
+
+// time base settings of the register writes into the model
+// A checker given makes every slew arm a failure, for benches that replay no slew.
+void replay_timebase(const std::vector<Harness::WriteEvent> &writes, kltm::Model &model, Checker *no_slew = nullptr);
 
 // records as exported
 

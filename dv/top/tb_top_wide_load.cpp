@@ -345,6 +345,17 @@ void check_line_rate(TopBench &bench, int port) {
   bench.check.check(shared > 0, "no word of port %d holds a frame end and the next start", port);
 }
 
+// the generator's whole case after bring-up, drained and compared with the model
+bool run_whole(TopBench &bench, const std::string &case_name, Stimulus &stimulus, std::vector<HostRecord> &host) {
+  if (!bring_up(bench)) return false;
+  if (!generate(bench, case_name, stimulus)) return false;
+  load_part(bench, stimulus, "", bench.traffic_start);
+  bench.drain();
+  bench.check_all(host);
+  check_nothing_lost(bench);
+  return true;
+}
+
 // tests
 
 void test_full(TopContext &context) {
@@ -352,15 +363,9 @@ void test_full(TopContext &context) {
   feed_on_every_port(bench.cfg);
   bench.cfg.group_wide = {true, true};
   bench.cfg.port[0].enable = bench.cfg.port[4].enable = true;
-  if (!bring_up(bench)) return;
   Stimulus stimulus;
-  if (!generate(bench, "wide_full", stimulus)) return;
-  load_part(bench, stimulus, "", bench.traffic_start);
-  bench.drain();
-
   std::vector<HostRecord> host;
-  bench.check_all(host);
-  check_nothing_lost(bench);
+  if (!run_whole(bench, "wide_full", stimulus, host)) return;
   auto sent = frames_by_port(bench);
   bench.check.check(sent[0] == 6000 && sent[4] == 6000, "frames sent: %llu on port 0, %llu on port 4",
                     (unsigned long long)sent[0], (unsigned long long)sent[4]);
@@ -379,15 +384,9 @@ void test_mixed(TopContext &context) {
   feed_on_every_port(bench.cfg);
   bench.cfg.group_wide = {true, false};
   for (unsigned n : {0u, 4u, 5u, 6u, 7u}) bench.cfg.port[n].enable = true;
-  if (!bring_up(bench)) return;
   Stimulus stimulus;
-  if (!generate(bench, "wide_mixed", stimulus)) return;
-  load_part(bench, stimulus, "", bench.traffic_start);
-  bench.drain();
-
   std::vector<HostRecord> host;
-  bench.check_all(host);
-  check_nothing_lost(bench);
+  if (!run_whole(bench, "wide_mixed", stimulus, host)) return;
   u64 measured_wide = records_by_kind(host, kltm::KindUpdate, kltm::OutMeasured, 0);
   u64 measured_lane = records_by_kind(host, kltm::KindUpdate, kltm::OutMeasured, 5) +
                       records_by_kind(host, kltm::KindUpdate, kltm::OutMeasured, 7);
@@ -410,15 +409,9 @@ void test_sizes(TopContext &context) {
 
   // the target is no dealer drop, so the model takes every frame as placed
   bench.model.deal_exact = false;
-  if (!bring_up(bench)) return;
   Stimulus stimulus;
-  if (!generate(bench, "wide_sizes", stimulus)) return;
-  load_part(bench, stimulus, "", bench.traffic_start);
-  bench.drain();
-
   std::vector<HostRecord> host;
-  bench.check_all(host);
-  check_nothing_lost(bench);
+  if (!run_whole(bench, "wide_sizes", stimulus, host)) return;
   auto messages = stimulus.note("messages");
   u64 sent = messages.size() > 1 ? std::stoull(messages[1]) : 0;
   u32 counted = 0;
@@ -469,26 +462,37 @@ void check_drop_scan(TopBench &bench, const DropScan &scan) {
   }
 }
 
-void test_overflow(TopContext &context) {
-  TopBench bench(context);
-  feed_on_every_port(bench.cfg);
-  bench.cfg.group_wide = {true, false};
-  bench.cfg.port[0].enable = bench.cfg.port[4].enable = true;
-  Stimulus stimulus;
-  if (!generate(bench, "wide_overflow", stimulus)) return;
-  std::vector<unsigned> ports = note_numbers(stimulus.note("sessions"), 1);
-  if (!bench.check.check(ports.size() == 4, "generator named %zu sessions", ports.size())) return;
-  session_rules(bench.cfg, ports);
-  if (!bring_up(bench)) return;
+// the whole case on the 100G port of group 0, its drops marked before the model runs
+DropScan run_dealt(TopBench &bench, const Stimulus &stimulus, size_t order_len, std::vector<HostRecord> &host) {
   load_part(bench, stimulus, "", bench.traffic_start);
   bench.drain();
 
-  DropScan scan = mark_dealer_drops(bench, OrderBytes);
-  std::vector<HostRecord> host;
+  DropScan scan = mark_dealer_drops(bench, order_len);
   bench.check_all(host);
   check_nothing_lost(bench, true);
   check_drop_scan(bench, scan);
-  check_placed_measured(bench, host, OrderBytes);
+  check_placed_measured(bench, host, order_len);
+  return scan;
+}
+
+// four order sessions of the generator on the 100G port of group 0
+bool sessions_up(TopBench &bench, const std::string &case_name, Stimulus &stimulus) {
+  feed_on_every_port(bench.cfg);
+  bench.cfg.group_wide = {true, false};
+  bench.cfg.port[0].enable = bench.cfg.port[4].enable = true;
+  if (!generate(bench, case_name, stimulus)) return false;
+  std::vector<unsigned> ports = note_numbers(stimulus.note("sessions"), 1);
+  if (!bench.check.check(ports.size() == 4, "generator named %zu sessions", ports.size())) return false;
+  session_rules(bench.cfg, ports);
+  return bring_up(bench);
+}
+
+void test_overflow(TopContext &context) {
+  TopBench bench(context);
+  Stimulus stimulus;
+  if (!sessions_up(bench, "wide_overflow", stimulus)) return;
+  std::vector<HostRecord> host;
+  DropScan scan = run_dealt(bench, stimulus, OrderBytes, host);
 
   // drops only on the overloaded parser
   bench.check.check(scan.dropped > 0, "no segment dropped above the parser's rate");
@@ -501,24 +505,10 @@ void test_overflow(TopContext &context) {
 
 void test_sessions(TopContext &context) {
   TopBench bench(context);
-  feed_on_every_port(bench.cfg);
-  bench.cfg.group_wide = {true, false};
-  bench.cfg.port[0].enable = bench.cfg.port[4].enable = true;
   Stimulus stimulus;
-  if (!generate(bench, "wide_sessions", stimulus)) return;
-  std::vector<unsigned> ports = note_numbers(stimulus.note("sessions"), 1);
-  if (!bench.check.check(ports.size() == 4, "generator named %zu sessions", ports.size())) return;
-  session_rules(bench.cfg, ports);
-  if (!bring_up(bench)) return;
-  load_part(bench, stimulus, "", bench.traffic_start);
-  bench.drain();
-
-  DropScan scan = mark_dealer_drops(bench, OrderBytes);
+  if (!sessions_up(bench, "wide_sessions", stimulus)) return;
   std::vector<HostRecord> host;
-  bench.check_all(host);
-  check_nothing_lost(bench, true);
-  check_drop_scan(bench, scan);
-  check_placed_measured(bench, host, OrderBytes);
+  run_dealt(bench, stimulus, OrderBytes, host);
 
   // spread sessions lose nothing
   std::set<int> parsers;
@@ -728,6 +718,18 @@ void test_mode(TopContext &context) {
   print_run(bench, bench.traffic_start);
 }
 
+// one order session of the generator on the 100G port of group 0
+bool one_session(TopBench &bench, const std::string &case_name, Stimulus &stimulus, bool short_orders = false) {
+  feed_on_every_port(bench.cfg);
+  bench.cfg.group_wide = {true, false};
+  bench.cfg.port[0].enable = bench.cfg.port[4].enable = true;
+  if (!generate(bench, case_name, stimulus)) return false;
+  auto session = stimulus.note("session");
+  if (!bench.check.check(session.size() == 4, "generator notes missing")) return false;
+  session_rules(bench.cfg, {(unsigned)std::stoul(session[1])}, short_orders);
+  return true;
+}
+
 // reset in mid-traffic
 
 u64 locate_cycle0(TopBench &bench) {
@@ -738,14 +740,8 @@ u64 locate_cycle0(TopBench &bench) {
 void test_reset(TopContext &context) {
   TopBench bench(context);
   Harness &h = bench.h;
-  feed_on_every_port(bench.cfg);
-  bench.cfg.group_wide = {true, false};
-  bench.cfg.port[0].enable = bench.cfg.port[4].enable = true;
   Stimulus stimulus;
-  if (!generate(bench, "wide_reset", stimulus)) return;
-  auto session = stimulus.note("session");
-  if (!bench.check.check(session.size() == 4, "generator notes missing")) return;
-  session_rules(bench.cfg, {(unsigned)std::stoul(session[1])});
+  if (!one_session(bench, "wide_reset", stimulus)) return;
   if (!bring_up(bench)) return;
   load_part(bench, stimulus, "a", bench.traffic_start);
   h.run(3000);
@@ -809,25 +805,12 @@ void test_reset(TopContext &context) {
 void test_limit(TopContext &context) {
   TopBench bench(context);
   Harness &h = bench.h;
-  feed_on_every_port(bench.cfg);
-  bench.cfg.group_wide = {true, false};
-  bench.cfg.port[0].enable = bench.cfg.port[4].enable = true;
   Stimulus stimulus;
-  if (!generate(bench, "wide_limit", stimulus)) return;
-  auto session = stimulus.note("session");
-  if (!bench.check.check(session.size() == 4, "generator notes missing")) return;
-  session_rules(bench.cfg, {(unsigned)std::stoul(session[1])}, true);
+  if (!one_session(bench, "wide_limit", stimulus, true)) return;
   bench.cfg.port[0].max_len = LimitSegmentBytes;
   if (!bring_up(bench)) return;
-  load_part(bench, stimulus, "", bench.traffic_start);
-  bench.drain();
-
-  DropScan scan = mark_dealer_drops(bench, 6);
   std::vector<HostRecord> host;
-  bench.check_all(host);
-  check_nothing_lost(bench, true);
-  check_drop_scan(bench, scan);
-  check_placed_measured(bench, host, 6);
+  run_dealt(bench, stimulus, 6, host);
 
   // drops only in the burst
   u64 burst_start = bench.traffic_start + (40000 * 100 + 255) / 256;
