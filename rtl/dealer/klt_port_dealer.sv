@@ -61,8 +61,12 @@ module klt_port_dealer
   localparam int unsigned ChoiceStage = 4;
   localparam int unsigned WriteStage = 5;
   localparam int unsigned DecisionFifoDepth = 16;
-  localparam int unsigned VerdictQueueDepth = 8;
-  localparam int unsigned InFlightW = 8;
+  // A verdict may come up to 12 cycles after its eof block and then two a cycle, while pairing
+  // takes one a cycle, so up to 14 wait at once.
+  localparam int unsigned VerdictQueueDepth = 16;
+  // every parser can hold FrameSlots frames up to their verdicts, besides the frames in the
+  // pipeline and the decisions waiting for a verdict
+  localparam int unsigned InFlightW = $clog2(Parsers * FrameSlots + DecisionFifoDepth + Stages + 1);
 
   typedef struct packed {
     logic placed;
