@@ -1,9 +1,9 @@
 Formal proofs
 =============
 
-The event merger, the export DMA, the FIFOs and the histogram engine's
-counting are proved with SymbiYosys at small sizes, where requests
-meet after a few cycles. Each proof has a folder
+The event merger, the export DMA, the FIFOs, the histogram engine's
+counting and the frame dealer are proved with SymbiYosys at small sizes, where
+requests meet after a few cycles. Each proof has a folder
 in ``dv/formal`` holding a harness module, its ``.sby`` file and a random
 testbench. The harness instantiates the unit with a reduced configuration,
 models the units around it, states their contract as assumptions and states
@@ -89,6 +89,23 @@ Results
      - as counts
      - abc bmc3
      - 20 cycles
+     - no failure
+
+   * - dealer (deliver)
+     - 16-word buffer per parser (``DealBufBytes`` = 128), 4 frame slots
+       (``PayloadBufDepth`` = 32), two-cycle bank reads
+     - smtbmc bitwuzla
+     - 14 cycles
+     - no failure
+   * - dealer (room)
+     - as deliver
+     - smtbmc bitwuzla
+     - 16 cycles
+     - no failure
+   * - dealer (hint)
+     - as deliver
+     - smtbmc bitwuzla
+     - 15 cycles
      - no failure
 
 A bounded proof shows that no assertion fails in the stated number of cycles
@@ -329,6 +346,130 @@ took 1 minute 7 seconds on two cores of a loaded machine. With the newest
 write left out of the forwarding in a copy of the engine, the counts task
 fails at cycle 8.
 
+Frame dealer
+------------
+
+The dealer is proved with ``DealBufBytes`` = 128 and ``PayloadBufDepth`` = 32,
+so each parser has a ring of 16 words in four banks of 4, four frame slots and a
+wait limit of 30 words. The group always has four parsers. ``max_len`` is free
+in every cycle, so reservations run from one word to more than the buffer, and
+drops for room, for the wait limit (levels up to 32 words) and for slots all
+occur within a few frames. Frames arrive one a cycle, two can end in one cycle,
+and verdicts come 1 to 12 cycles after the last block, two a cycle.
+
+The proof reads the package with ``RamFlopMaxBits`` lowered to 512, which the
+script writes from the package itself. The banks (4 entries of 150 bits) and
+the start queues (4 entries of 155 bits) then take the register-file forms and
+two-cycle reads of the shipped size, and the verdict and decision queues stay
+in flops as they do at full size. The harness fails to elaborate if the banks
+would read in one cycle.
+
+The proof starts in the state that reset leaves after 34 idle cycles. The
+script loads the dealer's ``max_len`` history and peaks with one free value and
+its mode with a free value while reset is asserted, and the harness's own
+``max_len`` history starts with the same value. Reset is asserted in cycle 0
+only. The following is abstracted, and nothing else:
+
+- The header decode is cut, so the TCP flag and hash of every lane are free in
+  every cycle and every classification of every frame is covered.
+- Words carry two data bits and no timestamp, and start records carry their key
+  only. The dealer moves these fields without reading them once the decode is
+  cut, and two bits tell the watched word from every other.
+- Tap time starts at 0xFFFFFFC0 and wraps through zero within the depth. Keys
+  are compared by difference only, so this start stands for every start.
+- The lane front-end inputs are zero. The 25G pass-through is checked by the
+  unit tests.
+
+The environment keeps the contract of the wide front end and of the parsers
+(Frame dealer and 100G front end sections of the interface specification):
+
+- blocks of a frame in consecutive lanes and cycles from ``sof`` to ``eof``,
+  no other valid lane, at most one ``sof`` a cycle, ``nbytes`` 8 except 1 to 8
+  at ``eof``;
+- a frame has at most floor(M / 8) + 1 words, where M is the largest
+  ``max_len`` of the 30 cycles up to its ``sof`` block, because the front end
+  takes ``max_len`` no earlier than 29 cycles before that block and cuts the
+  frame there;
+- keys never decrease, and a key lies between tap time less 98 columns and tap
+  time plus one in its ``sof`` cycle, because the ``sof`` block comes at most
+  49 cycles after /S/ and the key is the tap time of /S/ or one more;
+- one verdict per frame in frame order, after its ``eof`` block and at most 12
+  cycles after it, slot 1 only with slot 0;
+- ``wide_busy_i`` is high while a frame is open or owes its verdict, and no
+  block or verdict arrives in 25G mode;
+- ``parser_level_i`` is at most ``PayloadBufDepth``, and the busy inputs and
+  ``mode_req_i`` are free.
+
+While in reset the harness picks a frame (by its number since reset) and a
+word within it. It records the frame's start record, that word, its length and
+the verdict with the same number. The counter increments give the frame's
+decision, its parser P and the number of frames placed on P before it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Property (task)
+     - Statement
+   * - framing (deliver)
+     - at every parser, a word outside a frame has ``sof`` and a word inside
+       one has not
+   * - placed only (deliver)
+     - a parser never sees more ``sof`` words than frames placed on it
+   * - word (deliver)
+     - the word of the watched frame's position at P is the recorded word,
+       with ``sof``, ``eof``, ``nbytes`` and data, so every word is presented
+       once, in order, and only for placed frames
+   * - length (deliver)
+     - the ``eof`` word of the watched frame at P is its last recorded word
+   * - start (deliver)
+     - ``start_o[P]`` is the recorded start record from the watched frame's
+       ``sof`` word until the next ``sof`` word at P
+   * - verdict (deliver)
+     - the verdict at P with the watched frame's number is its recorded verdict
+   * - verdict timing (deliver)
+     - a verdict at a parser comes after an ``eof`` word still without one, and
+       every verdict of earlier frames is presented no later than the next
+       ``sof`` word
+   * - decision (deliver, room)
+     - one decision per frame, six cycles after its ``sof`` block
+   * - room (room)
+     - the words of frames placed on a parser that arrived ten or more cycles
+       ago, less the words presented, never exceed the buffer's 16 words, and
+       no word is presented earlier than ten cycles after it arrived
+   * - floor (hint)
+     - from the fourth cycle after reset, ``wm_o[i].key`` is never after tap
+       time less 104 columns, which covers every frame whose ``sof`` block
+       has not yet arrived or arrived up to 3 cycles ago
+   * - watched key (hint)
+     - from the watched frame's ``sof`` block until the cycle after its
+       ``sof`` word at P, ``wm_o[i].key`` is never after its key, at every
+       parser before the decision and at P after it
+
+The room property counts arrivals ten cycles back because a block is written
+six cycles after it arrives and presented three cycles after its read
+starts, so it compares the ring's contents of three cycles before against its
+size exactly.
+
+The ``sof`` word of a frame whose ``sof`` block arrives in cycle 1 is
+presented in cycle 11 at the earliest, and its decision is known in cycle 6.
+The deliver task at 14 cycles therefore reaches the first frame of each parser
+up to its fourth word, its start record and the verdict of a frame of up to
+three words, with placement, drops and the pairing of earlier verdicts in
+flight. A second frame on one parser is presented 10 cycles after the first at
+the earliest and is beyond the depth. The room task at 16 cycles lets up to 36
+words reach one buffer of 16 if placement were wrong, so reservations,
+``max_len`` changes and the unused part returned at ``eof`` are exercised, but
+the ring does not wrap. The hint task at 15 cycles covers all three terms of
+the hint and their hand-over for frames arriving in the first cycles: the
+floor up to 3 cycles after the ``sof`` block, the frame still to be dealt from
+4 to 9 cycles after it, and the parser's queue from the start record's push
+to the cycle after the ``sof`` word.
+
+The three tasks are run by ``make formal`` with two at a time.
+``sby -f -j 2 dv/formal/dealer/dealer.sby`` alone took RUNTIME_ALONE on two
+cores of a loaded machine.
+
 Simulation twins
 ----------------
 
@@ -370,10 +511,31 @@ Simulation twins
        simulator fails the snapshot FIFO's hold assertion on the stall that
        truncates, which is also the FIFO's flush.
 
+   * - formal_dealer
+     - ``DealBufBytes`` = 1,024 (banks of 32 entries that read in two cycles as
+       shipped) and ``PayloadBufDepth`` = 512, 120 resets of 1,500 cycles,
+       frames of 1 word to the reservation with Ethernet, VLAN, IPv4, TCP and
+       UDP headers, one-session runs of one-word frames that fill a parser's
+       64 frame slots, ``max_len`` changed during frames, verdicts 1 to 12
+       cycles late and two a cycle, random levels, busy inputs and mode
+       requests. It prints and requires the watched frames placed, dropped and
+       their verdicts checked, drops, frames dealt to each parser and by hash,
+       a buffer within 4 words of full, ring wraps, a full start queue, two
+       verdicts in one cycle, verdicts 12 cycles late, two verdicts owed by one
+       parser, ``max_len`` changed in a frame, a frame ending and another
+       starting in one cycle, and mode changes both ways. The environment
+       assumptions are asserted on its stimulus.
+
 Open faults
 -----------
 
-No proof fails. Both tasks of the export proof show no failure within 11
+No proof fails. The dealer's twin found two faults, both fixed in the
+dealer. The pairing queue held 8 verdicts, and verdicts that come 12 cycles
+after their last block and then two a cycle overran it, so it now holds 16
+(at most 14 wait at once). The count of frames held by the dealer was 8 bits
+wide, and 64 frame slots on each of four parsers let it wrap, which allowed a
+mode change while frames were queued. It now has room for every slot, the
+pipeline and the decision queue. Both tasks of the export proof show no failure within 11
 cycles. The any_restart task covers a ring that receives an error response
 while it is disabled and is enabled again before its flush ends. The burst
 limit computed in the cycle in which the flush ends is dropped, so no burst
@@ -395,4 +557,16 @@ Not proved
   tests.
 - The contents and order of the entries in host memory, the drop counters and
   the snapshot flow control are not proved.
+- The dealer proofs reach the first frame of each parser only. The order of
+  frames on one parser, the verdict rule at the next ``sof`` word, the ring
+  wrap, a full start queue, mode changes with traffic and reset in mid-traffic
+  are covered by the twin and the unit tests only, as are the header decode and
+  the hash.
+- A planted fault that keeps the verdicts owed to a parser as a flag instead of
+  a count is neither proved reachable nor unreachable. The twin reaches two
+  verdicts owed by one parser, and the flag form passed its properties with 40
+  seeds. The argument is that the n-th verdict is paired no later than 14 cycles
+  after the frame's ``sof`` block, while the next frame's ``sof`` word on that
+  parser starts no earlier than 17 cycles after it, so the missing wait is never
+  seen. The argument needs the pairing queue of 16.
 - The bounded proofs say nothing about behaviour deeper than their depth.
