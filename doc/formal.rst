@@ -10,9 +10,10 @@ models the units around it, states their contract as assumptions and states
 every property as an assertion. ``make formal`` runs every proof and then every
 harness testbench under the second simulator, whose command is kept with the
 other tool commands in ``tools/``. It fails when a proof fails, ends with an
-error or is left undecided, or when a testbench fails. The whole run took 3
-minutes 47 seconds on two cores of a loaded machine, of which the FIFO proof
-took 30 seconds, and the work folders go to ``build/formal``.
+error or is left undecided, or when a testbench fails. The whole run took 6
+minutes 34 seconds on two cores of a loaded machine, of which the frame
+dealer's proofs took 3 minutes and the FIFO proof 31 seconds, and the work
+folders go to ``build/formal``.
 
 Yosys reads the sources with ``read_slang``, which takes immediate assertions
 and a clocked ``assert property`` of one expression. Each property is therefore
@@ -437,6 +438,9 @@ decision, its parser P and the number of frames placed on P before it.
      - the words of frames placed on a parser that arrived ten or more cycles
        ago, less the words presented, never exceed the buffer's 16 words, and
        no word is presented earlier than ten cycles after it arrived
+   * - ring (room)
+     - the buffer's own count of words written and not yet started never
+       exceeds 16, which shows an over-admitted frame as soon as it is written
    * - floor (hint)
      - from the fourth cycle after reset, ``wm_o[i].key`` is never after tap
        time less 104 columns, which covers every frame whose ``sof`` block
@@ -453,22 +457,29 @@ size exactly.
 
 The ``sof`` word of a frame whose ``sof`` block arrives in cycle 1 is
 presented in cycle 11 at the earliest, and its decision is known in cycle 6.
-The deliver task at 14 cycles therefore reaches the first frame of each parser
-up to its fourth word, its start record and the verdict of a frame of up to
-three words, with placement, drops and the pairing of earlier verdicts in
+The deliver task at 14 cycles (cycles 0 to 13) therefore reaches the first
+frame of each parser up to its third word, its start record and the verdict of
+a frame of up to two words, with placement, drops and the pairing of earlier verdicts in
 flight. A second frame on one parser is presented 10 cycles after the first at
 the earliest and is beyond the depth. The room task at 16 cycles lets up to 36
 words reach one buffer of 16 if placement were wrong, so reservations,
 ``max_len`` changes and the unused part returned at ``eof`` are exercised, but
-the ring does not wrap. The hint task at 15 cycles covers all three terms of
+the ring does not wrap. The room property compares arrivals ten cycles back
+and sees an overrun only late in the depth, so the ring property reads the
+buffer's own count as well. With the room check of a copy of
+the dealer widened by 8 words, the room task fails in cycle 14 on the ring
+property, while the room property alone shows no failure within the depth. The hint task at 15 cycles covers all three terms of
 the hint and their hand-over for frames arriving in the first cycles: the
 floor up to 3 cycles after the ``sof`` block, the frame still to be dealt from
 4 to 9 cycles after it, and the parser's queue from the start record's push
 to the cycle after the ``sof`` word.
 
-The three tasks are run by ``make formal`` with two at a time.
-``sby -f -j 2 dv/formal/dealer/dealer.sby`` alone took RUNTIME_ALONE on two
-cores of a loaded machine.
+``make formal`` runs the three tasks two at a time. In the whole run on two
+cores of a loaded machine the deliver task took 1 minute 57 seconds and the
+room task 2 minutes 49 seconds. The hint task waited for the deliver task and
+then took about 1 minute, and the dealer's proofs took 3 minutes in all. With
+other simulations on the same two cores, the same tasks took 4 minutes 57
+seconds, 2 minutes 52 seconds and 2 minutes 15 seconds.
 
 Simulation twins
 ----------------

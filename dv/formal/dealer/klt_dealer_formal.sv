@@ -559,6 +559,7 @@ module klt_dealer_formal
   logic [Parsers-1:0] chk_verdict_before_sof;
   logic [Parsers-1:0] chk_room;
   logic [Parsers-1:0] chk_written_first;
+  logic [Parsers-1:0] chk_ring;
   logic [Parsers-1:0] chk_floor;
   logic [Parsers-1:0] chk_watch_key;
   klt_key_t watch_key;
@@ -589,6 +590,7 @@ module klt_dealer_formal
           out_verdicts_q[parser] + CountW'(mode_o && verdict_valid_o[parser]) >= out_sofs_q[parser];
       chk_room[parser] = held <= CountW'(Words);
       chk_written_first[parser] = out_words_q[parser] <= written[parser];
+      chk_ring[parser] = int'(u_dealer.used[parser]) <= Words;
       chk_floor[parser] = !wm_o[parser].hold || run_q != 2'd3 ||
           !key_before(tap_i - FloorColumns, wm_o[parser].key);
       checked = watch_active && (!watch_decided_q || is_watch_parser[parser]);
@@ -676,6 +678,7 @@ module klt_dealer_formal
     assert property (@(posedge clk_i) !rst_ni || queue_ok);
     assert property (@(posedge clk_i) !rst_ni || &chk_room);
     assert property (@(posedge clk_i) !rst_ni || &chk_written_first);
+    assert property (@(posedge clk_i) !rst_ni || &chk_ring);
   end
 
   if (Hint) begin : g_hint
@@ -748,6 +751,9 @@ module klt_dealer_formal
         written[parser] - out_words_q[parser] <= CountW'(Words));
     a_written_first :
     assert property (@(posedge clk_i) disable iff (!rst_ni) out_words_q[parser] <= written[parser]);
+    // the buffer's own count of words written and not yet started, seen cycles earlier
+    a_ring :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) int'(u_dealer.used[parser]) <= Words);
 
     // watermark hint
     a_floor :
