@@ -661,6 +661,62 @@ the records and checks the drop counter against them.
      - a parser kept at its payload limit by segments of short messages:
        frames over the limit dropped and counted, and no late event (HG-8)
 
+100G random runs
+----------------
+
+The random runs mix every kind of 100G traffic over 400 us of wire time with
+the stimulus seed fixed in the suite (``+case_seed``). Feed frames of 64 to
+1,522 bytes are filled exactly with 1 to 40 updates of 12 bytes or more,
+started after random gaps of at least the minimum, and sent as A and B copies
+with gaps, duplicates, lost copies and B copies that lead. Four TCP order
+sessions send orders in segments of one to six, cut inside an order,
+retransmitted in part and once lost, and get acknowledgments and fills back
+on the other kind of port. Frames of a channel of their own carry one front
+end error each (bad CRC, runt, oversize, /E/ inside or in place of /T/, idle
+in place of /T/, a misplaced /S/, truncation by /S/ in a chosen lane) with
+/S/ in a random lane, and half of the other 100G frames wait for a random
+start lane. Sequence words are sent on the 100G lanes in mid-traffic, and
+ports 0, 4 and 5 have a static correction.
+
+The model does not follow the parsers' payload levels, so the runs keep clear
+of the dealer's wait limit (see the dealer section, Limits and rates). Each
+100G port is paced by a token bucket of 0.5 words per cycle and 200 words,
+counting a frame's words with its preamble and gap, and a frame that would
+overdraw it is sent later. A parser takes the slowest frames, 64-byte ones,
+at 0.6 words per cycle, so even with every frame on one parser its queued
+words and level stay below the bucket's 200 words plus those of the last
+commit, and with a reservation of 191 words (``max_len`` 1,522) below the
+510-word limit. Drops by the dealer's free space, which the reduced
+configuration meets with long frames, are predicted by the model and checked.
+A frame holds at most 40 messages, which fits the reduced event RAM.
+
+Every record, counter, live statistic and snapshot is compared with the
+model, per-port timestamps must not decrease, and nothing may be lost past
+the dealer (late events, skew exclusions, FIFO, histogram and ring drops are
+zero). The 100G ports' frame, truncation and link fault counters are also
+checked against the driven wire, every lane must start a frame and every
+parser of a 100G group must get one. The runs print the frames and records
+of each port, the errors of each kind, the messages and the cycles simulated.
+The tracked markers are not checked here, and the host memory accepts every
+beat at once.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - Stimulus and purpose
+   * - ``top_wide_random``
+     - group 0 at 100G with group 1 at 25G: channels 0 and 1 with A on port
+       0 and B on port 4, channel 2 with A on port 5 and B on port 0,
+       sessions 0 and 1 ordering on port 0 with acknowledgments on port 6,
+       sessions 2 and 3 ordering on port 7 with acknowledgments on port 0
+   * - ``top_wide_random_both``
+     - both groups at 100G with ports 4 to 7 replaced by the 100G port 4,
+       and front end errors on both 100G ports
+   * - ``top_wide_random_reduced``
+     - ``top_wide_random`` on the reduced configuration
+
 Long frames
 -----------
 

@@ -679,8 +679,10 @@ CASES = {name[5:]: fn for name, fn in globals().items() if name.startswith("case
 def main():
     import klt_stim_paths
     import klt_stim_wide
+    import klt_stim_wide_random
     CASES.update(klt_stim_paths.CASES)
     CASES.update(klt_stim_wide.CASES)
+    CASES.update(klt_stim_wide_random.CASES)
     parser = argparse.ArgumentParser()
     parser.add_argument("case", choices=sorted(CASES))
     parser.add_argument("--name")
