@@ -212,11 +212,14 @@ def error_frames(case, port, channel, seq, start_ns, end_ns, count):
         mark = kind
         if kind == "echar" or kind == "start_misplaced":
             mark = f"{kind}:{rng.randrange(len(frame))}"
-        elif kind == "runt":
-            mark = f"runt:{rng.randint(1, 59)}"
+        # after a start in lane 3, an /S/ in lane 1 or 2 of the next word starts no frame, so a
+        # frame started there must not end within lanes 0 and 1 of that word
+        shortest = 20 if lane == 3 else 1
+        if kind == "runt":
+            mark = f"runt:{rng.randint(shortest, 59)}"
         elif kind == "trunc":
             # the next frame's /S/ cuts this one, so it follows at once
-            mark = f"trunc:{rng.randint(1, len(frame))}@{rng.randrange(4)}"
+            mark = f"trunc:{rng.randint(shortest, len(frame))}@{rng.randrange(4)}"
             follow, messages = feed_payload(rng, channel, seq, random_length(rng), None)
             seq += messages
             follower = feed_frame("A", follow)
