@@ -666,7 +666,7 @@ the records and checks the drop counter against them.
 
 The random runs mix every kind of 100G traffic over 400 us of wire time with
 the stimulus seed fixed in the suite (``+case_seed``). Feed frames of 64 to
-1,522 bytes are filled exactly with 1 to 40 updates of 12 bytes or more,
+1,522 bytes are filled exactly with 1 to 16 updates of 12 bytes or more,
 started after random gaps of at least the minimum, and sent as A and B copies
 with gaps, duplicates, lost copies and B copies that lead. Four TCP order
 sessions send orders in segments of one to six, cut inside an order,
@@ -688,7 +688,9 @@ words and level stay below the bucket's 200 words plus those of the last
 commit, and with a reservation of 191 words (``max_len`` 1,522) below the
 510-word limit. Drops by the dealer's free space, which the reduced
 configuration meets with long frames, are predicted by the model and checked.
-A frame holds at most 40 messages, which fits the reduced event RAM.
+A frame holds at most 16 messages, so that the events of the four frames
+that a 25G port can commit while a long 100G frame holds the merger fit the
+reduced event RAM of 64 events.
 
 Every record, counter, live statistic and snapshot is compared with the
 model, per-port timestamps must not decrease, and nothing may be lost past

@@ -15,7 +15,7 @@ CYCLE_NS = 2.56
 PACE_RATE = 0.5
 PACE_BURST = 200
 
-MESSAGES_PER_FRAME = 40
+MESSAGES_PER_FRAME = 16
 FEED_HEADER = 42
 FCS = 4
 
@@ -83,8 +83,7 @@ def random_length(rng):
 def feed_payload(rng, channel, first_seq, length, vlan):
     """Updates that fill a frame of exactly length bytes, FCS included."""
     capacity = length - FCS - FEED_HEADER - (4 if vlan else 0)
-    count = rng.randint(max(1, -(-capacity // 200), -(-capacity // MESSAGES_PER_FRAME)),
-                        min(MESSAGES_PER_FRAME, capacity // 12))
+    count = rng.randint(max(1, -(-capacity // 200)), min(MESSAGES_PER_FRAME, capacity // 12))
     payload = b""
     for n, size in enumerate(split_lengths(rng, capacity, count)):
         payload += struct.pack(">HBBQ", size, 0x55, channel, first_seq + n) + bytes(size - 12)
