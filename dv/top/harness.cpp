@@ -582,7 +582,10 @@ void Harness::tick() {
   top->rst_ni = !in_reset;
   drive_inputs();
   top->eval();
-  sample_and_commit();
+  // The simulator applies an asynchronous reset on an edge of its net only, and the internal
+  // synchronized reset can start low at time zero with no edge, so its flops keep their random
+  // initial state until the first clock edge. The outputs are sampled from that edge on.
+  if (cycle > 0) sample_and_commit();
   top->contextp()->timeInc(1);
   top->clk_i = 1;
   top->eval();
