@@ -186,22 +186,25 @@ module klt_port_dealer
   // reservation from the recent maximum of max_len, in two steps of eight and four
   localparam int unsigned PeakGroups = 4;
   localparam int unsigned GroupSize = ReserveWindow / PeakGroups;
+  localparam int unsigned PeakW = 11;
 
-  logic [ReserveWindow-1:0][13:0] max_len_q;
-  logic [PeakGroups-1:0][13:0] group_peak;
-  logic [PeakGroups-1:0][13:0] group_peak_q;
-  logic [13:0] max_len_peak;
+  // Only the whole words of max_len are kept, because the largest of the whole words is the
+  // whole words of the largest, and the narrower compares keep the trees short.
+  logic [ReserveWindow-1:0][PeakW-1:0] max_len_q;
+  logic [PeakGroups-1:0][PeakW-1:0] group_peak;
+  logic [PeakGroups-1:0][PeakW-1:0] group_peak_q;
+  logic [PeakW-1:0] max_len_peak;
   logic [ReserveW-1:0] reserve_q;
 
-  function automatic logic [13:0] larger(logic [13:0] a, logic [13:0] b);
+  function automatic logic [PeakW-1:0] larger(logic [PeakW-1:0] a, logic [PeakW-1:0] b);
     return (a > b) ? a : b;
   endfunction
 
   // pairwise trees, so each step holds three levels of compare
   always_comb begin
     for (int group = 0; group < PeakGroups; group++) begin
-      logic [3:0][13:0] level_one;
-      logic [1:0][13:0] level_two;
+      logic [3:0][PeakW-1:0] level_one;
+      logic [1:0][PeakW-1:0] level_two;
       for (int index = 0; index < 4; index++) begin
         level_one[index] =
             larger(max_len_q[group*GroupSize+2*index], max_len_q[group*GroupSize+2*index+1]);
@@ -221,9 +224,9 @@ module klt_port_dealer
       group_peak_q <= '1;
       reserve_q <= ReserveW'(2048);
     end else begin
-      max_len_q <= {max_len_q[ReserveWindow-2:0], cfg_i.max_len};
+      max_len_q <= {max_len_q[ReserveWindow-2:0], cfg_i.max_len[13:3]};
       group_peak_q <= group_peak;
-      reserve_q <= ReserveW'(max_len_peak[13:3]) + 1'b1;
+      reserve_q <= ReserveW'(max_len_peak) + 1'b1;
     end
   end
 
@@ -563,7 +566,7 @@ module klt_port_dealer
   assign cnt_o  = count_q;
 
   logic unused_inputs;
-  assign unused_inputs = ^{tb_i, cfg_i.enable, cfg_i.corr_ps, decision_count, max_len_peak[2:0]};
+  assign unused_inputs = ^{tb_i, cfg_i.enable, cfg_i.corr_ps, decision_count, cfg_i.max_len[2:0]};
 
 `ifndef SYNTHESIS
   // one frame start per cycle

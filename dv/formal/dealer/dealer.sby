@@ -24,8 +24,8 @@ prep -top klt_dealer_formal
 flatten
 # start state: reset followed by 34 idle cycles, with the max_len history full of start_len_i
 # and the mode taken
-!for index in $(seq 0 31); do echo "connect -port \$driver\$u_dealer.max_len_q[$index] AD start_len_i"; done > start_state.ys
-!for index in 0 1 2 3; do echo "connect -port \$driver\$u_dealer.group_peak_q[$index] AD start_len_i"; done >> start_state.ys
+!for index in $(seq 0 31); do echo "connect -port \$driver\$u_dealer.max_len_q[$index] AD start_len_i[13:3]"; done > start_state.ys
+!for index in 0 1 2 3; do echo "connect -port \$driver\$u_dealer.group_peak_q[$index] AD start_len_i[13:3]"; done >> start_state.ys
 script start_state.ys
 connect -port $driver$u_dealer.reserve_q AD start_reserve
 connect -port $driver$u_dealer.mode_q AD start_mode_i
