@@ -113,7 +113,7 @@ module klt_parser
   assign word_slot = sof ? alloc_ptr_q : in_slot_q;
   assign frame_word = word_valid_i && (sof ? accept_new : (in_frame_q && in_accept_q));
   assign buf_tail = desc_valid_q[head_ptr_q] ? desc_base_q[head_ptr_q] : buf_wr_q;
-  assign buf_full = (buf_wr_q - buf_tail) == (BufAddrW + 1)'(BufDepth);
+  assign buf_full = desc_valid_q[head_ptr_q] && (buf_wr_q == (desc_base_q[head_ptr_q] ^ buf_ptr_t'(BufDepth)));
   assign buf_write = frame_word && !(desc_overflow_q[word_slot] && !sof) && !buf_full;
   assign overflow_now = frame_word && !(desc_overflow_q[word_slot] && !sof) && buf_full;
 
