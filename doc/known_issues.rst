@@ -9,12 +9,10 @@ without failing the suite.
 Failing tests
 -------------
 
-No test of ``make test`` fails at revision 9cc1101 under Verilator (345
-passed in the coverage pass of .ci/run). At revision 941e28f the 266 tests of
-that time also passed under the team's simulator (``make test SIM=poppy``),
-which has not been run in full on revision 9cc1101. Two of the tracker's random
-unit tests fail at seeds other than the one that ``make test`` uses (see
-below).
+No test of ``make test`` fails at revision c8a1bd0 under Verilator (352
+passed in the coverage pass of .ci/run) or under the team's simulator (``make
+test SIM=poppy``, 352 passed). Two of the tracker's random unit tests fail at
+seeds other than the one that ``make test`` uses (see below).
 
 Missed targets and steps not passed
 -----------------------------------
@@ -40,38 +38,18 @@ Missed targets and steps not passed
        from revision ea7ffcb. ``make test`` runs these tests at seed 1, where
        they pass.
    * - CI time on two cores
-     - .ci/run on a clean clone of 9cc1101 with an empty HOME, pinned to two
-       cores of an eight-core machine whose other cores ran the whole test
-       suite, synthesis and the team's simulator, passed every step (345
-       passed, 0 failed, coverage 99.3% of lines and 99.3% of branches, 17
-       proof tasks and 9 simulation twins passed, 32 planted faults killed, 2 proven and 1 waived)
-       in 57 minutes (3,423 s), over the half hour that the requirements aim
-       at. It was 54 minutes for 266 tests at revision 3cff134. The 100G
-       ports added 79 tests. Two builds at a time, a compiler cache shared by
-       the builds, builds and tests sharing the workers and a shorter random
-       run at the reduced configuration are in, and no test, proof or planted
-       fault was taken out of CI to shorten it.
-   * - 100G ports not closed
-     - The wide front end (``klt_port_fe100``) and the frame dealer
-       (``klt_port_dealer``) are in RTL, pass their unit tests and the
-       top-level tests of the 100G ports, and each met 2.56 ns alone in
-       ``make synth-unit`` (figures in the README), and ``make synth`` of the
-       whole design with them meets 2.56 ns (+59.1 ps by the path report, +19
-       ps by the layout estimate, the 25G front end's CRC path the latest in
-       both). Each was laid out once at the reduced size on the RTL of
-       revision 9cc1101 (``make pnr-unit``) and met setup at WC and hold at
-       BC with no router DRC and no unrouted net: the wide front end with
-       24,932 cells (+442.8 ps setup, +4.2 ps hold), the dealer with 131,535
-       cells and 60 register-file macros (+229.5 ps setup, +8.2 ps hold, on
-       its second attempt, after its first ended at -2.2 ps of hold with 5 ps
-       kept in hand by the hold repair, so its repair now keeps 15 ps).
-       ``make eqcheck-unit`` proved the synthesized and the routed netlist of
-       both equal to the RTL. No netlist simulation runs a group in 100G mode.
-       ``make pnr`` and ``make eqcheck`` of the changed units
-       (parser, flow table, register block, tracker, order table, front end),
-       ``make netsim`` and ``make test SIM=poppy`` were not run on this
-       revision, and the dealer has no proofs yet. Release 1.1 is not
-       declared.
+     - .ci/run on a clean clone of c8a1bd0 with an empty HOME, pinned to two
+       cores of an eight-core machine whose other cores ran layout, the
+       equivalence proofs and the team's simulator, passed every step (352
+       passed, 0 failed, coverage 99.3% of lines and 99.3% of branches, 20
+       proof tasks and 10 simulation twins passed, 32 planted faults killed, 2
+       proven and 1 waived) in 65 minutes (3,894 s), over the half hour that
+       the requirements aim at. It was 57 minutes for 345 tests at revision
+       9cc1101 and 54 minutes for 266 tests at revision 3cff134. Two builds at
+       a time, a compiler cache shared by the builds, builds and tests sharing
+       the workers and a shorter random run at the reduced configuration are
+       in, and no test, proof or planted fault was taken out of CI to shorten
+       it.
    * - dealer storage
      - Each dealer buffer keeps every 8-byte word with its 80-bit time and
        flags in 150-bit entries, 600 Kbit for the eight buffers at full size
@@ -123,19 +101,22 @@ Weaknesses and limits
    * - Item
      - Reason
    * - full-size timing margin
-     - ``make synth`` on revision 941e28f meets 2.56 ns by the path report
-       (worst slack +21.3 ps, no negative slack) and by the synthesis tool's
-       layout estimate (+41 ps, latest path in the merger). Two units stay
-       below 50 ps in that run: the parser at +21.3 ps
-       (``buf_wr_q`` to ``desc_bytes_q``, the payload buffer's write pointer
-       into the descriptor byte count, the path that design review finding
-       TR-17 warns against moving to a register without its write) and the
-       tracker at +22.7 ps (``valid_q`` into the write data of the marker's
-       window-row register file, through the forwarding store's write
-       select). Alone, ``make synth-unit`` gives the parser +344.8 ps and the
-       tracker +122.9 ps, and whole-design runs move paths that did not
-       change by up to 150 ps, because the synthesis tool trades spare time
-       for area. Hold is not timed at full size.
+     - ``make synth`` on the RTL of revision c8a1bd0 meets 2.56 ns by the
+       path report (worst slack +69.8 ps, in the 25G front end, ``d_slot_q``
+       to ``e_data8_q``, the first CRC step of a word) and by the synthesis
+       tool's layout estimate (+19 ps, the same path). Every unit is at +69.8
+       ps or better by the path report. The estimate's +19 ps on that path is
+       below 50 ps. Whole-design runs move paths that did not change by up to
+       230 ps, because the synthesis tool trades spare time for area. On
+       revision 08c2cf9, whose only RTL change from the run before was the
+       dealer's larger verdict queue and frame count, the parser fell to
+       -14.4 ps (``buf_wr_q`` to ``desc_bytes_q``, the payload buffer's full
+       check into the descriptor byte count, the path that design review
+       finding TR-17 warns against moving to a register without its write),
+       from +219.9 ps. The full check is now an equality of the write pointer
+       with the oldest frame's base one lap on instead of a subtraction, and
+       the parser is at +224.2 ps in the whole design and +339.8 ps alone.
+       Hold is not timed at full size.
    * - alarm ring entry
      - An alarm record (``klt_alarm_t``, 300 bits) does not fit a 256-bit
        entry, so the entry leaves out the key and bits 79 to 64 of the time.
@@ -252,13 +233,18 @@ Weaknesses and limits
        maximum length sampled no earlier than 29 cycles before the first
        block). A frame longer than its reservation is flagged by assertions
        only. Frames decided in the first 34 cycles after reset are dropped, as
-       the dealer section states. Of twelve faults planted in the dealer by
-       hand to try its testbench, one (the verdicts owed to a parser kept as a
-       flag instead of a count) was not caught, and it is argued, not proven,
-       to be unreachable within those bounds.
+       the dealer section states. The dealer's pairing queue of 16 verdicts is
+       argued to hold at most 14 at once within those bounds, and an overrun
+       fires an assertion, but its depth is not proven. Of twelve faults
+       planted in the dealer by hand to try its testbench, one (the verdicts
+       owed to a parser kept as a flag instead of a count) was not caught, and
+       it is argued, not proven, to be unreachable within those bounds. The
+       dealer's simulation twin reaches two verdicts owed by one parser, and
+       the flag form passed it at 40 seeds.
    * - tracker timing alone
-     - ``make synth-unit UNIT=klt_pct_tracker`` gives +166.5 ps on this
-       revision and +122.9 ps on the RTL of release 1.0. The order of the
+     - ``make synth-unit UNIT=klt_pct_tracker`` gives +166.5 ps on revision
+       9cc1101, whose tracker RTL is that of c8a1bd0, and +122.9 ps on the RTL
+       of release 1.0. The order of the
        terms of the copy reader's word select, which changes nothing in
        function, moved the release RTL's figure between +90.3 and +122.9 ps,
        so the margin above +150 ps follows from how the synthesis tool treats
@@ -276,11 +262,24 @@ Weaknesses and limits
    * - time base reference models
      - The time base's unit testbench keeps its own cycle-level reference
        beside the transaction-level model, and the two can drift apart.
-   * - parser hold after route
+   * - parser margins after route
      - The parser's hold repair keeps 15 ps in hand, but after detailed
-       routing its worst hold slack at the BC corner is +1.4 ps (``make pnr``
-       on revision 941e28f, the write data of the event register files),
-       against +7.0 ps before the length loop was reworked.
+       routing its worst hold slack at the BC corner was +1.4 ps on revision
+       941e28f (the write data of the event register files) and is +7.7 ps on
+       revision c8a1bd0. Its worst setup slack at WC is +50.1 ps on revision
+       c8a1bd0 (``word_i[80]``, an input with 900 ps of input delay, into the
+       header checksum mask ``u_hdr.sum_mask_q``), against +226.4 ps in a
+       layout of revision 08c2cf9 whose parser RTL differs only in the payload
+       buffer's full check, which is not on that path.
+   * - first cycle of the first reset
+     - The simulators apply an asynchronous reset on an edge of its net only.
+       The internal synchronized reset can start low at time zero from a
+       random initial state, with no edge, so flops behind it keep their
+       random values until the first clock edge, and from some initial states
+       (Verilator seeds 4, 8 and 9) the AXI4-Lite and AXI4 outputs were valid
+       in that one cycle. A flop with an asynchronous reset clears while its
+       reset is low, so the harness samples the outputs from the first clock
+       edge on, and the cycle before it is not checked.
    * - configuration registers without reset
      - The front end, the tables and the export copy their settings from the
        register block into registers of their own every cycle, also during
@@ -297,3 +296,9 @@ Weaknesses and limits
        first, clearing a copy before its reuse and statistics other than the
        count (see the formal section). Its simulation twin keeps the snapshot
        timeout long enough that no snapshot is truncated.
+       The dealer's three proofs are bounded at 14, 15 and 16 cycles with a
+       16-word buffer per parser, so they reach the first frame of each
+       parser only. The order of frames on one parser, the verdict rule at the
+       next ``sof`` word, the ring wrap, a full start queue, mode changes under
+       traffic and reset in mid-traffic are covered by the twin and the unit
+       tests only.
