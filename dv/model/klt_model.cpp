@@ -784,66 +784,36 @@ void Model::parse(const WireFrame &frame, u64 index, u64 key, unsigned step_cnt)
 
   // the count above is that of the cut frame, the lower end of the range
   if (short_udp)
-    widen_short(rule, frame, b + payload_offset, at + total - payload_offset, delivered - payload_offset,
-                payload_end - payload_offset, parser_count(KLT_CNT_PARSER_FRAMING_ERR) - framing_before);
+    widen_short(rule, b + payload_offset, rules_->profiles[rule.action.profile].first_offset,
+                at + total - payload_offset, delivered - payload_offset, payload_end - payload_offset,
+                parser_count(KLT_CNT_PARSER_FRAMING_ERR) - framing_before, false);
   else if (short_frame && tcp && tcp_framed_from_ != SIZE_MAX)
-    widen_short_tcp(rule, b + payload_offset, at + total - payload_offset, delivered - payload_offset,
-                    payload_end - payload_offset);
+    widen_short(rule, b + payload_offset, tcp_framed_from_, at + total - payload_offset, delivered - payload_offset,
+                payload_end - payload_offset, 0, true);
 }
 
-// messages of a short tcp segment framed against its ip length past the cut, where the cut frame has a
-// cut message that counts nothing. A message still carried into the segment, or a resynchronized segment,
-// is not widened.
-void Model::widen_short_tcp(const Rule &rule, const u8 *payload, size_t ip_length, size_t delivered,
-                            size_t cut) {
+// messages of a short frame that run past its cut but may have been decided early, against
+// the ip length, because their length field and first 32 bytes were delivered. A udp frame is
+// framed from the profile's first message. A tcp segment is framed from its first message
+// framed in order, and its cut message counts nothing, so a carried message or a resynchronized
+// segment is not widened.
+void Model::widen_short(const Rule &rule, const u8 *payload, size_t from, size_t ip_length, size_t delivered,
+                        size_t cut, u64 framing_counted, bool tcp) {
   const Profile &profile = rules_->profiles[rule.action.profile];
   bool feed = rule.action.role == RoleFeed;
   size_t length_end = profile.len.width ? profile.len.offset + profile.len.width : 0;
   u64 events = 0, unmapped = 0;
   bool early = false;
-  size_t at = tcp_framed_from_;
+  size_t at = from;
   while (at < ip_length && at + length_end <= delivered) {
     i64 msg_len = message_length(profile, payload + at, delivered - at);
-    if (msg_len == 0) {
-      // a length field that the cut splits or leaves out can still make an early framing error
-      early = early || at + length_end > cut;
+    // a bad length field can still be decided early: past the cut for udp, and split or left
+    // out by the cut for tcp, where a length beyond the ip length only ends the walk
+    if (tcp ? msg_len == 0 : (msg_len <= 0 || (size_t)msg_len > ip_length - at)) {
+      early = early || (tcp ? at + length_end > cut : at >= cut);
       break;
     }
     if ((size_t)msg_len > ip_length - at) break;
-    size_t decided = std::max(length_end, std::min<size_t>(32, (size_t)msg_len));
-    if (at + decided > delivered) break;
-    if (at + (size_t)msg_len > cut) {
-      bool skipped = false;
-      int kind = message_kind(profile, feed, payload + at, std::min((size_t)msg_len, delivered - at), skipped);
-      events += kind != KindNone;
-      unmapped += skipped;
-      early = true;
-    }
-    at += (size_t)msg_len;
-  }
-  if (!early) return;
-  widen_parser(KLT_CNT_PARSER_MESSAGES, 0, events);
-  widen_parser(KLT_CNT_PARSER_UNMAPPED, 0, unmapped);
-  widen_parser(KLT_CNT_PARSER_FRAMING_ERR, 0, 1);
-}
-
-// messages of a short udp frame that run past its cut but may have been decided early,
-// against the ip length, because their length field and first 32 bytes were delivered
-void Model::widen_short(const Rule &rule, const WireFrame &frame, const u8 *payload, size_t ip_length,
-                        size_t delivered, size_t cut, u64 framing_counted) {
-  const Profile &profile = rules_->profiles[rule.action.profile];
-  bool feed = rule.action.role == RoleFeed;
-  size_t length_end = profile.len.width ? profile.len.offset + profile.len.width : 0;
-  u64 events = 0, unmapped = 0;
-  bool early = false;
-  size_t at = profile.first_offset;
-  while (at < ip_length && at + length_end <= delivered) {
-    i64 msg_len = message_length(profile, payload + at, delivered - at);
-    if (msg_len <= 0 || (size_t)msg_len > ip_length - at) {
-      // a bad length field past the cut can still be decided early
-      early = early || at >= cut;
-      break;
-    }
     size_t decided = std::max(length_end, std::min<size_t>(32, (size_t)msg_len));
     if (at + decided > delivered) break;
     if (at + (size_t)msg_len > cut) {

@@ -561,9 +561,8 @@ class Model {
   void parse_counting_only(const WireFrame &frame, u64 index);
   void extract(const Rule &rule, int rule_index, const WireFrame &frame, u64 index, const u8 *payload, size_t length,
                size_t payload_offset, u64 key, unsigned step_cnt, bool tcp, u32 tcp_seq, bool syn);
-  void widen_short(const Rule &rule, const WireFrame &frame, const u8 *payload, size_t ip_length, size_t delivered,
-                   size_t cut, u64 framing_counted);
-  void widen_short_tcp(const Rule &rule, const u8 *payload, size_t ip_length, size_t delivered, size_t cut);
+  void widen_short(const Rule &rule, const u8 *payload, size_t from, size_t ip_length, size_t delivered, size_t cut,
+                   u64 framing_counted, bool tcp);
   void make_event(const Rule &rule, int rule_index, const WireFrame &frame, u64 index, const u8 *message,
                   size_t available, unsigned msg_index, i128 ts, u64 key, unsigned step_cnt, const u8 *packet_payload,
                   size_t packet_length);
