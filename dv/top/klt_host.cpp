@@ -42,6 +42,28 @@ kltm::Rule lab_feed_rule(u8 port_mask, unsigned dport, bool line_b) {
   return rule;
 }
 
+kltm::Rule lab_session_rule(unsigned port, unsigned session, bool inbound, const kltm::Config &cfg) {
+  kltm::Rule rule;
+  rule.valid = true;
+  rule.port_mask = (u8)(1u << port);
+  rule.proto = 6;
+  rule.sport_en = rule.dport_en = true;
+  rule.sport = inbound ? LabExchangePort : LabClientPort + session;
+  rule.dport = inbound ? LabClientPort + session : LabExchangePort;
+  rule.action.role = kltm::RoleOrder;
+  rule.action.profile = 1;
+  rule.action.session = session;
+  rule.action.inbound = inbound;
+  rule.action.channel_from_field = true;
+  rule.action.stream_a_en = true;
+  rule.action.stream_a = inbound ? StreamOrderAck : StreamTickToTrade;
+  if (inbound) {
+    rule.action.stream_b_en = true;
+    rule.action.stream_b = stream_order_fill(cfg);
+  }
+  return rule;
+}
+
 kltm::Config lab_config(const kltm::BuildSize &size) {
   kltm::Config cfg;
   cfg.size_for(size);
@@ -320,6 +342,28 @@ std::vector<Beat> read_ring(Harness &h, unsigned ring, u32 *producer_out) {
   return entries;
 }
 
+unsigned queue_port_pcaps(Harness &h, const std::string &stem, u64 start_cycle) {
+  unsigned loaded = 0;
+  for (int port = 0; port < 8; port++) {
+    std::string path = stem + "_p" + std::to_string(port) + ".pcap";
+    if (!std::ifstream(path)) continue;
+    h.queue_pcap(port, path, start_cycle);
+    loaded++;
+  }
+  return loaded;
+}
+
+unsigned queue_group_pcaps(Harness &h, const std::string &stem, u64 start_cycle) {
+  unsigned loaded = 0;
+  for (int group = 0; group < 2; group++) {
+    std::string path = stem + "_g" + std::to_string(group) + ".pcap";
+    if (!std::ifstream(path)) continue;
+    h.queue_wide_pcap(group, path, start_cycle);
+    loaded++;
+  }
+  return loaded;
+}
+
 // pcaps of the 25G ports with their error marks, and the script's listing
 static bool queue_case(Harness &h, const std::string &case_name, const std::string &file_name, u64 seed,
                        u64 start_cycle, std::vector<std::string> &lines, int &loaded) {
@@ -332,13 +376,7 @@ static bool queue_case(Harness &h, const std::string &case_name, const std::stri
   while (std::fgets(buffer, sizeof buffer, pipe)) lines.push_back(buffer);
   if (pclose(pipe) != 0) return h.check.check(false, "stimulus script failed: %s", command.c_str());
 
-  for (int port = 0; port < 8; port++) {
-    std::string path = out + "/" + file_name + "_p" + std::to_string(port) + ".pcap";
-    std::ifstream probe(path);
-    if (!probe) continue;
-    h.queue_pcap(port, path, start_cycle);
-    loaded++;
-  }
+  loaded += queue_port_pcaps(h, out + "/" + file_name, start_cycle);
   for (const std::string &line : lines) {
     std::istringstream words(line);
     std::string tag, kind;
@@ -373,14 +411,7 @@ bool load_wide_case(Harness &h, const std::string &case_name, const std::string 
   std::vector<std::string> lines;
   int loaded = 0;
   if (!queue_case(h, case_name, file_name, seed, start_cycle, lines, loaded)) return false;
-  std::string out = "dv/tests/cases";
-  for (int group = 0; group < 2; group++) {
-    std::string path = out + "/" + file_name + "_g" + std::to_string(group) + ".pcap";
-    std::ifstream probe(path);
-    if (!probe) continue;
-    h.queue_wide_pcap(group, path, start_cycle);
-    loaded++;
-  }
+  loaded += queue_group_pcaps(h, "dv/tests/cases/" + file_name, start_cycle);
 
   for (const std::string &line : lines) {
     std::istringstream words(line);

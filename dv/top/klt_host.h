@@ -36,6 +36,12 @@ kltm::Config lab_config(const kltm::BuildSize &size);
 // a feed line's rule of the lab setup, on the ports of the mask
 kltm::Rule lab_feed_rule(u8 port_mask, unsigned dport, bool line_b);
 
+// one direction of an order session on one port, one rule each because a tcp rule names
+// exactly one port: client port LabClientPort + session, exchange port LabExchangePort
+constexpr unsigned LabClientPort = 40000;
+constexpr unsigned LabExchangePort = 9000;
+kltm::Rule lab_session_rule(unsigned port, unsigned session, bool inbound, const kltm::Config &cfg);
+
 // the shipped configuration whose counts CAPS reports, or none
 const kltm::BuildSize *size_from_caps(u32 caps);
 
@@ -88,6 +94,11 @@ HostRecord decode_record(const Beat &beat);
 std::vector<Beat> read_ring(Harness &h, unsigned ring, u32 *producer = nullptr);
 
 // test case stimulus from the pcap generator
+
+// the pcaps <stem>_p<n>.pcap of the 25G ports and <stem>_g<g>.pcap of the 100G groups that
+// exist, queued from start_cycle; each returns how many it queued
+unsigned queue_port_pcaps(Harness &h, const std::string &stem, u64 start_cycle);
+unsigned queue_group_pcaps(Harness &h, const std::string &stem, u64 start_cycle);
 
 bool load_case(Harness &h, const std::string &case_name, const std::string &file_name, u64 seed, u64 start_cycle);
 

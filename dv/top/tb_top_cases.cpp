@@ -1,6 +1,5 @@
 #include <algorithm>
 #include <cstdio>
-#include <fstream>
 #include <map>
 #include <sstream>
 #include <string>
@@ -46,19 +45,7 @@ bool generate(TopBench &bench, const std::string &case_name, Notes &notes) {
 
 void load(TopBench &bench, u64 start_cycle) {
   std::string stem = "dv/tests/cases/" + bench.name;
-  unsigned loaded = 0;
-  for (int port = 0; port < 8; port++) {
-    std::string path = stem + "_p" + std::to_string(port) + ".pcap";
-    if (!std::ifstream(path)) continue;
-    bench.h.queue_pcap(port, path, start_cycle);
-    loaded++;
-  }
-  for (int group = 0; group < 2; group++) {
-    std::string path = stem + "_g" + std::to_string(group) + ".pcap";
-    if (!std::ifstream(path)) continue;
-    bench.h.queue_wide_pcap(group, path, start_cycle);
-    loaded++;
-  }
+  unsigned loaded = queue_port_pcaps(bench.h, stem, start_cycle) + queue_group_pcaps(bench.h, stem, start_cycle);
   bench.check.check(loaded > 0, "no pcap of %s", bench.name.c_str());
 }
 

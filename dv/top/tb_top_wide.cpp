@@ -21,31 +21,6 @@ constexpr unsigned FeedDportA = 6000;
 constexpr unsigned FeedDportB = 6001;
 constexpr unsigned CompactDport = 6002;
 constexpr unsigned CompactProfile = 2;
-constexpr unsigned ClientPort = 40000;
-constexpr unsigned ExchangePort = 9000;
-
-// one rule per session and direction, because a tcp rule names exactly one port
-kltm::Rule order_rule(unsigned port, unsigned session, bool inbound, const kltm::Config &cfg) {
-  kltm::Rule rule;
-  rule.valid = true;
-  rule.port_mask = (u8)(1u << port);
-  rule.proto = 6;
-  rule.sport_en = rule.dport_en = true;
-  rule.sport = inbound ? ExchangePort : ClientPort + session;
-  rule.dport = inbound ? ClientPort + session : ExchangePort;
-  rule.action.role = kltm::RoleOrder;
-  rule.action.profile = 1;
-  rule.action.session = session;
-  rule.action.inbound = inbound;
-  rule.action.channel_from_field = true;
-  rule.action.stream_a_en = true;
-  rule.action.stream_a = inbound ? StreamOrderAck : StreamTickToTrade;
-  if (inbound) {
-    rule.action.stream_b_en = true;
-    rule.action.stream_b = stream_order_fill(cfg);
-  }
-  return rule;
-}
 
 void clear_rules(kltm::Config &cfg) {
   for (auto &rule : cfg.rules) rule = kltm::Rule();
@@ -222,8 +197,8 @@ void test_tcp(TopContext &context) {
   cfg.rules[1] = lab_feed_rule(0x80, FeedDportB, true);
   for (unsigned session = 0; session < 6; session++) {
     unsigned out_port = session < 4 ? 0 : 5, in_port = session < 4 ? 4 : 0;
-    cfg.rules[2 + 2 * session] = order_rule(out_port, session, false, cfg);
-    cfg.rules[3 + 2 * session] = order_rule(in_port, session, true, cfg);
+    cfg.rules[2 + 2 * session] = lab_session_rule(out_port, session, false, cfg);
+    cfg.rules[3 + 2 * session] = lab_session_rule(in_port, session, true, cfg);
   }
   cfg.group_wide[0] = true;
   std::vector<HostRecord> host;
@@ -255,8 +230,8 @@ void test_tcp_headers(TopContext &context) {
   cfg.rules[0] = lab_feed_rule(0x40, FeedDportA, false);
   cfg.rules[1] = lab_feed_rule(0x80, FeedDportB, true);
   for (unsigned session = 0; session < 5; session++) {
-    cfg.rules[2 + 2 * session] = order_rule(0, session, false, cfg);
-    cfg.rules[3 + 2 * session] = order_rule(4, session, true, cfg);
+    cfg.rules[2 + 2 * session] = lab_session_rule(0, session, false, cfg);
+    cfg.rules[3 + 2 * session] = lab_session_rule(4, session, true, cfg);
   }
   cfg.group_wide[0] = true;
   std::vector<HostRecord> host;
@@ -274,8 +249,8 @@ void test_tcp_options(TopContext &context) {
   kltm::Config &cfg = bench.cfg;
   clear_rules(cfg);
   for (unsigned session = 0; session < 2; session++) {
-    cfg.rules[2 * session] = order_rule(0, session, false, cfg);
-    cfg.rules[1 + 2 * session] = order_rule(4, session, true, cfg);
+    cfg.rules[2 * session] = lab_session_rule(0, session, false, cfg);
+    cfg.rules[1 + 2 * session] = lab_session_rule(4, session, true, cfg);
   }
   cfg.group_wide[0] = true;
   std::vector<HostRecord> host;

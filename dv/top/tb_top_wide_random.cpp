@@ -14,50 +14,8 @@ namespace {
 
 constexpr unsigned FeedDportA = 6000;
 constexpr unsigned FeedDportB = 6001;
-constexpr unsigned ClientPort = 40000;
-constexpr unsigned ExchangePort = 9000;
 constexpr unsigned Sessions = 4;
 constexpr u64 IntervalNs = 100000;
-
-kltm::Rule feed_rule(u8 port_mask, unsigned dport, bool line_b) {
-  kltm::Rule rule;
-  rule.valid = true;
-  rule.port_mask = port_mask;
-  rule.proto = 17;
-  rule.dport_en = true;
-  rule.dport = dport;
-  rule.action.role = kltm::RoleFeed;
-  rule.action.profile = 0;
-  rule.action.channel_from_field = true;
-  rule.action.line_b = line_b;
-  rule.action.stream_a_en = true;
-  rule.action.stream_a = StreamAb;
-  rule.action.stream_b_en = true;
-  rule.action.stream_b = StreamBLeads;
-  return rule;
-}
-
-kltm::Rule order_rule(unsigned port, unsigned session, bool inbound, const kltm::Config &cfg) {
-  kltm::Rule rule;
-  rule.valid = true;
-  rule.port_mask = (u8)(1u << port);
-  rule.proto = 6;
-  rule.sport_en = rule.dport_en = true;
-  rule.sport = inbound ? ExchangePort : ClientPort + session;
-  rule.dport = inbound ? ClientPort + session : ExchangePort;
-  rule.action.role = kltm::RoleOrder;
-  rule.action.profile = 1;
-  rule.action.session = session;
-  rule.action.inbound = inbound;
-  rule.action.channel_from_field = true;
-  rule.action.stream_a_en = true;
-  rule.action.stream_a = inbound ? StreamOrderAck : StreamTickToTrade;
-  if (inbound) {
-    rule.action.stream_b_en = true;
-    rule.action.stream_b = stream_order_fill(cfg);
-  }
-  return rule;
-}
 
 // what the driver put on the wire of one 100G port, tallied apart from the model
 struct WireTally {
@@ -99,13 +57,13 @@ void test_random(TopContext &context, bool both) {
   for (auto &rule : cfg.rules) rule = kltm::Rule();
 
   // A copies on ports 0 and 5 (4 when both groups are 100G), B copies on ports 0 and 4
-  cfg.rules[0] = feed_rule(both ? 0x11 : 0x21, FeedDportA, false);
-  cfg.rules[1] = feed_rule(0x11, FeedDportB, true);
+  cfg.rules[0] = lab_feed_rule(both ? 0x11 : 0x21, FeedDportA, false);
+  cfg.rules[1] = lab_feed_rule(0x11, FeedDportB, true);
   for (unsigned session = 0; session < Sessions; session++) {
     unsigned other = both ? 4 : (session < 2 ? 6 : 7);
     unsigned out_port = session < 2 ? 0 : other, in_port = session < 2 ? other : 0;
-    cfg.rules[2 + 2 * session] = order_rule(out_port, session, false, cfg);
-    cfg.rules[3 + 2 * session] = order_rule(in_port, session, true, cfg);
+    cfg.rules[2 + 2 * session] = lab_session_rule(out_port, session, false, cfg);
+    cfg.rules[3 + 2 * session] = lab_session_rule(in_port, session, true, cfg);
   }
   cfg.port[0].corr_ps = 1234;
   cfg.port[4].corr_ps = both ? -750 : 410;
