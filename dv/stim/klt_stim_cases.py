@@ -2,12 +2,11 @@
 """Pcaps of the top-level TCP short-length and 100G late-order tests, in the format of
 klt_stim_wide_load (<name>_p<n>.pcap for a 25G port, <name>_g<g>.pcap for a 100G group).
 """
-import argparse
-import pathlib
 import struct
 
 from klt_stim import ACK, ORDER, ORDER_LEN, Session, feed_frame, order_msg, pad, update_msg
-from klt_stim_wide_load import PortSession, WideCase, client_ports
+from klt_stim_wide_load import PortSession, client_ports
+from klt_stim_wide_load import main as run_cases
 
 ONE_BYTE_DPORT = 9200
 ONE_BYTE_PER_SEGMENT = 100
@@ -151,17 +150,5 @@ def case_wide_late_order(case):
 CASES = {name[5:]: fn for name, fn in globals().items() if name.startswith("case_")}
 
 
-def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("case", choices=sorted(CASES))
-    parser.add_argument("--name")
-    parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--out", default="dv/tests/cases")
-    opts = parser.parse_args()
-    case = WideCase(opts.name or opts.case, opts.seed)
-    CASES[opts.case](case)
-    case.write(pathlib.Path(opts.out))
-
-
 if __name__ == "__main__":
-    main()
+    run_cases(CASES)

@@ -315,15 +315,15 @@ def case_wide_limit(case):
 CASES = {name[5:]: fn for name, fn in globals().items() if name.startswith("case_")}
 
 
-def main():
+def main(cases=CASES):
     parser = argparse.ArgumentParser()
-    parser.add_argument("case", choices=sorted(CASES))
+    parser.add_argument("case", choices=sorted(cases))
     parser.add_argument("--name")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--out", default="dv/tests/cases")
     opts = parser.parse_args()
     case = WideCase(opts.name or opts.case, opts.seed)
-    CASES[opts.case](case)
+    cases[opts.case](case)
     case.write(pathlib.Path(opts.out))
 
 
