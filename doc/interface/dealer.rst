@@ -393,3 +393,8 @@ both simulators, at full size unless named reduced.
    * - reset
      - five resets in 100G traffic, the mode taken again after each, frames in
        the first 34 cycles dropped
+   * - fill
+     - frames of exactly R words, one at a time, with R of the buffer size,
+       of the wait limit, one word below the wait limit and one word over
+       each, for a UDP frame and a TCP segment, placed or dropped by the
+       placement rule

@@ -1077,6 +1077,28 @@ module tb_dealer;
     report_drops("reset", -1);
   endtask
 
+  // frames of exactly R words, the cut length of max_len, for reservations at the buffer size
+  // and at the wait limit, each decided on an empty buffer
+  task automatic test_fill();
+    int limits[$];
+    limits = '{Words * 8 - 8, Words * 8 - 1, WaitLimit * 8 - 9, WaitLimit * 8 - 1, WaitLimit * 8,
+               Words * 8};
+    enter_wide();
+    foreach (limits[k]) begin
+      if (limits[k] > 16383) continue;
+      cfg.max_len = 14'(limits[k]);
+      wait_cycles(40);
+      for (int n = 0; n < 6; n++) begin
+        add_frame(make_udp(8 * (limits[k] / 8 + 1)), 1);
+        drain();
+        add_frame(make_tcp(8 * (limits[k] / 8 + 1), 0, 32'h0a000001, 32'h0a000002, 1000, 80, 0, 5),
+                  1);
+        drain();
+      end
+    end
+    report_drops("frames of a whole reservation", -1);
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "mixed";
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
@@ -1179,6 +1201,7 @@ module tb_dealer;
       "mode": test_mode();
       "parser_level": test_parser_level();
       "reset": test_reset();
+      "fill": test_fill();
       default: begin
         $display("unknown test %s", test_name);
         errors++;

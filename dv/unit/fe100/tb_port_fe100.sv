@@ -1045,6 +1045,38 @@ module tb_port_fe100;
     end
   endtask
 
+  // reset with a correction in use and with a conversion running; the reset sets C to zero
+  task automatic test_reset_correction();
+    for (int k = 0; k < 4; k++) begin
+      set_correction(32'sd123456 + 1000 * k);
+      for (int lane = 0; lane < Lanes; lane++) send_good(64 + 5 * lane, lane);
+      send_frame(1500, k % Lanes, 12, 1'b0, -1, EndTerm, 1'b0);
+      while (chars_q.size() > 800) wait_cycles(1);
+      if (k % 2 == 1) begin
+        // a new value converting while disabled, cut off by the reset
+        cfg.enable = 1'b0;
+        wait_cycles(2);
+        cfg.corr_ps = -32'sd55555 - k;
+        wait_cycles(20);
+      end
+      rst_n = 1'b0;
+      wait_cycles(2);
+      chars_q.delete();
+      rxd = {Lanes{{8{XgmiiIdle}}}};
+      rxc = '1;
+      reset_reference();
+      rst_n = 1'b1;
+      if (k % 2 == 1) begin
+        // the value still differs from zero, so a conversion starts after the release
+        wait_cycles(ConversionCycles + 10);
+        cfg.enable = 1'b1;
+        wait_cycles(2);
+      end
+      for (int i = 0; i < 12; i++) send_good(64 + i, i % Lanes);
+      wait_drain();
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "basic";
     // a test line can pick a seed of its own on top of the run's seed
@@ -1094,6 +1126,7 @@ module tb_port_fe100;
       "step": test_step();
       "link_fault": test_link_fault();
       "reset": test_reset();
+      "reset_correction": test_reset_correction();
       "random": begin
         step_rate = 5;
         incr_rate = 2;
