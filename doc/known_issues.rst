@@ -227,16 +227,13 @@ Weaknesses and limits
        message, as the parser section states. It gives no range for a carried
        message whose completion runs past the cut, or for a resynchronized
        segment, and the tests send neither as a short segment.
-   * - frame at a change to 25G
-     - The dealer section (Modes) states that a frame whose /S/ comes in the
-       cycle at whose end the mode changes is seen by the old side as a frame
-       with no byte. At a change from 100G to 25G this holds only for an /S/
-       in lane 3. With /S/ in lane 0, 1 or 2 and port 4g enabled, the wide
-       front end sees the lanes after /S/ as frame bytes and the idle of the
-       next word as the ending character, as its own section states, so port
-       4g counts a frame of 24, 16 or 8 bytes with ``runt`` and ``err_char``
-       instead of a runt alone. The dealer ignores its blocks and verdict.
-       No test sends it, and the two sections must be brought into line.
+   * - frame at a mode change
+     - No test sends a frame whose /S/ comes in the cycle at whose end a
+       group's mode changes, because that cycle is set by the wait for idle.
+       What the dealer section (Modes) states for it, a lost frame and at a
+       change to 25G a runt with ``err_char`` on port 4g when /S/ is in lane 0,
+       1 or 2, was found by reading the wide front end's RTL and its section.
+       The dealer section stated a frame with no byte for every lane before.
    * - dealer input bounds
      - The dealer relies on the wide front end's bounds (a verdict within 12
        cycles of the last block, the first block within 49 cycles of /S/, the

@@ -95,11 +95,18 @@ In 100G mode (``mode_o`` = 1) the lane front-end inputs are ignored, every
 parser output comes from a register of the dealer, and ``wm_o[i].hold`` is 1.
 
 The top routes the group's lanes by ``mode_o``. A frame whose /S/ is presented
-on the lanes in the cycle at whose end ``mode_o`` changes is seen by the old
-side as a frame with no byte, which delivers nothing, and the new side never
-sees its /S/, so the frame is lost. Frames whose /S/ comes in a later cycle are
-received by the new side. Because the switch waits for every front end,
-dealer buffer and parser to be idle, no frame is cut by it.
+on the lanes in the cycle at whose end ``mode_o`` changes is lost, because the
+new side never sees its /S/ and the old side sees idle from the next cycle on.
+At a change to 100G the old side is a 25G front end, which sees a frame with
+no byte. At a change to 25G the old side is the wide front end. With /S/ in
+lane 3 it also sees a frame with no byte. With /S/ in lane 0, 1 or 2 it takes
+the lanes after the /S/ lane as 24, 16 or 8 frame bytes and ends the frame at
+the idle in the next word, so port 4g counts a runt with ``err_char``, as the
+100G front end section sets out, and the dealer ignores its blocks and
+verdict. Either way no parser sees the frame. Frames whose /S/ comes in a
+later cycle are received by the new side. Because the switch waits for every
+front end, dealer buffer and parser to be idle, no frame that started earlier
+is cut by it.
 
 Wide input
 ----------
