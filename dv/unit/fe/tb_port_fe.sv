@@ -1,5 +1,6 @@
 module tb_port_fe;
   import klt_pkg::*;
+  import tb_crc_pkg::*;
 
   localparam klt_cfg_t Cfg = KltCfgFull;
   localparam int unsigned DecisionLag = 4;
@@ -7,7 +8,6 @@ module tb_port_fe;
   localparam int unsigned StartToWord = 8;
   localparam int unsigned ConversionCycles = 51;
   localparam int unsigned HistDepth = 1 << 16;
-  localparam logic [31:0] CrcResidue = 32'hdebb20e3;
   localparam int unsigned Port = 3;
   localparam int unsigned EmptyRuntLag = 10;
 
@@ -102,19 +102,6 @@ module tb_port_fe;
       if (errors < 30) $display("ERROR cycle %0d: %s", cycle, what);
     end
   endtask
-
-  // reference crc-32, bit by bit
-  function automatic logic [31:0] crc32(input byte unsigned bytes[$], input int count);
-    logic [31:0] crc;
-    crc = 32'hffffffff;
-    for (int i = 0; i < count; i++) begin
-      for (int b = 0; b < 8; b++) begin
-        if (crc[0] ^ bytes[i][b]) crc = (crc >> 1) ^ 32'hedb88320;
-        else crc = crc >> 1;
-      end
-    end
-    return crc;
-  endfunction
 
   // round(ps * 65.536) in exact integer arithmetic
   function automatic logic signed [63:0] corr_value(input logic signed [31:0] ps);

@@ -1,5 +1,6 @@
 module tb_port_fe100;
   import klt_pkg::*;
+  import tb_crc_pkg::*;
 
   localparam klt_cfg_t Cfg = KltCfgFull;
   localparam int Group = 1;
@@ -11,7 +12,6 @@ module tb_port_fe100;
   localparam int BusyCheckLag = 3;
   localparam int ConversionCycles = 50;
   localparam int HistDepth = 1 << 12;
-  localparam logic [31:0] CrcResidue = 32'hdebb20e3;
 
   typedef enum int {
     EndTerm,
@@ -120,19 +120,6 @@ module tb_port_fe100;
       errors++;
       if (errors < 40) $display("ERROR cycle %0d: %s", cycle, what);
     end
-  endfunction
-
-  // reference crc-32, bit by bit
-  function automatic logic [31:0] crc32(input byte unsigned bytes[$], input int count);
-    logic [31:0] crc;
-    crc = 32'hffffffff;
-    for (int i = 0; i < count; i++) begin
-      for (int b = 0; b < 8; b++) begin
-        if (crc[0] ^ bytes[i][b]) crc = (crc >> 1) ^ 32'hedb88320;
-        else crc = crc >> 1;
-      end
-    end
-    return crc;
   endfunction
 
   // round(ps * 65.536) in exact integer arithmetic
