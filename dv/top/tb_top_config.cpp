@@ -267,59 +267,98 @@ void check_held_writes(Env &env, const char *owner, const char *what, const Plai
           what, (unsigned long long)(second.response - pulse));
 }
 
-// the flow table's hold at its worst case: every event queue full of events keyed before an
-// applying boundary, then two rule writes right after it, the second of which waits for the hold
-void test_rule_hold_full(Env &env) {
+// every port sends the long frames of a case, enough to fill its event queue, under an interval
+// long enough to stage an apply
+void bring_up_full_queues(Env &env, const char *case_name) {
   Harness &h = *env.h;
-  Checker &c = env.check;
   long_frame_config(env, 0xFF);
   env.cfg.interval_len = 100000;
   bring_up(env);
   h.access_limit = 100000;
   probe_log.clear();
-  load_case(h, "rule_hold_full", env.test, env.seed, env.model.cycle0);
+  load_case(h, case_name, env.test, env.seed, env.model.cycle0);
+}
+
+// an apply to a staged configuration and two writes right after its boundary
+struct HeldApply {
+  PlainTiming plain;
+  kltm::i64 boundary = 0;
+  TimedAccess first, second;
+  PortFrames sent;
+};
+
+// the first write lands one cycle after the boundary and the second follows at once, so that it
+// waits behind the first for the hold
+HeldApply apply_with_held_writes(Env &env, const kltm::Config &next, u32 first_addr, u32 first_value,
+                                 u32 second_addr, u32 second_value) {
+  Harness &h = *env.h;
+  HeldApply run;
+  h.write32(KLT_CTRL, KLT_CTRL_APPLY);
+  env.model.request_apply(h.write_log.back().cycle + 2, next);
+
+  run.plain = plain_timing(env);
+  run.boundary = plain_reaching(env, 100000);
+  run.first = timed_write(env, first_addr, first_value, run.boundary + 1);
+  run.second = timed_write_now(env, second_addr, second_value);
+  drain(env);
+  run_model(env);
+  run.sent = frames_sent(env);
+  return run;
+}
+
+// the boundary applied, every event queue full of events keyed before it, and the records as
+// sent; a non-negative frames_after also asks for that many frames keyed after the boundary on
+// every port
+bool check_full_queues(Env &env, const HeldApply &run, int frames_after) {
+  Harness &h = *env.h;
+  Checker &c = env.check;
+  const kltm::Model &m = env.model;
+
+  // the boundary and its apply
+  u64 key = 0;
+  if (!check_applied_boundary(env, run.boundary, key)) return false;
+
+  // the queues
+  std::array<u64, 8> before{}, after{};
+  for (const kltm::WireFrame &frame : h.sent) {
+    u64 frame_key = 2 * (u64)m.tb_cycle(frame.cycle) + (frame.lane4 ? 1 : 0);
+    if (frame_key < key && frame.bytes.size() == LongFrameLength) before[frame.port] += PerLongFrame;
+    if (frame_key >= key) after[frame.port]++;
+  }
+  for (unsigned n = 0; n < 8; n++) {
+    u32 drops = read_counter(h, KLT_CNT_PARSER(n, KLT_CNT_PARSER_FIFO_DROP));
+    bool followed = frames_after < 0 || after[n] == (u64)frames_after;
+    c.check(before[n] == 3 * PerLongFrame && followed && drops > 0,
+            "port %u: %llu messages keyed before the boundary, %llu frames after it, %u event queue drops", n,
+            (unsigned long long)before[n], (unsigned long long)after[n], drops);
+  }
+
+  check_records_as_sent(env, run.sent);
+  return true;
+}
+
+// the flow table's hold at its worst case: every event queue full of events keyed before an
+// applying boundary, then two rule writes right after it, the second of which waits for the hold
+void test_rule_hold_full(Env &env) {
+  Harness &h = *env.h;
+  Checker &c = env.check;
+  bring_up_full_queues(env, "rule_hold_full");
 
   // the apply: rule 0 moves to a new stream
   kltm::Config next = env.cfg;
   next.rules[0].action.stream_a = apply_stream_a(env.cfg);
   write_rule(h, 0, next.rules[0]);
-  h.write32(KLT_CTRL, KLT_CTRL_APPLY);
-  env.model.request_apply(h.write_log.back().cycle + 2, next);
 
-  PlainTiming plain = plain_timing(env);
-  kltm::i64 boundary = plain_reaching(env, 100000);
   kltm::Rule changed = next.rules[1];
   changed.action.stream_a = apply_stream_a(env.cfg) + 1;
   u32 first_value = rule_word(changed, KLT_RULE_STREAMS);
   u32 second_value = rule_word(changed, KLT_RULE_PORTS);
-  TimedAccess first = timed_write(env, KLT_RULE(1, KLT_RULE_STREAMS), first_value, boundary + 1);
-  TimedAccess second = timed_write_now(env, KLT_RULE(1, KLT_RULE_PORTS), second_value);
-  drain(env);
-  run_model(env);
-  PortFrames sent = frames_sent(env);
-
-  // the boundary and its apply
-  const kltm::Model &m = env.model;
-  u64 key = 0;
-  if (!check_applied_boundary(env, boundary, key)) return;
-
-  // every queue was full of events keyed before the boundary
-  std::array<u64, 8> before{};
-  for (const kltm::WireFrame &frame : h.sent) {
-    u64 frame_key = 2 * (u64)m.tb_cycle(frame.cycle) + (frame.lane4 ? 1 : 0);
-    if (frame_key < key && frame.bytes.size() == LongFrameLength) before[frame.port] += PerLongFrame;
-  }
-  for (unsigned n = 0; n < 8; n++) {
-    u32 drops = read_counter(h, KLT_CNT_PARSER(n, KLT_CNT_PARSER_FIFO_DROP));
-    c.check(before[n] == 3 * PerLongFrame && drops > 0,
-            "port %u: %llu messages keyed before the boundary, %u event queue drops", n,
-            (unsigned long long)before[n], drops);
-  }
-
-  check_records_as_sent(env, sent);
+  HeldApply run = apply_with_held_writes(env, next, KLT_RULE(1, KLT_RULE_STREAMS), first_value,
+                                         KLT_RULE(1, KLT_RULE_PORTS), second_value);
+  if (!check_full_queues(env, run, -1)) return;
 
   // the last frames commit about 260 cycles after the pulse, and their kept events leave one per cycle at most
-  check_held_writes(env, "flow table", "rule", plain, first, second, boundary, FullQueueHold.flow,
+  check_held_writes(env, "flow table", "rule", run.plain, run.first, run.second, run.boundary, FullQueueHold.flow,
                     LongFrameHold.flow);
   u32 streams = h.read32(KLT_RULE(1, KLT_RULE_STREAMS)), ports = h.read32(KLT_RULE(1, KLT_RULE_PORTS));
   c.check(streams == first_value && ports == second_value, "rule 1 reads 0x%08x 0x%08x, written 0x%08x 0x%08x",
@@ -333,12 +372,7 @@ void test_rule_hold_full(Env &env) {
 void test_thresh_hold_full(Env &env) {
   Harness &h = *env.h;
   Checker &c = env.check;
-  long_frame_config(env, 0xFF);
-  env.cfg.interval_len = 100000;
-  bring_up(env);
-  h.access_limit = 100000;
-  probe_log.clear();
-  load_case(h, "thresh_hold_full", env.test, env.seed, env.model.cycle0);
+  bring_up_full_queues(env, "thresh_hold_full");
 
   // the apply: thresholds left disabled, so that no alarm fires, and the A/B streams moved to the
   // last two streams, which the copy reaches last
@@ -353,44 +387,19 @@ void test_thresh_hold_full(Env &env) {
     next.rules[r].action.stream_b = last_stream - 1;
     write_rule(h, r, next.rules[r]);
   }
-  h.write32(KLT_CTRL, KLT_CTRL_APPLY);
-  env.model.request_apply(h.write_log.back().cycle + 2, next);
 
-  PlainTiming plain = plain_timing(env);
-  kltm::i64 boundary = plain_reaching(env, 100000);
-  u64 pulse = env.model.cycle0 + (u64)boundary;
   kltm::Threshold changed = {false, 400, 410, 7};
   u32 first_value = thresh_ctrl_word(changed);
-  TimedAccess first = timed_write(env, KLT_THRESH_CTRL(StreamAb, 1), first_value, boundary + 1);
-  TimedAccess second = timed_write_now(env, KLT_THRESH_MIN_COUNT(StreamAb, 1), changed.min_count);
-  drain(env);
-  run_model(env);
-  PortFrames sent = frames_sent(env);
+  HeldApply run = apply_with_held_writes(env, next, KLT_THRESH_CTRL(StreamAb, 1), first_value,
+                                         KLT_THRESH_MIN_COUNT(StreamAb, 1), changed.min_count);
+  u64 pulse = env.model.cycle0 + (u64)run.boundary;
 
-  // the boundary and its apply
-  const kltm::Model &m = env.model;
-  u64 key = 0;
-  if (!check_applied_boundary(env, boundary, key)) return;
-
-  // every queue was full of events keyed before the boundary, and updates keyed after it followed
-  std::array<u64, 8> before{}, after{};
-  for (const kltm::WireFrame &frame : h.sent) {
-    u64 frame_key = 2 * (u64)m.tb_cycle(frame.cycle) + (frame.lane4 ? 1 : 0);
-    if (frame_key < key && frame.bytes.size() == LongFrameLength) before[frame.port] += PerLongFrame;
-    if (frame_key >= key) after[frame.port]++;
-  }
-  for (unsigned n = 0; n < 8; n++) {
-    u32 drops = read_counter(h, KLT_CNT_PARSER(n, KLT_CNT_PARSER_FIFO_DROP));
-    c.check(before[n] == 3 * PerLongFrame && after[n] == 100 && drops > 0,
-            "port %u: %llu messages keyed before the boundary, %llu frames after it, %u event queue drops", n,
-            (unsigned long long)before[n], (unsigned long long)after[n], drops);
-  }
-
-  check_records_as_sent(env, sent);
+  // updates keyed after the boundary follow the full queues
+  if (!check_full_queues(env, run, 100)) return;
 
   // updates of streams not yet copied landed in the tracker during the copy that ends the hold;
   // the merger numbers events after the drops, so they are counted by cycle and stream
-  u64 hold = second.response - HeldWriteAnswer - pulse;
+  u64 hold = run.second.response - HeldWriteAnswer - pulse;
   u64 swap = pulse + hold - env.cfg.num_streams - 1, ahead_of_copy = 0, after_copy = 0;
   for (const auto &update : probe_seen().updates) {
     if (update.first > swap && update.first < swap + 1 + update.second) ahead_of_copy++;
@@ -415,8 +424,8 @@ void test_thresh_hold_full(Env &env) {
           "swap %lld cycles after the pulse by the hold, last update of the old streams %lld, first of the new %lld",
           (long long)(swap - pulse), (long long)(last_old - pulse), (long long)(first_new - pulse));
 
-  check_held_writes(env, "tracker", "threshold", plain, first, second, boundary, FullQueueHold.tracker,
-                    LongFrameHold.tracker);
+  check_held_writes(env, "tracker", "threshold", run.plain, run.first, run.second, run.boundary,
+                    FullQueueHold.tracker, LongFrameHold.tracker);
   u32 ctrl = h.read32(KLT_THRESH_CTRL(StreamAb, 1)), count = h.read32(KLT_THRESH_MIN_COUNT(StreamAb, 1));
   c.check(ctrl == first_value && count == changed.min_count, "threshold reads 0x%08x %u, written 0x%08x %u", ctrl,
           count, first_value, changed.min_count);
