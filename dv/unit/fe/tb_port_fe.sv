@@ -1,6 +1,6 @@
 module tb_port_fe;
   import klt_pkg::*;
-  import tb_crc_pkg::*;
+  import tb_fe_pkg::*;
 
   localparam klt_cfg_t Cfg = KltCfgFull;
   localparam int unsigned DecisionLag = 4;
@@ -102,14 +102,6 @@ module tb_port_fe;
       if (errors < 30) $display("ERROR cycle %0d: %s", cycle, what);
     end
   endtask
-
-  // round(ps * 65.536) in exact integer arithmetic
-  function automatic logic signed [63:0] corr_value(input logic signed [31:0] ps);
-    longint num;
-    num = longint'(ps) * 64'sd65536;
-    if (num >= 0) return (num + 500) / 1000;
-    else return -((-num + 500) / 1000);
-  endfunction
 
   // stimulus state
   lane_t lanes_q[$];
@@ -778,6 +770,7 @@ module tb_port_fe;
     busy_cycles = 0;
     next_id = 0;
     cycle = 0;
+    check(crc32_known_answer(), "reference crc-32 against its check value");
     tb_now = {64'd1_000_000, 16'h0};
     tb_tap = 32'hffff_f000;
     tb_step = '0;

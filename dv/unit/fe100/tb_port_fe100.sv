@@ -1,6 +1,6 @@
 module tb_port_fe100;
   import klt_pkg::*;
-  import tb_crc_pkg::*;
+  import tb_fe_pkg::*;
 
   localparam klt_cfg_t Cfg = KltCfgFull;
   localparam int Group = 1;
@@ -120,14 +120,6 @@ module tb_port_fe100;
       errors++;
       if (errors < 40) $display("ERROR cycle %0d: %s", cycle, what);
     end
-  endfunction
-
-  // round(ps * 65.536) in exact integer arithmetic
-  function automatic logic signed [63:0] corr_value(input logic signed [31:0] ps);
-    longint num;
-    num = longint'(ps) * 64'sd65536;
-    if (num >= 0) return (num + 500) / 1000;
-    else return -((-num + 500) / 1000);
   endfunction
 
   function automatic int unsigned slot(longint n);
@@ -1080,6 +1072,7 @@ module tb_port_fe100;
     back_steps_seen = 0;
     next_id = 0;
     cycle = 0;
+    check(crc32_known_answer(), "reference crc-32 against its check value");
     tb_now = {64'd1_000_000, 16'h0};
     tb_tap = 32'hffff_f000;
     tb_step = '0;
