@@ -816,4 +816,124 @@ void TopBench::check_all(std::vector<HostRecord> &host) {
   check_invariants(host);
 }
 
+// snapshots of finished intervals
+
+SnapValue snap_value(const Beat &beat, unsigned lsb) {
+  return {beat.field(lsb, 46), (bool)beat.field(lsb + 48, 1), (bool)beat.field(lsb + 49, 1),
+          (bool)beat.field(lsb + 50, 1)};
+}
+
+bool value_close(const SnapValue &got, double want_ns, bool empty, unsigned bin, bool percentile) {
+  if (empty) return got.empty && got.value == 0;
+  if (percentile && bin == 0) return got.underflow && got.value == 0;
+  if (percentile && bin >= kltm::BinOverflow) return got.overflow;
+  if (want_ns >= 1073741824.0) return got.overflow;
+  double ns = (double)got.value / 65536.0;
+  return std::fabs(ns - want_ns) <= 1e-3 * want_ns + 1.0 / 65536.0;
+}
+
+unsigned compare_snapshots(Harness &h, const kltm::Model &m, unsigned streams, std::vector<ScanRow> &rows,
+                           u64 &marker_checks, u64 &marker_misses) {
+  Checker &c = h.check;
+  auto beats = read_ring(h, KLT_RING_SNAPSHOTS);
+  size_t at = 0;
+  unsigned snapshots = 0;
+  while (at < beats.size()) {
+    const Beat &header = beats[at];
+    if (!c.check(header.field(224, 32) == 0x4B4C5448, "snapshot entry %zu is not a header", at)) break;
+    unsigned number = (unsigned)header.field(0, 32);
+    c.check(header.field(32, 8) == streams && header.field(40, 8) == 1, "snapshot header stream count or version");
+    if (at + 2 + 133 * (size_t)streams > beats.size()) {
+      c.check(false, "snapshot of interval %u is incomplete", number);
+      break;
+    }
+    const kltm::Interval *want = nullptr;
+    for (const auto &interval : m.intervals)
+      if (interval.number == number) want = &interval;
+    if (!c.check(want != nullptr && number + 1 < m.intervals.size(), "snapshot of interval %u the model did not finish",
+                 number)) {
+      at += 2 + 133 * streams;
+      continue;
+    }
+    c.check((kltm::i128)header.field(64, 64) == (want->start_time & (((kltm::i128)1 << 64) - 1)) &&
+                (kltm::i128)header.field(144, 64) == (want->end_time & (((kltm::i128)1 << 64) - 1)),
+            "snapshot %u start or end time", number);
+    snapshots++;
+    at++;
+    for (unsigned s = 0; s < streams; s++) {
+      auto found = want->streams.find(s);
+      kltm::StreamInterval empty;
+      const kltm::StreamInterval &si = found == want->streams.end() ? empty : found->second;
+      u64 bin_errors = 0;
+      for (unsigned w = 0; w < 128; w++, at++)
+        for (unsigned i = 0; i < 8; i++)
+          if (beats[at].field(32 * i, 32) != si.bins[8 * w + i]) bin_errors++;
+      c.check(bin_errors == 0, "interval %u stream %u: %llu bins differ", number, s, (unsigned long long)bin_errors);
+      const Beat *t = &beats[at];
+      at += 5;
+      const kltm::Stats &st = si.stats;
+      u64 want_min = st.count ? (u64)st.min_lat & ((1ull << 56) - 1) : (1ull << 56) - 1;
+      u64 want_max = st.count ? (u64)st.max_lat & ((1ull << 56) - 1) : 0;
+      c.check(t[0].field(0, 32) == st.count && t[0].field(32, 32) == st.neg_count,
+              "interval %u stream %u: count %llu neg %llu, model %llu %llu", number, s,
+              (unsigned long long)t[0].field(0, 32), (unsigned long long)t[0].field(32, 32),
+              (unsigned long long)st.count, (unsigned long long)st.neg_count);
+      c.check(t[0].field(64, 56) == want_min && t[0].field(128, 56) == want_max, "interval %u stream %u: min or max",
+              number, s);
+      double log2_error = std::fabs((double)t[0].field(192, 64) / 262144.0 - st.sum_log2);
+      c.check(log2_error <= (double)st.count / 4096.0 + 1e-5, "interval %u stream %u: sum of log2 off by %g", number, s,
+              log2_error);
+      kltm::i128 sum = (kltm::i128)t[1].field(0, 64) | ((kltm::i128)t[1].field(64, 32) << 64);
+      c.check(sum == (st.sum_lat & (((kltm::i128)1 << 96) - 1)), "interval %u stream %u: sum of latencies", number, s);
+      c.check(t[1].field(96, 32) == number && t[1].field(128, 6) == s, "interval %u stream %u: trailer labels", number,
+              s);
+      c.check(value_close(snap_value(t[1], 192), si.gmean_ns, st.count == 0, 1, false),
+              "interval %u stream %u: geometric mean %.4f ns, model %.4f", number, s,
+              (double)t[1].field(192, 46) / 65536.0, si.gmean_ns);
+      for (unsigned p = 0; p < 3; p++) {
+        const Beat &b = t[2 + p];
+        const kltm::PctResult &r = si.pct[p];
+        kltm::u128 rank = b.field(0, 56);
+        unsigned bin = (unsigned)b.field(128, 10), marker = (unsigned)b.field(144, 10);
+        bool expect_zero = r.rank == 0;
+        unsigned want_bin = expect_zero ? 0 : r.bin;
+        u64 want_below = expect_zero ? 0 : r.below;
+        u64 want_count = expect_zero ? si.bins[0] : r.bin_count;
+        c.check(rank == r.rank && bin == want_bin && b.field(64, 32) == want_below && b.field(96, 32) == want_count,
+                "interval %u stream %u p%u: bin %u below %llu count %llu, model bin %u below %llu count %llu", number,
+                s, p, bin, (unsigned long long)b.field(64, 32), (unsigned long long)b.field(96, 32), want_bin,
+                (unsigned long long)want_below, (unsigned long long)want_count);
+        bool miss = b.field(160, 1);
+        c.check(miss == (std::abs((int)marker - (int)bin) > 1), "interval %u stream %u p%u: miss flag", number, s, p);
+        if (st.count) {
+          marker_checks++;
+          if (miss) {
+            marker_misses++;
+            std::printf("marker miss: interval %u stream %u p%u marker bin %u scan bin %u\n", number, s, p, marker,
+                        bin);
+          }
+          rows.push_back({number, s, p, want->q[p], t[0].field(0, 32), bin});
+        }
+        c.check(value_close(snap_value(b, 192), r.value_ns, st.count == 0, want_bin, true),
+                "interval %u stream %u p%u: value %.4f ns, model %.4f", number, s, p,
+                (double)b.field(192, 46) / 65536.0, r.value_ns);
+      }
+    }
+    const Beat &end = beats[at++];
+    c.check(end.field(224, 32) == 0x4B4C5445 && end.field(0, 32) == number && end.field(32, 8) == streams &&
+                !end.field(40, 1),
+            "snapshot %u end beat", number);
+  }
+  size_t finished = m.intervals.size() - 1;
+  c.check(snapshots == finished, "%u snapshots, model finished %zu intervals", snapshots, finished);
+  return snapshots;
+}
+
+// tracked markers against the exact scan over the interval ends of one run
+void check_markers(Checker &check, u64 checks, u64 misses) {
+  check.check(checks > 0, "no interval end to compare the markers with");
+  check.check(misses * 100 <= checks, "markers within one bin of the exact scan at %llu of %llu interval ends",
+              (unsigned long long)(checks - misses), (unsigned long long)checks);
+}
+
 }  // namespace tb

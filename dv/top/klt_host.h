@@ -93,6 +93,31 @@ struct HostRecord {
 HostRecord decode_record(const Beat &beat);
 std::vector<Beat> read_ring(Harness &h, unsigned ring, u32 *producer = nullptr);
 
+// snapshots as exported, against the model
+
+struct SnapValue {
+  u64 value;
+  bool underflow, overflow, empty;
+};
+
+SnapValue snap_value(const Beat &beat, unsigned lsb);
+bool value_close(const SnapValue &got, double want_ns, bool empty, unsigned bin, bool percentile);
+
+struct ScanRow {
+  unsigned interval, stream, pct;
+  u32 q;
+  u64 count;
+  unsigned bin;
+};
+
+// every snapshot in full, with the markers of streams that have samples counted and their misses
+// printed; returns the number of snapshots
+unsigned compare_snapshots(Harness &h, const kltm::Model &m, unsigned streams, std::vector<ScanRow> &rows,
+                           u64 &marker_checks, u64 &marker_misses);
+
+// the marker target over the interval ends of one run
+void check_markers(Checker &check, u64 checks, u64 misses);
+
 // test case stimulus from the pcap generator
 
 // the pcaps <stem>_p<n>.pcap of the 25G ports and <stem>_g<g>.pcap of the 100G groups that

@@ -84,6 +84,14 @@ void test_random(TopContext &context, bool both) {
   std::vector<HostRecord> host;
   bench.check_all(host);
 
+  // snapshots in full, and the marker target
+  std::vector<ScanRow> rows;
+  u64 marker_checks = 0, marker_misses = 0;
+  compare_snapshots(h, bench.model, cfg.num_streams, rows, marker_checks, marker_misses);
+  std::printf("marker misses: %llu of %llu interval ends\n", (unsigned long long)marker_misses,
+              (unsigned long long)marker_checks);
+  check_markers(bench.check, marker_checks, marker_misses);
+
   // nothing lost past the front ends and the dealer
   u32 late = read_counter(h, KLT_CNT_MERGER_LATE), excluded = read_counter(h, KLT_CNT_MERGER_SKEW_EXCLUDED);
   bench.check.check(late == 0 && excluded == 0, "late events %u, skew exclusions %u", late, excluded);
