@@ -730,15 +730,21 @@ A frame holds at most 16 messages, so that the events of the four frames
 that a 25G port can commit while a long 100G frame holds the merger fit the
 reduced event RAM of 64 events.
 
-Every record, counter, live statistic and snapshot is compared with the
-model, per-port timestamps must not decrease, and nothing may be lost past
-the dealer (late events, skew exclusions, FIFO, histogram and ring drops are
-zero). The 100G ports' frame, truncation and link fault counters are also
-checked against the driven wire, every lane must start a frame and every
-parser of a 100G group must get one. The runs print the frames and records
-of each port, the errors of each kind, the messages and the cycles simulated.
-The tracked markers are not checked here, and the host memory accepts every
-beat at once.
+Every record, counter, live statistic and snapshot is compared with the model,
+per-port timestamps must not decrease, and nothing may be lost past the dealer
+(late events, skew exclusions, FIFO, histogram and ring drops are zero). The
+snapshots are compared in full and the tracked markers must meet their target,
+both by the rules of the snapshots and markers checks (see Checks). Because
+boundaries are at least 262,144 cycles apart (time base section), a run has
+one interval end, where the markers of 12 to 15 stream and percentile pairs
+with samples are compared, so a single miss fails the target. The results
+window and the NumPy check are not run here. The 100G ports' frame, truncation
+and link fault counters are also checked against the driven wire, every lane
+must start a frame and every parser of a 100G group must get one. The runs
+print the frames and records of each port, the errors of each kind, the
+messages, the cycles simulated, each marker miss and the count of misses
+against the interval ends compared. The host memory accepts every beat at
+once.
 
 .. list-table::
    :header-rows: 1
@@ -801,6 +807,11 @@ current design.
      - 65 cycles
    * - tracked markers more than one bin from the scan
      - none in 30 interval ends in each of the four random runs
+   * - tracked markers more than one bin from the scan in the 100G random
+       runs
+     - none in 15 interval ends in ``top_wide_random`` and
+       ``top_wide_random_both`` and none in 12 in
+       ``top_wide_random_reduced``
 
 Cover points
 ------------
