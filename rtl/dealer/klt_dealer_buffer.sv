@@ -347,6 +347,20 @@ module klt_dealer_buffer
       verdicts_owed_q <= 2'd2 && eofs_shown_q <= verdicts_owed_q);
   a_issue_in_ring :
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue |-> available);
+
+  // bank steering and ring layout
+  if (Banks != 4) begin : g_banks_check
+    $error("the bank and lane indices are two bits wide, so GroupLanes must be 4, not %0d", Banks);
+  end
+  if (Words != 2 ** AddrW || Words % Banks != 0) begin : g_ring_check
+    $error("DealBufBytes / 8 = %0d must be a power of two and a multiple of %0d", Words, Banks);
+  end
+
+  // The wait figure adds the first and the last read stage, so a one-cycle read would count a
+  // word twice.
+  if (ReadLatency != 2) begin : g_read_latency_check
+    $error("the wait figure needs bank reads of two cycles, not %0d", ReadLatency);
+  end
 `endif
 
 endmodule

@@ -56,4 +56,11 @@ module klt_dealer_classify
   assign tcp_o  = frame_o && lane_tcp[sof_lane];
   assign hash_o = lane_hash[sof_lane];
 
+`ifndef SYNTHESIS
+  if (GroupLanes != 4) begin : g_lanes_check
+    $error("the sof lane and the hash are two bits wide, so GroupLanes must be 4, not %0d",
+           GroupLanes);
+  end
+`endif
+
 endmodule

@@ -105,4 +105,10 @@ module klt_dealer_header
     end
   end
 
+`ifndef SYNTHESIS
+  if (GroupLanes != 4) begin : g_lanes_check
+    $error("the hash names one of four parsers, so GroupLanes must be 4, not %0d", GroupLanes);
+  end
+`endif
+
 endmodule

@@ -624,6 +624,112 @@ module klt_port_dealer
   ) |-> $past(
       !dealer_busy && stage_q[0].valid == '0
   ));
+
+  a_in_flight_no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (InFlightW + 1)'(in_flight_q) + (InFlightW + 1)'(arrival_sof) <=
+      (InFlightW + 1)'(Parsers * FrameSlots + DecisionFifoDepth + Stages) +
+      (InFlightW + 1)'(verdicts_done));
+
+  if (GroupLanes != 4) begin : g_lanes_check
+    $error("lane and parser indices are two bits wide, so GroupLanes must be 4, not %0d",
+           GroupLanes);
+  end
+
+  // wide input, as the dealer sees it in 100G mode
+  // Not visible at these ports: which frame a verdict belongs to, and the cycle in which the
+  // front end took max_len.
+  localparam int unsigned VerdictDelay = 12;
+  localparam int unsigned StartDelay = 49;
+  localparam int unsigned TotalW = 8;
+
+  for (genvar lane = 0; lane < GroupLanes; lane++) begin : g_framing_checks
+    logic open_before;
+
+    // a frame is open before this lane when the block before it is valid and not an eof
+    if (lane == 0) begin : g_first
+      assign open_before = stage_q[0].valid[GroupLanes-1] && !stage_q[0].block[GroupLanes-1].eof;
+    end else begin : g_later
+      assign open_before = arrival.valid[lane-1] && !arrival.block[lane-1].eof;
+    end
+
+    a_sof_outside_frame :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        arrival.valid[lane] && arrival.block[lane].sof |-> !open_before);
+    a_block_inside_frame :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        arrival.valid[lane] && !arrival.block[lane].sof |-> open_before);
+    a_no_gap_in_frame :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !arrival.valid[lane] |-> !open_before);
+  end
+
+  // frame, eof and verdict totals, modulo 2^TotalW
+  logic [1:0] input_verdicts;
+  logic [2:0] input_eofs;
+  logic [TotalW-1:0] sof_total_q;
+  logic [TotalW-1:0] eof_total_q;
+  logic [TotalW-1:0] verdict_total_q;
+  logic [VerdictDelay-1:1][TotalW-1:0] eof_history_q;
+  logic [TotalW-1:0] verdicts_now;
+
+  always_comb begin
+    input_verdicts = 2'(wide_verdict_valid_i[0] && mode_q) + 2'(wide_verdict_valid_i[1] && mode_q);
+    input_eofs = '0;
+    for (int lane = 0; lane < GroupLanes; lane++) begin
+      input_eofs = input_eofs + 3'(arrival.valid[lane] && arrival.block[lane].eof);
+    end
+    verdicts_now = verdict_total_q + TotalW'(input_verdicts);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sof_total_q <= '0;
+      eof_total_q <= '0;
+      verdict_total_q <= '0;
+      eof_history_q <= '0;
+    end else begin
+      sof_total_q <= sof_total_q + TotalW'(arrival_sof);
+      eof_total_q <= eof_total_q + TotalW'(input_eofs);
+      verdict_total_q <= verdicts_now;
+      eof_history_q <= {eof_history_q[VerdictDelay-2:1], eof_total_q};
+    end
+  end
+
+  a_verdict_has_frame :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      $signed(TotalW'(sof_total_q + TotalW'(arrival_sof) - verdicts_now)) >= 0);
+  a_verdict_after_eof :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      $signed(TotalW'(eof_total_q + TotalW'(input_eofs) - verdicts_now)) >= 0);
+  a_verdict_in_time :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      $signed(TotalW'(verdicts_now - eof_history_q[VerdictDelay-1])) >= 0);
+
+  // The hint's floor covers a frame whose sof block has not arrived only when that block comes
+  // at most 49 cycles, two tap columns each, after the /S/ column that gives the key.
+  a_sof_after_start_in_time :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      arrival_sof |-> !key_before(wide_start_i.key, tb_i.tap - KeyW'(2 * StartDelay)));
+
+  // keys in order within one spell of 100G mode, which the hint's oldest undealt frame needs
+  logic key_seen_q;
+  klt_key_t last_key_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      key_seen_q <= 1'b0;
+      last_key_q <= '0;
+    end else if (!mode_q) begin
+      key_seen_q <= 1'b0;
+    end else if (arrival_sof) begin
+      key_seen_q <= 1'b1;
+      last_key_q <= wide_start_i.key;
+    end
+  end
+
+  a_keys_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      arrival_sof && key_seen_q |-> !key_before(wide_start_i.key, last_key_q));
 `endif
 
 endmodule
