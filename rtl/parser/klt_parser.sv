@@ -847,6 +847,12 @@ module klt_parser
   a_idle_when_not_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !busy_o |-> !ext_busy && !wb_valid_o && (desc_valid_q == '0));
+
+  // The full test compares the write pointer with the oldest frame's base one lap on, which
+  // only wraps with the pointer when the buffer is a power of two.
+  if (BufDepth != 2 ** BufAddrW) begin : g_buffer_depth_check
+    $error("PayloadBufDepth = %0d must be a power of two", BufDepth);
+  end
 `endif
 
 endmodule
