@@ -10,9 +10,9 @@ models the units around it, states their contract as assumptions and states
 every property as an assertion. ``make formal`` runs every proof and then every
 harness testbench under the second simulator, whose command is kept with the
 other tool commands in ``tools/``. It fails when a proof fails, ends with an
-error or is left undecided, or when a testbench fails. The whole run took 6
-minutes 34 seconds on two cores of a loaded machine, of which the frame
-dealer's proofs took 3 minutes and the FIFO proof 31 seconds, and the work
+error or is left undecided, or when a testbench fails. The whole run took 11
+minutes 28 seconds on two cores of a heavily loaded machine, of which the frame
+dealer's proofs took 6 minutes 12 seconds, and the work
 folders go to ``build/formal``.
 
 Yosys reads the sources with ``read_slang``, which takes immediate assertions
@@ -99,7 +99,8 @@ Results
      - 14 cycles
      - no failure
    * - dealer (room)
-     - as deliver
+     - 8-word buffer per parser (``DealBufBytes`` = 64), 4 frame slots,
+       two-cycle bank reads
      - smtbmc bitwuzla
      - 16 cycles
      - no failure
@@ -108,6 +109,11 @@ Results
      - smtbmc bitwuzla
      - 15 cycles
      - no failure
+   * - dealer (wrap)
+     - as room, cover of a ring wrap
+     - smtbmc bitwuzla
+     - 13 cycles
+     - reached in cycle 12
 
 A bounded proof shows that no assertion fails in the stated number of cycles
 from reset. Reset may be asserted again in any cycle, so every state reachable
@@ -350,17 +356,20 @@ fails at cycle 8.
 Frame dealer
 ------------
 
-The dealer is proved with ``DealBufBytes`` = 128 and ``PayloadBufDepth`` = 32,
-so each parser has a ring of 16 words in four banks of 4, four frame slots and a
-wait limit of 30 words. The group always has four parsers. ``max_len`` is free
+The dealer is proved with ``PayloadBufDepth`` = 32, so each parser has four
+frame slots and a wait limit of 30 words. The deliver and hint tasks use
+``DealBufBytes`` = 128, a ring of 16 words per parser in four banks of 4. The
+room task and the wrap cover use ``DealBufBytes`` = 64, a ring of 8 words in
+four banks of 2, because the ring of 16 words does not wrap within a depth that
+the run time allows. The group always has four parsers. ``max_len`` is free
 in every cycle, so reservations run from one word to more than the buffer, and
 drops for room, for the wait limit (levels up to 32 words) and for slots all
 occur within a few frames. Frames arrive one a cycle, two can end in one cycle,
 and verdicts come 1 to 12 cycles after the last block, two a cycle.
 
-The proof reads the package with ``RamFlopMaxBits`` lowered to 512, which the
-script writes from the package itself. The banks (4 entries of 150 bits) and
-the start queues (4 entries of 155 bits) then take the register-file forms and
+The proof reads the package with ``RamFlopMaxBits`` lowered to 256, which the
+script writes from the package itself. The banks (4 or 2 entries of 150 bits)
+and the start queues (4 entries of 155 bits) then take the register-file forms and
 two-cycle reads of the shipped size, and the verdict and decision queues stay
 in flops as they do at full size. The harness fails to elaborate if the banks
 would read in one cycle.
@@ -436,11 +445,11 @@ decision, its parser P and the number of frames placed on P before it.
      - one decision per frame, six cycles after its ``sof`` block
    * - room (room)
      - the words of frames placed on a parser that arrived ten or more cycles
-       ago, less the words presented, never exceed the buffer's 16 words, and
+       ago, less the words presented, never exceed the buffer's 8 words, and
        no word is presented earlier than ten cycles after it arrived
    * - ring (room)
      - the buffer's own count of words written and not yet started never
-       exceeds 16, which shows an over-admitted frame as soon as it is written
+       exceeds 8, which shows an over-admitted frame as soon as it is written
    * - floor (hint)
      - from the fourth cycle after reset, ``wm_o[i].key`` is never after tap
        time less 104 columns, which covers every frame whose ``sof`` block
@@ -461,25 +470,38 @@ The deliver task at 14 cycles (cycles 0 to 13) therefore reaches the first
 frame of each parser up to its third word, its start record and the verdict of
 a frame of up to two words, with placement, drops and the pairing of earlier verdicts in
 flight. A second frame on one parser is presented 10 cycles after the first at
-the earliest and is beyond the depth. The room task at 16 cycles lets up to 36
-words reach one buffer of 16 if placement were wrong, so reservations,
-``max_len`` changes and the unused part returned at ``eof`` are exercised, but
-the ring does not wrap. The room property compares arrivals ten cycles back
-and sees an overrun only late in the depth, so the ring property reads the
-buffer's own count as well. With the room check of a copy of
-the dealer widened by 8 words, the room task fails in cycle 14 on the ring
-property, while the room property alone shows no failure within the depth. The hint task at 15 cycles covers all three terms of
+the earliest, so the deliver and hint tasks would need 22 cycles to reach it.
+That depth was not run, because each cycle past 14 took one to two minutes on
+one core in the room task. The room task at 16 cycles on the ring of 8 words exercises
+reservations, ``max_len`` changes, the unused part returned at ``eof`` and the
+ring wrap. The wrap task counts the words that the dealer's write masks put
+into each ring and covers a ninth word in one ring, which it reaches in cycle
+12, so the ring property is checked across a wrap in the last four cycles of
+the room task. The room property compares arrivals ten cycles back and sees an
+overrun only late in the depth, so the ring property reads the buffer's own
+count as well. On the ring of 16 words, a copy of the dealer with its room
+check widened by 8 words failed the ring property in cycle 14, while the room
+property alone showed no failure within the depth. The hint task at 15 cycles covers all three terms of
 the hint and their hand-over for frames arriving in the first cycles: the
 floor up to 3 cycles after the ``sof`` block, the frame still to be dealt from
 4 to 9 cycles after it, and the parser's queue from the start record's push
 to the cycle after the ``sof`` word.
 
-``make formal`` runs the three tasks two at a time. In the whole run on two
-cores of a loaded machine the deliver task took 1 minute 57 seconds and the
-room task 2 minutes 49 seconds. The hint task waited for the deliver task and
-then took about 1 minute, and the dealer's proofs took 3 minutes in all. With
-other simulations on the same two cores, the same tasks took 4 minutes 57
-seconds, 2 minutes 52 seconds and 2 minutes 15 seconds.
+The proofs are bounded. Each task was also run by k-induction (SymbiYosys
+mode ``prove``) at 6 cycles, and the induction step fails from states that
+reset never reaches: on the decision timing in the deliver task, on the ring
+property in the room task and on the floor property in the hint task. The
+harness holds no invariants that tie its counters, delay lines and decision
+queue to the dealer's pipeline, queues and ring pointers, so deeper induction
+was not tried.
+
+``make formal`` runs the four tasks two at a time. In the whole run on two
+cores of a heavily loaded machine the solver took 2 minutes 30 seconds for the
+deliver task, 5 minutes 21 seconds for the room task, 1 minute 33 seconds for
+the wrap task and 1 minute 14 seconds for the hint task, and the dealer's
+proofs took 6 minutes 12 seconds in all. In a run on the same two cores with
+the room task on the ring of 16 words and no wrap task, they took 4 minutes 57
+seconds.
 
 Simulation twins
 ----------------
@@ -568,11 +590,12 @@ Not proved
   tests.
 - The contents and order of the entries in host memory, the drop counters and
   the snapshot flow control are not proved.
-- The dealer proofs reach the first frame of each parser only. The order of
-  frames on one parser, the verdict rule at the next ``sof`` word, the ring
-  wrap, a full start queue, mode changes with traffic and reset in mid-traffic
-  are covered by the twin and the unit tests only, as are the header decode and
-  the hash.
+- The dealer proofs are bounded, and the deliver and hint tasks reach the
+  first frame of each parser only. The order of frames on one parser, the
+  verdict rule at the next ``sof`` word, a full start queue, mode changes with
+  traffic and reset in mid-traffic are covered by the twin and the unit tests
+  only, as are the header decode and the hash. The ring wrap is proved for the
+  ring property on the ring of 8 words only.
 - A planted fault that keeps the verdicts owed to a parser as a flag instead of
   a count is neither proved reachable nor unreachable. The twin reaches two
   verdicts owed by one parser, and the flag form passed its properties with 40

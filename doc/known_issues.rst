@@ -296,9 +296,12 @@ Weaknesses and limits
        first, clearing a copy before its reuse and statistics other than the
        count (see the formal section). Its simulation twin keeps the snapshot
        timeout long enough that no snapshot is truncated.
-       The dealer's three proofs are bounded at 14, 15 and 16 cycles with a
-       16-word buffer per parser, so they reach the first frame of each
-       parser only. The order of frames on one parser, the verdict rule at the
-       next ``sof`` word, the ring wrap, a full start queue, mode changes under
+       The dealer's proofs are bounded, because k-induction fails from
+       unreached states without invariants that the harness does not hold.
+       The deliver and hint proofs run at 14 and 15 cycles with a 16-word
+       buffer per parser and reach the first frame of each parser only. The
+       room proof runs at 16 cycles with an 8-word buffer, whose ring wraps
+       within the depth. The order of frames on one parser, the verdict rule
+       at the next ``sof`` word, a full start queue, mode changes under
        traffic and reset in mid-traffic are covered by the twin and the unit
        tests only.

@@ -2,23 +2,30 @@
 deliver
 room
 hint
+wrap
 
 [options]
-mode bmc
+deliver: mode bmc
 deliver: depth 14
+room: mode bmc
 room: depth 16
+hint: mode bmc
 hint: depth 15
+wrap: mode cover
+wrap: depth 13
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-# the proof package holds words of more than 512 bits in RAM, so the small banks and start
-# queues read in two cycles as at the shipped size
-!sed 's/RamFlopMaxBits = 4096;/RamFlopMaxBits = 512;/' klt_pkg.sv > klt_pkg_proof.sv
-!grep -q 'RamFlopMaxBits = 512;' klt_pkg_proof.sv
+# the proof package holds words of more than 256 bits in RAM, so the small banks and start
+# queues of both ring sizes read in two cycles as at the shipped size
+!sed 's/RamFlopMaxBits = 4096;/RamFlopMaxBits = 256;/' klt_pkg.sv > klt_pkg_proof.sv
+!grep -q 'RamFlopMaxBits = 256;' klt_pkg_proof.sv
 deliver: read_slang -D FORMAL -G Narrow=1 -G CountW=8 -G Checks=1 --top klt_dealer_formal klt_pkg_proof.sv klt_fifo.sv klt_fifo_ram.sv klt_ram_1r1w.sv klt_dealer_header.sv klt_dealer_classify.sv klt_dealer_verdicts.sv klt_dealer_buffer.sv klt_port_dealer.sv klt_dealer_formal.sv
-room: read_slang -D FORMAL -G Narrow=1 -G CountW=8 -G Checks=2 --top klt_dealer_formal klt_pkg_proof.sv klt_fifo.sv klt_fifo_ram.sv klt_ram_1r1w.sv klt_dealer_header.sv klt_dealer_classify.sv klt_dealer_verdicts.sv klt_dealer_buffer.sv klt_port_dealer.sv klt_dealer_formal.sv
+# the ring checks run on a ring of 8 words, which wraps within the depth
+room: read_slang -D FORMAL -G DealBufBytes=64 -G Narrow=1 -G CountW=8 -G Checks=2 --top klt_dealer_formal klt_pkg_proof.sv klt_fifo.sv klt_fifo_ram.sv klt_ram_1r1w.sv klt_dealer_header.sv klt_dealer_classify.sv klt_dealer_verdicts.sv klt_dealer_buffer.sv klt_port_dealer.sv klt_dealer_formal.sv
+wrap: read_slang -D FORMAL -G DealBufBytes=64 -G Narrow=1 -G CountW=8 -G Checks=4 --top klt_dealer_formal klt_pkg_proof.sv klt_fifo.sv klt_fifo_ram.sv klt_ram_1r1w.sv klt_dealer_header.sv klt_dealer_classify.sv klt_dealer_verdicts.sv klt_dealer_buffer.sv klt_port_dealer.sv klt_dealer_formal.sv
 hint: read_slang -D FORMAL -G Narrow=1 -G CountW=8 -G Checks=3 --top klt_dealer_formal klt_pkg_proof.sv klt_fifo.sv klt_fifo_ram.sv klt_ram_1r1w.sv klt_dealer_header.sv klt_dealer_classify.sv klt_dealer_verdicts.sv klt_dealer_buffer.sv klt_port_dealer.sv klt_dealer_formal.sv
 prep -top klt_dealer_formal
 flatten

@@ -599,6 +599,27 @@ module klt_dealer_formal
     end
   end
 
+  // words written into each ring, from the dealer's own write masks
+  logic [Parsers-1:0][CountW-1:0] ring_written_q;
+  logic ring_wrapped;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) ring_written_q <= '0;
+    else begin
+      for (int parser = 0; parser < Parsers; parser++) begin
+        ring_written_q[parser] <= ring_written_q[parser] +
+            CountW'(lane_count(u_dealer.write_mask_q[parser]));
+      end
+    end
+  end
+
+  always_comb begin
+    ring_wrapped = 1'b0;
+    for (int parser = 0; parser < Parsers; parser++) begin
+      if (ring_written_q[parser] > CountW'(Words)) ring_wrapped = 1'b1;
+    end
+  end
+
 `ifdef FORMAL
   // The proof starts in the state that reset leaves after 34 idle cycles, with the max_len
   // history full of start_len_i and the mode taken. The script loads these values into the
@@ -685,6 +706,11 @@ module klt_dealer_formal
     assert property (@(posedge clk_i) !rst_ni || &chk_floor);
     assert property (@(posedge clk_i) !rst_ni || &chk_watch_key);
   end
+
+  // the depth reaches a ring wrap
+  if (Checks == 4) begin : g_wrap
+    cover property (@(posedge clk_i) rst_ni && ring_wrapped);
+  end
 `else
   // environment, checked on the testbench's stimulus
   m_framing :
@@ -713,6 +739,8 @@ module klt_dealer_formal
   assert property (@(posedge clk_i) disable iff (!rst_ni) decision == sof_delay_q[DecisionDelay-1]);
   a_queue :
   assert property (@(posedge clk_i) disable iff (!rst_ni) queue_ok);
+  c_ring_wrap :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) ring_wrapped);
 
   for (genvar parser = 0; parser < Parsers; parser++) begin : g_checks
     // delivery
