@@ -116,7 +116,7 @@ def run(test, bname, extra, seed, coverage):
     t0 = time.time()
     try:
         proc = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True,
-                              timeout=timeout)
+                              timeout=timeout, env=dict(os.environ, KLT_RUN=test))
         text = proc.stdout + proc.stderr
         rc = proc.returncode
     except subprocess.TimeoutExpired as exc:

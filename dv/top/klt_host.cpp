@@ -365,10 +365,16 @@ unsigned queue_group_pcaps(Harness &h, const std::string &stem, u64 start_cycle)
 }
 
 // pcaps of the 25G ports with their error marks, and the script's listing
+std::string run_file(const std::string &name) {
+  const char *run = std::getenv("KLT_RUN");
+  return run && *run ? std::string(run) + "." + name : name;
+}
+
 static bool queue_case(Harness &h, const std::string &case_name, const std::string &file_name, u64 seed,
                        u64 start_cycle, std::vector<std::string> &lines, int &loaded) {
   std::string out = "dv/tests/cases";
-  std::string command = "python3 dv/stim/klt_stim.py " + case_name + " --name " + file_name +
+  std::string stem = run_file(file_name);
+  std::string command = "python3 dv/stim/klt_stim.py " + case_name + " --name " + stem +
                         " --seed " + std::to_string(seed) + " --out " + out;
   FILE *pipe = popen(command.c_str(), "r");
   if (!pipe) return h.check.check(false, "cannot start %s", command.c_str());
@@ -376,7 +382,7 @@ static bool queue_case(Harness &h, const std::string &case_name, const std::stri
   while (std::fgets(buffer, sizeof buffer, pipe)) lines.push_back(buffer);
   if (pclose(pipe) != 0) return h.check.check(false, "stimulus script failed: %s", command.c_str());
 
-  loaded += queue_port_pcaps(h, out + "/" + file_name, start_cycle);
+  loaded += queue_port_pcaps(h, out + "/" + stem, start_cycle);
   for (const std::string &line : lines) {
     std::istringstream words(line);
     std::string tag, kind;
@@ -411,7 +417,7 @@ bool load_wide_case(Harness &h, const std::string &case_name, const std::string 
   std::vector<std::string> lines;
   int loaded = 0;
   if (!queue_case(h, case_name, file_name, seed, start_cycle, lines, loaded)) return false;
-  loaded += queue_group_pcaps(h, "dv/tests/cases/" + file_name, start_cycle);
+  loaded += queue_group_pcaps(h, "dv/tests/cases/" + run_file(file_name), start_cycle);
 
   for (const std::string &line : lines) {
     std::istringstream words(line);

@@ -122,6 +122,10 @@ void check_markers(Checker &check, u64 checks, u64 misses);
 
 // the pcaps <stem>_p<n>.pcap of the 25G ports and <stem>_g<g>.pcap of the 100G groups that
 // exist, queued from start_cycle; each returns how many it queued
+// file name of a run's own stimulus or output; the runner names each run, so that
+// runs side by side never write or read one another's files
+std::string run_file(const std::string &name);
+
 unsigned queue_port_pcaps(Harness &h, const std::string &stem, u64 start_cycle);
 unsigned queue_group_pcaps(Harness &h, const std::string &stem, u64 start_cycle);
 

@@ -562,7 +562,7 @@ void compare_alarms(Env &env) {
 void numpy_check(Env &env, const std::vector<HostRecord> &host, const std::vector<ScanRow> &rows) {
   // the runner names its build folder in KLT_BUILD, one per simulator
   const char *build = std::getenv("KLT_BUILD");
-  std::string base = std::string(build ? build : "build/test") + "/logs/" + env.test;
+  std::string base = std::string(build ? build : "build/test") + "/logs/" + run_file(env.test);
   FILE *records = std::fopen((base + ".records.csv").c_str(), "w");
   FILE *scan = std::fopen((base + ".scan.csv").c_str(), "w");
   if (!env.check.check(records && scan, "cannot write the percentile check inputs")) return;

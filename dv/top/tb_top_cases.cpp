@@ -28,7 +28,7 @@ constexpr unsigned ShortOrders = 18;
 using Notes = std::map<std::string, std::vector<std::string>>;
 
 bool generate(TopBench &bench, const std::string &case_name, Notes &notes) {
-  std::string command = "python3 dv/stim/klt_stim_cases.py " + case_name + " --name " + bench.name + " --seed " +
+  std::string command = "python3 dv/stim/klt_stim_cases.py " + case_name + " --name " + run_file(bench.name) + " --seed " +
                         std::to_string(bench.seed) + " --out dv/tests/cases";
   FILE *pipe = popen(command.c_str(), "r");
   if (!pipe) return bench.check.check(false, "cannot start %s", command.c_str());
@@ -44,7 +44,7 @@ bool generate(TopBench &bench, const std::string &case_name, Notes &notes) {
 }
 
 void load(TopBench &bench, u64 start_cycle) {
-  std::string stem = "dv/tests/cases/" + bench.name;
+  std::string stem = "dv/tests/cases/" + run_file(bench.name);
   unsigned loaded = queue_port_pcaps(bench.h, stem, start_cycle) + queue_group_pcaps(bench.h, stem, start_cycle);
   bench.check.check(loaded > 0, "no pcap of %s", bench.name.c_str());
 }

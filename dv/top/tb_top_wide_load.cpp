@@ -42,7 +42,7 @@ struct Stimulus {
 };
 
 bool generate(TopBench &bench, const std::string &case_name, Stimulus &stimulus) {
-  stimulus.file = bench.name;
+  stimulus.file = run_file(bench.name);
   std::string command = "python3 dv/stim/klt_stim_wide_load.py " + case_name + " --name " + stimulus.file +
                         " --seed " + std::to_string(bench.seed) + " --out dv/tests/cases";
   FILE *pipe = popen(command.c_str(), "r");
