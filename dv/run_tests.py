@@ -70,7 +70,8 @@ def build(name, where, args, nocov, coverage, simulator):
     out = BUILD / name
     out.mkdir(parents=True, exist_ok=True)
     sources = [a for a in args if a.endswith((".cpp", ".cc"))]
-    cmd = shlex.split(simulator) + ["-Wno-fatal", "-Wno-lint", "-Wno-style", "--assert",
+    # an elaboration $error stays fatal, because a parameter check must stop the build
+    cmd = shlex.split(simulator) + ["-Wno-fatal", "-Werror-USERERROR", "-Wno-lint", "-Wno-style", "--assert",
            "--x-assign", "unique", "--x-initial", "unique", "-j", "2",
            "--Mdir", str(out / "obj"), "-o", str(out / "sim"),
            "+incdir+" + str(ROOT / "include")]
