@@ -116,8 +116,11 @@ Results
      - reached in cycle 12
 
 A bounded proof shows that no assertion fails in the stated number of cycles
-from reset. Reset may be asserted again in any cycle, so every state reachable
-within the depth after a mid-traffic reset is covered too.
+from reset. In every proof but the dealer's, reset may be asserted again in any
+cycle, so every state reachable within the depth after a mid-traffic reset is
+covered too. The dealer's proofs assert reset in cycle 0 only (see its
+section), so its resets in traffic rest on the simulation twin and the unit
+tests.
 
 FIFO
 ----
