@@ -74,9 +74,13 @@ def build(name, where, args, nocov, coverage, simulator):
            "--x-assign", "unique", "--x-initial", "unique", "-j", "2",
            "--Mdir", str(out / "obj"), "-o", str(out / "sim"),
            "+incdir+" + str(ROOT / "include")]
-    # coverage builds compile unoptimized, which takes about half the time, because
-    # the unit tests they serve run for seconds
-    cmd += ["-CFLAGS", "-O0" if coverage else "-O1"]
+    # the model's run-once code (constructors, initial and settle) is compiled unoptimized,
+    # which takes about a quarter off a top-level build. Coverage builds use -Og, which
+    # costs about half again their -O0 compile time and runs their tests four to five
+    # times faster, so the unit tests no longer outweigh their builds.
+    level = "-Og" if coverage else "-O1"
+    for option in (f"OPT_FAST={level}", "OPT_SLOW=-O0", f"OPT_GLOBAL={level}"):
+        cmd += ["-MAKEFLAGS", option]
     if sources:
         cmd += ["--cc", "--exe", "--build"]
     else:
