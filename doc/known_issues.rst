@@ -49,7 +49,27 @@ Missed targets and steps not passed
        a time, a compiler cache shared by the builds, builds and tests sharing
        the workers and a shorter random run at the reduced configuration are
        in, and no test, proof or planted fault was taken out of CI to shorten
-       it.
+       it. By the times that the test runner printed in that run, the test
+       step took about 57 minutes. Its builds and tests add up to 6,786 s on
+       two workers, of which the top-level tests take 3,281 s, the unit tests
+       1,688 s and the two top-level builds 741 s. By the proof tool's time
+       stamps the 20 proof tasks took 5.5 minutes. Lint took 67 s and
+       elaboration 4 s when timed alone on two cores.
+
+       Since then the model's run-once code is compiled unoptimized and the
+       coverage builds use -Og instead of -O0. Each was timed pinned to two
+       cores while the other cores were busy, so CPU times are given. A
+       top-level build took 256 s instead of 332 s with the same per-cycle
+       code, and the time base and tracker testbenches took 132 s instead of
+       85 s to build. Across 79 unit tests of the time base, tracker, register
+       block, binner, parser and ring tables, the tests took 137 s instead of
+       794 s. Their logs, apart from the simulator's timing lines, and their
+       coverage data files are byte for byte those of a run with the old
+       flags on the same revision. Scaling the pinned run's step times by
+       these ratios gives about 49 minutes for the test step and 57 minutes
+       for .ci/run, which a full run has not yet confirmed. The top-level tests alone need about 27
+       minutes on two cores, so the half hour is not reached without a faster
+       top-level model.
    * - dealer storage
      - Each dealer buffer keeps every 8-byte word with its 80-bit time and
        flags in 150-bit entries, 600 Kbit for the eight buffers at full size
