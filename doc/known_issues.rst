@@ -247,6 +247,12 @@ Weaknesses and limits
        message, as the parser section states. It gives no range for a carried
        message whose completion runs past the cut, or for a resynchronized
        segment, and the tests send neither as a short segment.
+   * - 100G snapshot and marker checks
+     - The 100G random tests compare every snapshot in full and assert the
+       marker target, but boundaries must be at least 262,144 cycles apart and
+       a run covers about 412 us of traffic, so each run ends one interval.
+       The target then rests on 12 to 15 markers, and a single miss fails it.
+       The other 100G tests compare only the bins and counts of the snapshots.
    * - frame at a mode change
      - No test sends a frame whose /S/ comes in the cycle at whose end a
        group's mode changes, because that cycle is set by the wait for idle.
@@ -258,8 +264,13 @@ Weaknesses and limits
      - The dealer relies on the wide front end's bounds (a verdict within 12
        cycles of the last block, the first block within 49 cycles of /S/, the
        maximum length sampled no earlier than 29 cycles before the first
-       block). A frame longer than its reservation is flagged by assertions
-       only. Frames decided in the first 34 cycles after reset are dropped, as
+       block). Assertions at the dealer's wide input check the framing of the
+       blocks, one verdict per frame within 12 cycles of its last block, the
+       first block within 49 cycles of the frame's key and keys in order. The
+       pairing of a verdict with its own frame and the cycle in which the
+       front end took the maximum length cannot be seen at the dealer's ports
+       and are not asserted. A frame longer than its reservation is flagged by
+       assertions only. Frames decided in the first 34 cycles after reset are dropped, as
        the dealer section states. The dealer's pairing queue of 16 verdicts is
        argued to hold at most 14 at once within those bounds, and an overrun
        fires an assertion, but its depth is not proven. Of twelve faults
