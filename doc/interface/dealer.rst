@@ -122,6 +122,14 @@ takes ``max_len`` for a frame no earlier than 29 cycles before the frame's
 after /S/, verdict one cycle after the last block, ``max_len`` taken in cycle
 S + 2) are well inside these bounds.
 
+Assertions at the wide input check each of these rules that the dealer's ports
+show: the framing of the blocks, one ``sof`` block per cycle, every verdict
+after its frame's ``eof`` block and within 12 cycles of it, the ``sof`` block
+no more than 98 columns behind the tap time (the frame's key is the tap time
+of its /S/ column) and frame keys that never decrease within one spell of 100G
+mode. Which frame a verdict belongs to and when ``max_len`` was taken are not
+visible at the ports.
+
 Decision
 --------
 
