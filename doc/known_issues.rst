@@ -12,7 +12,8 @@ Failing tests
 No test of ``make test`` fails at revision c8a1bd0 under Verilator (352
 passed in the coverage pass of .ci/run) or under the team's simulator (``make
 test SIM=poppy``, 352 passed). Two of the tracker's random unit tests fail at
-seeds other than the one that ``make test`` uses (see below).
+seeds other than the one that ``make test`` uses, and so does the dealer's
+reset test (see below).
 
 Missed targets and steps not passed
 -----------------------------------
@@ -227,6 +228,17 @@ Weaknesses and limits
        message, as the parser section states. It gives no range for a carried
        message whose completion runs past the cut, or for a resynchronized
        segment, and the tests send neither as a short segment.
+   * - dealer reset test at other seeds
+     - dealer_reset fails at seeds 3, 4, 5, 6, 8 and 10 under Verilator and
+       passes at seeds 1, 2, 7 and 9. Its only error is its own check that a
+       frame was decided in the first 34 cycles after the last release, and
+       the per-cycle comparison with the reference finds nothing. After the
+       last release the test waits a random 0 to 50 cycles and for the mode
+       change before it sends frames, so at most seeds the first decision
+       falls after the window and the early drop that the dealer section
+       states is not exercised. The testbench must send those frames at the
+       release. A test line cannot pin the seed, because the testbench takes
+       no seed of its own besides the run's ``+seed``.
    * - dealer input bounds
      - The dealer relies on the wide front end's bounds (a verdict within 12
        cycles of the last block, the first block within 49 cycles of /S/, the
