@@ -1066,7 +1066,9 @@ module tb_dealer;
       end
       wait_cycles($urandom_range(30, 300));
       do_reset($urandom_range(1, 4));
-      wait_cycles($urandom_range(0, 50));
+
+      // the last round sends at the release, so that frames fall in the early-drop window
+      if (round < 4) wait_cycles($urandom_range(0, 50));
     end
     enter_wide();
     for (int n = 0; n < 80; n++) add_frame(make_udp($urandom_range(64, 900)), $urandom_range(1, 4));
