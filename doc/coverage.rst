@@ -19,11 +19,13 @@ Results
 
 Over the whole RTL, with every unit testbench and proof twin at seed 1, the
 coverage pass of .ci/run measured 99.3% of lines and 99.3% of branches at
-revision c8a1bd0 (``make coverage``), as it did at revisions 9cc1101 and
-3cff134. On that revision the wide front end (``rtl/fe100``) reached 100.0% of
-365 lines and 100.0% of 103 branches, and the frame dealer (``rtl/dealer``)
-100.0% of 340 lines and 99.8% of 412 branches, from their own unit testbenches
-and the dealer's proof twin, because the top-level build is not instrumented.
+revision 1cc1e9a (``make coverage``), as it did at revisions c8a1bd0, 9cc1101
+and 3cff134. On that revision the wide front end (``rtl/fe100``) reached
+100.0% of 365 lines and 100.0% of 103 branches, and the frame dealer
+(``rtl/dealer``) 100.0% of 366 lines and 99.8% of 440 branches, from their own
+unit testbenches and the dealer's proof twin, because the top-level build is
+not instrumented. The dealer's counts include the counters behind its
+input assertions, which are outside synthesis.
 The register block was the lowest unit at 94.8% of lines and 92.5% of
 branches. At an earlier revision the lowest units were the register block at
 96.4% of lines and 93.7% of branches and the time base at 96.0% of lines and

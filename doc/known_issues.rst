@@ -9,9 +9,9 @@ without failing the suite.
 Failing tests
 -------------
 
-No test of ``make test`` fails at revision c8a1bd0 under Verilator (352
+No test of ``make test`` fails at revision 1cc1e9a under Verilator (355
 passed in the coverage pass of .ci/run) or under the team's simulator (``make
-test SIM=poppy``, 352 passed). Two of the tracker's random unit tests fail at
+test SIM=poppy``, 355 passed). Two of the tracker's random unit tests fail at
 seeds other than the one that ``make test`` uses (see below).
 
 Missed targets and steps not passed
@@ -38,38 +38,33 @@ Missed targets and steps not passed
        from revision ea7ffcb. ``make test`` runs these tests at seed 1, where
        they pass.
    * - CI time on two cores
-     - .ci/run on a clean clone of c8a1bd0 with an empty HOME, pinned to two
-       cores of an eight-core machine whose other cores ran layout, the
-       equivalence proofs and the team's simulator, passed every step (352
-       passed, 0 failed, coverage 99.3% of lines and 99.3% of branches, 20
-       proof tasks and 10 simulation twins passed, 32 planted faults killed, 2
-       proven and 1 waived) in 65 minutes (3,894 s), over the half hour that
-       the requirements aim at. It was 57 minutes for 345 tests at revision
-       9cc1101 and 54 minutes for 266 tests at revision 3cff134. Two builds at
-       a time, a compiler cache shared by the builds, builds and tests sharing
-       the workers and a shorter random run at the reduced configuration are
-       in, and no test, proof or planted fault was taken out of CI to shorten
-       it. By the times that the test runner printed in that run, the test
-       step took about 57 minutes. Its builds and tests add up to 6,786 s on
-       two workers, of which the top-level tests take 3,281 s, the unit tests
-       1,688 s and the two top-level builds 741 s. By the proof tool's time
-       stamps the 20 proof tasks took 5.5 minutes. Lint took 67 s and
-       elaboration 4 s when timed alone on two cores.
+     - .ci/run on a clean clone of 1cc1e9a with an empty HOME, pinned to two
+       cores of an eight-core machine whose other cores ran the team's
+       simulator and the netlist simulation, passed every step (355 passed, 0
+       failed, coverage 99.3% of lines and 99.3% of branches, 21 proof tasks
+       and 10 simulation twins passed, 32 planted faults killed, 2 proven and 1
+       waived) in 53 minutes (3,191 s), over the half hour that the
+       requirements aim at. By the proof tool's time stamps the proofs began
+       45 minutes after the start and took 6.5 minutes, and the planted faults
+       about one more. It was 65 minutes for 352 tests at revision c8a1bd0, 57
+       minutes for 345 tests at revision 9cc1101 and 54 minutes for 266 tests
+       at revision 3cff134. Two builds at a time, a compiler cache shared by
+       the builds, builds and tests sharing the workers, a shorter random run
+       at the reduced configuration, and since c8a1bd0 the model's run-once
+       code compiled unoptimized and coverage builds at -Og instead of -O0 are
+       in. No test, proof or planted fault was taken out of CI to shorten it.
 
-       Since then the model's run-once code is compiled unoptimized and the
-       coverage builds use -Og instead of -O0. Each was timed pinned to two
-       cores while the other cores were busy, so CPU times are given. A
-       top-level build took 256 s instead of 332 s with the same per-cycle
-       code, and the time base and tracker testbenches took 132 s instead of
-       85 s to build. Across 79 unit tests of the time base, tracker, register
-       block, binner, parser and ring tables, the tests took 137 s instead of
-       794 s. Their logs, apart from the simulator's timing lines, and their
-       coverage data files are byte for byte those of a run with the old
-       flags on the same revision. Scaling the pinned run's step times by
-       these ratios gives about 49 minutes for the test step and 57 minutes
-       for .ci/run, which a full run has not yet confirmed. The top-level tests alone need about 27
-       minutes on two cores, so the half hour is not reached without a faster
-       top-level model.
+       In the run on c8a1bd0 the builds and tests of the test step added up to
+       6,786 s on two workers, of which the top-level tests took 3,281 s, the
+       unit tests 1,688 s and the two top-level builds 741 s. Timed pinned to
+       two cores with the other cores busy (CPU times), the new compile levels
+       took a top-level build from 332 s to 256 s with the same per-cycle code,
+       the time base and tracker testbenches' builds from 85 s to 132 s, and 79
+       unit tests of the time base, tracker, register block, binner, parser
+       and ring tables from 794 s to 137 s, with the same logs apart from the
+       simulator's timing lines and byte-identical coverage data files. The
+       top-level tests alone need about 27 minutes on two cores, so the half
+       hour is not reached without a faster top-level model.
    * - dealer storage
      - Each dealer buffer keeps every 8-byte word with its 80-bit time and
        flags in 150-bit entries, 600 Kbit for the eight buffers at full size
