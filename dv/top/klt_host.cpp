@@ -342,34 +342,34 @@ std::vector<Beat> read_ring(Harness &h, unsigned ring, u32 *producer_out) {
   return entries;
 }
 
-unsigned queue_port_pcaps(Harness &h, const std::string &stem, u64 start_cycle) {
+// the pcaps <stem>_<tag><n>.pcap for n below count that exist, each handed to queue
+static unsigned queue_pcaps(const std::string &stem, const char *tag, int count,
+                            const std::function<void(int, const std::string &)> &queue) {
   unsigned loaded = 0;
-  for (int port = 0; port < 8; port++) {
-    std::string path = stem + "_p" + std::to_string(port) + ".pcap";
+  for (int n = 0; n < count; n++) {
+    std::string path = stem + "_" + tag + std::to_string(n) + ".pcap";
     if (!std::ifstream(path)) continue;
-    h.queue_pcap(port, path, start_cycle);
+    queue(n, path);
     loaded++;
   }
   return loaded;
+}
+
+unsigned queue_port_pcaps(Harness &h, const std::string &stem, u64 start_cycle) {
+  return queue_pcaps(stem, "p", 8, [&](int port, const std::string &path) { h.queue_pcap(port, path, start_cycle); });
 }
 
 unsigned queue_group_pcaps(Harness &h, const std::string &stem, u64 start_cycle) {
-  unsigned loaded = 0;
-  for (int group = 0; group < 2; group++) {
-    std::string path = stem + "_g" + std::to_string(group) + ".pcap";
-    if (!std::ifstream(path)) continue;
-    h.queue_wide_pcap(group, path, start_cycle);
-    loaded++;
-  }
-  return loaded;
+  return queue_pcaps(stem, "g", 2,
+                     [&](int group, const std::string &path) { h.queue_wide_pcap(group, path, start_cycle); });
 }
 
-// pcaps of the 25G ports with their error marks, and the script's listing
 std::string run_file(const std::string &name) {
   const char *run = std::getenv("KLT_RUN");
   return run && *run ? std::string(run) + "." + name : name;
 }
 
+// pcaps of the 25G ports with their error marks, and the script's listing
 static bool queue_case(Harness &h, const std::string &case_name, const std::string &file_name, u64 seed,
                        u64 start_cycle, std::vector<std::string> &lines, int &loaded) {
   std::string out = "dv/tests/cases";

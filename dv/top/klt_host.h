@@ -120,12 +120,12 @@ void check_markers(Checker &check, u64 checks, u64 misses);
 
 // test case stimulus from the pcap generator
 
-// the pcaps <stem>_p<n>.pcap of the 25G ports and <stem>_g<g>.pcap of the 100G groups that
-// exist, queued from start_cycle; each returns how many it queued
 // file name of a run's own stimulus or output; the runner names each run, so that
 // runs side by side never write or read one another's files
 std::string run_file(const std::string &name);
 
+// the pcaps <stem>_p<n>.pcap of the 25G ports and <stem>_g<g>.pcap of the 100G groups that
+// exist, queued from start_cycle; each returns how many it queued
 unsigned queue_port_pcaps(Harness &h, const std::string &stem, u64 start_cycle);
 unsigned queue_group_pcaps(Harness &h, const std::string &stem, u64 start_cycle);
 

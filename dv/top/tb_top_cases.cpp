@@ -28,8 +28,8 @@ constexpr unsigned ShortOrders = 18;
 using Notes = std::map<std::string, std::vector<std::string>>;
 
 bool generate(TopBench &bench, const std::string &case_name, Notes &notes) {
-  std::string command = "python3 dv/stim/klt_stim_cases.py " + case_name + " --name " + run_file(bench.name) + " --seed " +
-                        std::to_string(bench.seed) + " --out dv/tests/cases";
+  std::string command = "python3 dv/stim/klt_stim_cases.py " + case_name + " --name " + run_file(bench.name) +
+                        " --seed " + std::to_string(bench.seed) + " --out dv/tests/cases";
   FILE *pipe = popen(command.c_str(), "r");
   if (!pipe) return bench.check.check(false, "cannot start %s", command.c_str());
   char buffer[512];
