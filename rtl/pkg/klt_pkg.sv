@@ -788,10 +788,10 @@ package klt_pkg;
     logic [StreamW-1:0] drop_stream;
     logic probes;
     logic snap_truncated;
+    logic [1:0] marker_miss;
   } klt_hist_cnt_t;
 
   typedef struct packed {
-    logic miss;
     logic alarm;
     logic [1:0] alarm_drop;
   } klt_tracker_cnt_t;

@@ -208,7 +208,7 @@ module klt_regs_counters
       inc[DropBase+stream] = IncW'(hist_q.drop && (hist_q.drop_stream == StreamW'(stream)));
     end
 
-    inc[TrackerBase+0] = IncW'(tracker_q.miss);
+    inc[TrackerBase+0] = IncW'(hist_q.marker_miss);
     inc[TrackerBase+1] = IncW'(tracker_q.alarm);
     inc[TrackerBase+2] = IncW'(tracker_q.alarm_drop);
 

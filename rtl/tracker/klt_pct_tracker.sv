@@ -502,7 +502,6 @@ module klt_pct_tracker
       .drops_o      (drops)
   );
 
-  assign cnt_o.miss = 1'b0;
   assign cnt_o.alarm = alarm_valid_o;
   assign cnt_o.alarm_drop = drops;
 

@@ -873,7 +873,7 @@ module tb_regs;
       end
       "tracker": begin
         case (field.b)
-          0: tracker_cnt.miss = 1'(value);
+          0: hist_cnt.marker_miss = 2'(value);
           1: tracker_cnt.alarm = 1'(value);
           default: tracker_cnt.alarm_drop = 1'(value);
         endcase
