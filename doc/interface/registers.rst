@@ -9,12 +9,15 @@ Bus behaviour
 -------------
 
 Every register is 32 bits wide and aligned. Address bits 1 and 0 and the
-protection bits are ignored. The slave holds one write and one read at a time.
-AW and W can arrive in either order or together. A write takes effect at the end
-of the cycle after the later of its AW and W handshakes, and its B response is
-valid in the cycle after that. A read samples the register file in the cycle
-after its AR handshake and its R response is valid two cycles later, except for
-``RES_DATA`` (see the results window). A read whose AR handshake comes in the
+protection bits are ignored. Bits that a register does not list read as zero,
+and writes to them are ignored. The slave holds one write and one read at a
+time. AW and W can arrive in either order or together. A write takes effect at
+the end of the cycle after the later of its AW and W handshakes, and its B
+response is valid in the cycle after that. The units see a register's new value
+on their ``cfg_i`` from the cycle after the write takes effect. A read samples
+the register file in the cycle after its AR handshake, and its R response is
+valid in the third cycle after that handshake, except for ``RES_DATA`` (see the
+results window). A read whose AR handshake comes in the
 same cycle as the later write handshake, or earlier, returns the value before
 that write. Reads and writes proceed independently, except that a read of a
 register held by the flow table or the tracker waits for the earlier writes to
@@ -388,7 +391,8 @@ Register map
      - counter i, see the counter table
 
 In the reduced configuration the rule, profile and stream ranges end at 16
-rules, 4 profiles and 4 streams, and the addresses beyond them are unmapped.
+rules, 4 profiles and 4 streams, and the addresses beyond them, including
+``ALARM_STATUS(p, 1)`` and ``CNT(384 + s)`` for s of 4 or more, are unmapped.
 
 Control and status
 ------------------
@@ -443,12 +447,12 @@ cycle later in the reduced configuration.
 
 Each of the two units has a one-entry write buffer in the register block. A
 write that the unit refuses is taken into the buffer and answered at once, and
-the buffer passes it on when the hold ends. A second write to the same unit
-while the buffer is full is held by the slave, with AW and W ready low, until
-the buffer has drained. Because the slave takes one write at a time, that
-write also holds back every later write to any register, including
-``IRQ_STATUS`` and ``ALARM_STATUS``. Reads of other registers are not
-affected.
+the buffer passes it on when the hold ends. Let E be the first cycle after the
+hold. A second write to the same unit while the buffer is full is taken and
+answered with B valid in E + 2, and the slave takes no other write until then.
+Because the slave holds one write at a time, that write also holds back every
+later write to any register, including ``IRQ_STATUS`` and ``ALARM_STATUS``.
+Reads of other registers are not affected.
 
 Accesses to one unit reach it in the order of their handshakes, and a read
 whose AR handshake comes in the same cycle as the later handshake of a write
@@ -457,10 +461,10 @@ handshake came before it, also when that write still waits in the buffer, and
 none that came after it. A write after a waiting read is still answered at
 once, since it goes to the buffer.
 
-Let E be the first cycle after the hold. A write held behind a full buffer is
-answered with B valid in E + 2. A held read of the flow table has R valid in
-E + 2, or E + 3 when a buffered write goes first, and a held read of the
-tracker two cycles later. The holds from P are about as follows. The hold of the flow table lasts until every port's
+A held read of the flow table has R valid in E + 2, one cycle later for each
+write to the same unit taken before it (buffered or held), and a held read of
+the tracker two cycles later than that, or one cycle later in the reduced
+configuration. The holds from P are about as follows. The hold of the flow table lasts until every port's
 watermark has passed the boundary key and the pending copy has been loaded,
 which is about four cycles after the watermarks. The hold of the tracker lasts
 until the swap with ``apply`` has passed its update stage and the 64 streams
@@ -633,7 +637,8 @@ arithmetic).
 
 A read of ``TB_TIME(0)`` returns bits 31..0 of the current time and latches bits
 79..32 into ``TB_TIME(1)`` and ``TB_TIME(2)`` and the tap time into ``TB_TAP``,
-all from the same cycle. ``TB_PPS_TIME`` works the same way for the PPS capture.
+all from the same cycle in which the read samples the register file.
+``TB_PPS_TIME`` works the same way for the PPS capture.
 Word 2 of a time holds bits 79..64 in its bits 15..0, sign-extended for the
 step offset.
 
