@@ -344,7 +344,10 @@ A resynchronized segment takes its first byte as the start of a message. It is
 accepted only when every message is valid and the last one ends exactly at
 the payload end. Otherwise its events are removed even with a good verdict,
 ``tcp_resync_fail`` is counted and the next in-order segment is resynchronized
-as well. The same holds after a framing error in an in-order segment.
+as well. A framing error in a resynchronized segment counts only
+``tcp_resync_fail``. After a framing error in an in-order segment the events
+framed before it are kept, nothing more is counted, and the next in-order
+segment is resynchronized.
 
 A message cut at the payload end keeps its first min(32, bytes seen) bytes
 and the number of bytes still to come. The next in-order segment completes it
@@ -490,7 +493,8 @@ Counters
    * - ``messages``
      - one per event written into the FIFO
    * - ``framing_err``
-     - one per packet with a framing error, any verdict
+     - one per packet with a framing error, any verdict, except in a
+       resynchronized segment
    * - ``unmapped``
      - one per message with an unmapped type, any verdict
    * - ``fifo_drop``
