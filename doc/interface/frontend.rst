@@ -186,7 +186,7 @@ of the others is set. Each flag is independent of the others.
    * - ``runt``
      - the length is below 64
    * - ``oversize``
-     - the length is above ``max_len``
+     - the length is above ``max_len``, or the frame was cut
    * - ``err_char``
      - an /E/ was delivered in the frame, or the frame ended at a control
        character other than /T/ and /S/
@@ -197,7 +197,8 @@ A frame that grows past ``max_len`` is cut. Its last word is the one in which
 the byte count first exceeds ``max_len``, delivered whole with ``eof`` = 1, and
 the rest of the frame is discarded. The length of a cut frame is the number of
 bytes delivered, 8 * (floor(max_len / 8) + 1). A frame that ends within that
-word is not cut, and it is oversize only if its length exceeds ``max_len``.
+word, also with its ending character in lane 0 of the next word, is not cut,
+and it is oversize only if its length exceeds ``max_len``.
 ``length`` saturates at 16,383.
 
 Counters
