@@ -295,7 +295,9 @@ because the shadow copy has not changed since it started. This also holds for an
 applying swap that arrives during a copy started by apply-now, so the ready
 outputs then return when that copy ends, before S + ``Cfg.NumStreams`` + 1. ``apply_now_i`` also
 restarts every count and rank at zero and re-arms every flag, as a swap does,
-without changing the snapshot. It is meant for a time without traffic. The
+without changing the snapshot. It is meant for a time without traffic. N, the
+histogram's count, is not restarted by ``apply_now_i``, so the minimum count and
+the alarm record's count include samples taken before it. The
 ranks and counts of an interval use the q that was active at its start, or
 after its last apply-now.
 
