@@ -202,14 +202,15 @@ lies above T(s). A boundary of
 the new schedule can be reached from cycle s + 2, or from s + 3 when a boundary
 is reached in cycle s + 1.
 
-Until cycle s the old length and its schedule stay in force. A boundary of the
-old length that falls in the lead is therefore reached on time, and a multiple
-of L' reached before cycle s is no boundary. A new length whose first boundary
-is to be the multiple X must be requested in a cycle c with ``now(c + 134)``
-below X, which is at least 134 cycles (343 ns at 2.56 ns per cycle) before the
-time reaches X. When L' is 0, boundaries stop in cycle s. When neither M nor
-M' lies above T(s), which needs the time to advance by more than L'
-during the lead, B is computed serially in cycle s.
+Until cycle s the old length and its schedule stay in force. In cycle s + 1 the
+old B is still compared, also when the new B is computed serially. A boundary
+of the old length that falls in the lead is therefore reached on time, and a
+multiple of L' reached before cycle s is no boundary. A new length whose first
+boundary is to be the multiple X must be requested in a cycle c with
+``now(c + 134)`` below X, which is at least 134 cycles (343 ns at 2.56 ns per
+cycle) before the time reaches X. When L' is 0, no boundary comes after cycle
+s + 1. When neither M nor M' lies above T(s), which needs the time to advance by
+more than L' during the lead, B is computed serially in cycle s.
 
 The serial computation finds N(T(t), L) for a cycle t. It is a remainder taken one bit at a
 time, so B is not compared before cycle t + 133, and another serial start
