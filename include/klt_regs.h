@@ -187,6 +187,7 @@
 #define KLT_KIND_ORDER 2u
 #define KLT_KIND_ACK 3u
 #define KLT_KIND_FILL 4u
+#define KLT_KIND_SEQ_ONLY 5u
 
 /* ports */
 #define KLT_PORT_CTRL(port) (0x4000u + 0x10u * (port))
@@ -241,6 +242,23 @@
 #define KLT_EXPORT_OUTCOME_EN_RESET 0x0000ffffu
 #define KLT_EXPORT_SNAP_TIMEOUT 0x50c8u
 #define KLT_EXPORT_SNAP_TIMEOUT_RESET 4096u
+
+/* record entry codes, kind as KLT_KIND_ */
+#define KLT_OUTCOME_NONE 0u
+#define KLT_OUTCOME_STORED 1u
+#define KLT_OUTCOME_MEASURED 2u
+#define KLT_OUTCOME_NEGATIVE 3u
+#define KLT_OUTCOME_EXPIRED 4u
+#define KLT_OUTCOME_MISSING 5u
+#define KLT_OUTCOME_STALE 6u
+#define KLT_OUTCOME_UNMATCHED 7u
+#define KLT_OUTCOME_DUPLICATE 8u
+#define KLT_OUTCOME_SUBSEQUENT_FILL 9u
+#define KLT_OUTCOME_LATE_FILL 10u
+#define KLT_INS_NONE 0u
+#define KLT_INS_INSERTED 1u
+#define KLT_INS_DUPLICATE 2u
+#define KLT_INS_OVERFLOW 3u
 
 /* live statistics of one stream */
 #define KLT_LIVE_REQ 0x6000u

@@ -242,10 +242,14 @@ produce it.
      - Contents
    * - 2:0
      - ``kind``
-     - message kind (``klt_kind_e``)
+     - message kind (``klt_kind_e``): 1 update, 2 order, 3 ack, 4 fill,
+       5 seq-only
    * - 6:3
      - ``outcome``
-     - outcome (``klt_outcome_e``)
+     - outcome (``klt_outcome_e``): 0 none, 1 stored, 2 measured, 3 negative,
+       4 expired, 5 missing, 6 stale, 7 unmatched, 8 duplicate (feed
+       duplicates and duplicate acknowledgments), 9 subsequent fill,
+       10 late fill
    * - 9:7
      - ``port``
      - receive port
@@ -275,7 +279,8 @@ produce it.
      - histogram bin of the measurement
    * - 59:58
      - ``ins``
-     - order insert result (``klt_insert_e``)
+     - order insert result (``klt_insert_e``): 0 none, 1 inserted,
+       2 duplicate, 3 overflow
    * - 63:60
      - ``step_cnt``
      - time-base step count, low 4 bits
@@ -331,7 +336,7 @@ out its tap-time key and bits 79:64 of its time.
      - time of the closing message, bits 63:0 of the 64.16 ns time
    * - 251:188
      - ``ident``
-     - sequence number or client order ID of the closing message
+     - zero
    * - 255:252
      - reserved
      - 0
