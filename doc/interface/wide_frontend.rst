@@ -206,7 +206,7 @@ independent of the others.
    * - ``runt``
      - the length is below 64
    * - ``oversize``
-     - the length is above ``max_len``
+     - the length is above ``max_len``, or the frame was cut
    * - ``err_char``
      - an error character was delivered in the frame, or the frame ended at
        a control character other than /T/ and a starting /S/
