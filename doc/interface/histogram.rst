@@ -446,3 +446,6 @@ Counters
      - a probe accepted
    * - ``snap_truncated``
      - a snapshot cut by the export timeout
+   * - ``marker_miss``
+     - the number of ``miss`` flags set in a scan result (0 to 3), once per
+       result as it is formed, whether or not its snapshot is written

@@ -960,8 +960,10 @@ gives its address 0x8000 + 4 i. Unlisted indices are unmapped.
      - histogram engine: probes, truncated snapshots
    * - 384 + s
      - histogram engine: updates of stream s dropped at the queue
-   * - 448 to 450
-     - tracker: marker misses, alarms, alarm records dropped
+   * - 448
+     - histogram engine: marker misses found by the exact scan
+   * - 449, 450
+     - tracker: alarms, alarm records dropped
    * - 456 + k
      - export: entries of ring k dropped
    * - 460 + k
@@ -969,8 +971,10 @@ gives its address 0x8000 + 4 i. Unlisted indices are unmapped.
    * - 464 + q
      - transmit port q: frames forwarded (see Inline pass-through)
 
-The byte counter adds the frame length, and the missing-messages counter adds
-the size of the gap. Every other counter adds one per event. An increment
+The byte counter adds the frame length, the missing-messages counter adds the
+size of the gap, and the marker-miss counter adds the number of ``miss`` flags
+in one scan result (up to three).
+Every other counter adds one per event. An increment
 reaches the counter one cycle after the unit reports it.
 
 A front-end counter of port 4g adds the increments of the lane front end of

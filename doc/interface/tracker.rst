@@ -91,9 +91,9 @@ that becomes the p99.9) with that sample itself, without waiting for a probe,
 and an update just ahead of a swap is in the snapshot of its interval.
 
 The markers as they stood when a swap was processed, after every update ahead
-of it, are kept in the snapshot (see "Snapshot read"). The exact scan compares
-them with the scan's bin and counts the misses, so the tracker's ``miss``
-counter output is always zero.
+of it, are kept in the snapshot (see "Snapshot read"). The histogram engine's
+exact scan compares them with its bins and counts the misses (see the
+histogram engine section).
 
 Placement
 ---------
@@ -176,8 +176,6 @@ finds its queue full is lost and counted as ``alarm_drop``, while its
      - one per alarm record sent
    * - ``alarm_drop``
      - one per alarm record lost, up to three in one cycle
-   * - ``miss``
-     - never (counted by the scan)
 
 Configuration
 -------------

@@ -480,6 +480,7 @@ module klt_hist_engine
 
   // exact scan and snapshot of the finished copy
   logic scan_truncated;
+  logic [1:0] scan_misses;
   logic [31:0] snap_timeout_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -521,7 +522,8 @@ module klt_hist_engine
       .snap_ready_i   (snap_ready_i),
       .snap_o         (snap_o),
       .snap_timeout_i (snap_timeout_q),
-      .truncated_o    (scan_truncated)
+      .truncated_o    (scan_truncated),
+      .misses_o       (scan_misses)
   );
 
   // counter increments
@@ -533,6 +535,7 @@ module klt_hist_engine
       cnt_o.drop_stream <= bin_ok ? in_i.stream : in_i.neg_stream;
       cnt_o.probes <= probe_take;
       cnt_o.snap_truncated <= scan_truncated;
+      cnt_o.marker_miss <= scan_misses;
     end
   end
 

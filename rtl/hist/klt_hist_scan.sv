@@ -35,7 +35,8 @@ module klt_hist_scan
     input  logic                         snap_ready_i,
     output klt_snap_beat_t               snap_o,
     input  logic           [       31:0] snap_timeout_i,
-    output logic                         truncated_o
+    output logic                         truncated_o,
+    output logic           [        1:0] misses_o
 );
 
   localparam int unsigned NumStreams = Cfg.NumStreams;
@@ -371,6 +372,14 @@ module klt_hist_scan
   end
 
   assign stats_clear_o = done_q;
+
+  // misses are counted as the result is formed, so results cut from a truncated snapshot count too
+  always_comb begin
+    misses_o = '0;
+    if (done_q) begin
+      for (int p = 0; p < NumPctFmt; p++) misses_o += 2'(result.pct[p].miss);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
