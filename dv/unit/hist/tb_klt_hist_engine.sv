@@ -137,6 +137,9 @@ module tb_klt_hist_engine #(
   int unsigned ends_dropped;
   int unsigned live_seen;
   int unsigned misses_seen;
+  int unsigned misses_expected;
+  int unsigned misses_counted;
+  logic scan_waiting;
   int update_latency;
   logic latency_fixed;
   string snap_mode;
@@ -350,6 +353,7 @@ module tb_klt_hist_engine #(
         probes_taken++;
       end
       if (cnt.snap_truncated) truncations_seen++;
+      misses_counted += cnt.marker_miss;
     end
   end
 
@@ -534,6 +538,21 @@ module tb_klt_hist_engine #(
 
   // scan results against the reference, conversion stand-in answers later
   always @(posedge clk) begin
+    // miss flags are expected when a result is first presented, so a result lost to a reset
+    // before its handshake is still expected, as its increment has been given
+    if (!rst_n) begin
+      scan_waiting = 1'b0;
+    end else begin
+      if (scan_valid && !scan_waiting && scan_expect.size() > 0) begin
+        for (int p = 0; p < NumPctFmt; p++) begin
+          klt_pct_res_t expected;
+          expected = ref_pct(scan_expect[0], scan_stream_next, p);
+          if (expected.miss) misses_expected++;
+        end
+      end
+      scan_waiting = scan_valid && !scan_ready;
+    end
+
     if (rst_n && scan_valid && scan_ready) begin
       interval_c done;
       klt_conv_res_t result;
@@ -1504,6 +1523,8 @@ module tb_klt_hist_engine #(
     ends_dropped = 0;
     live_seen = 0;
     misses_seen = 0;
+    misses_expected = 0;
+    misses_counted = 0;
     latency_fixed = 1'b0;
     live_check = 1'b0;
     snap_in_header = 1'b1;
@@ -1585,13 +1606,17 @@ module tb_klt_hist_engine #(
           "snapshot reads %0d for %0d scans", snap_reads, snap_scans));
     check(snap_scans == 0 || snap_waits > 0, "no snapshot read waited for its capture");
     $display("snapshot reads %0d, %0d of them waiting for the capture", snap_reads, snap_waits);
+    check(misses_counted == misses_expected, $sformatf(
+          "marker misses counted %0d, expected %0d", misses_counted, misses_expected));
+    if (test == "random") check(misses_expected > 0, "no marker miss in the random run");
 
     $display(
         "updates %0d, swaps %0d, scan results %0d, snapshots %0d (%0d truncated), probes %0d (%0d beside a bin update)",
         updates_seen, swaps_seen, scans_seen, snapshots_seen, truncated_ends, probe_records,
         probes_with_update);
-    $display("drops %0d, live responses %0d, marker misses %0d, update latency %0d cycles", drops,
-             live_seen, misses_seen, update_latency);
+    $display(
+        "drops %0d, live responses %0d, marker misses %0d (%0d counted), update latency %0d cycles",
+        drops, live_seen, misses_seen, misses_counted, update_latency);
     for (int unsigned distance = 1; distance <= CoverDepth; distance++) begin
       $display(
           "same-word pairs at distance %0d: %0d on one side, %0d across a token (%0d held), %0d across a live slot",

@@ -957,6 +957,14 @@ module tb_regs;
         drive_field(field, position + 1);
         @(negedge clk);
         drive_field(field, 0);
+      end else if (field.group == "tracker" && field.b == 0) begin
+        // marker misses come up to three in one cycle
+        for (int left = position + 1; left > 0; left -= 3) begin
+          @(negedge clk);
+          drive_field(field, (left > 3) ? 3 : left);
+        end
+        @(negedge clk);
+        drive_field(field, 0);
       end else begin
         repeat (position + 1) begin
           @(negedge clk);
