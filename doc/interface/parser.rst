@@ -488,7 +488,7 @@ Counters
    * - ``no_rule``
      - one per answer without a usable rule
    * - ``messages``
-     - one per event written into the FIFO
+     - one per event written, also when the full FIFO drops it
    * - ``framing_err``
      - one per packet with a framing error, any verdict
    * - ``unmapped``

@@ -791,7 +791,7 @@ module klt_parser
       cnt_q.ip_fragment <= req_skip && (desc_hdr_q[req_ptr_q].cls == HdrFragment);
       cnt_q.non_udp_tcp <= req_skip && (desc_hdr_q[req_ptr_q].cls == HdrNonL4);
       cnt_q.no_rule <= ans_fire && (!lk_rsp_i.hit || (lk_rsp_i.action.role == RoleNone));
-      cnt_q.messages <= ext_ev_valid && !ev_drop;
+      cnt_q.messages <= ext_ev_valid;
       cnt_q.framing_err <= ext_framing_err;
       cnt_q.unmapped <= ext_unmapped;
       cnt_q.fifo_drop <= 2'(ev_drop) + 2'(overflow_now || desc_drop);

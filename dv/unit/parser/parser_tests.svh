@@ -95,10 +95,7 @@ task automatic test_overflow();
   model.udp_frame(RuleFeedA, model.feed_payload(total, 8, 8), 1, 2);
   while (model.exp_events.size() > Cfg.EventFifoDepth) begin
     expected_t e = model.exp_events.pop_back();
-    if (e.ev.kind == KindSeqOnly || e.ev.kind == KindUpdate) begin
-      model.exp_cnt.messages--;
-      model.exp_cnt.fifo_drop++;
-    end
+    if (e.ev.kind == KindSeqOnly || e.ev.kind == KindUpdate) model.exp_cnt.fifo_drop++;
   end
   drive_frames();
   repeat (300) @(posedge clk);
