@@ -105,6 +105,62 @@ task automatic test_overflow();
   run_frames();
 endtask
 
+// One frame of one-byte messages, all written before the commit makes any of them visible. The
+// queue keeps the first EventFifoDepth events and drops the rest, and every written event counts
+// in messages, so released = messages - event drops.
+task automatic test_event_overflow();
+  localparam int RuleBytes = 9;
+  localparam int Messages = 1472;
+  klt_profile_t profile = '0;
+  bytes_t p;
+  int kept;
+  int dropped;
+  int seen_before;
+
+  profile.first_offset = 4;
+  profile.type_field = model.fld(0, 1, 0);
+  profile.min_len = 1;
+  profile.seq_per_packet = 1;
+  profile.pkt_seq_offset = 0;
+  profile.pkt_seq_width = 4;
+  profile.pkt_seq_big_endian = 1;
+  profile.type_map[0] = '{valid: 1, value: 16'h41, kind: KindUpdate};
+  model.set_rule(RuleBytes, 17, 5006, model.act(RoleFeed, 2, 0, 0, 0, 0, 12), profile);
+
+  model.put32(p, 32'h0001_2000);
+  for (int i = 0; i < Messages; i++) p.push_back(8'h41);
+  model.udp_frame(RuleBytes, p, 1, 2);
+  model.check(model.exp_events.size() == Messages, $sformatf(
+              "model framed %0d messages, expected %0d", model.exp_events.size(), Messages));
+
+  // events past the queue depth are dropped, and still counted as written
+  kept = (Messages < int'(Cfg.EventFifoDepth)) ? Messages : int'(Cfg.EventFifoDepth);
+  dropped = Messages - kept;
+  while (model.exp_events.size() > kept) void'(model.exp_events.pop_back());
+  model.exp_cnt.fifo_drop += dropped;
+  run_frames();
+  model.check(model.got_cnt.messages == Messages, $sformatf(
+              "messages %0d, expected %0d events written", model.got_cnt.messages, Messages));
+  model.check(model.got_cnt.fifo_drop == dropped, $sformatf(
+              "fifo_drop %0d, expected %0d", model.got_cnt.fifo_drop, dropped));
+  model.check(ev_seen == model.got_cnt.messages - dropped, $sformatf(
+              "%0d events released, messages %0d less %0d event drops",
+              ev_seen,
+              model.got_cnt.messages,
+              dropped
+              ));
+
+  // the emptied queue takes a whole frame again
+  seen_before = ev_seen;
+  p.delete();
+  model.put32(p, 32'h0001_2600);
+  for (int i = 0; i < 40; i++) p.push_back(8'h41);
+  model.udp_frame(RuleBytes, p, 1, 2);
+  run_frames();
+  model.check(ev_seen - seen_before == 40, $sformatf(
+              "%0d events of the second frame released, expected 40", ev_seen - seen_before));
+endtask
+
 // one message carried across two segments, cut at every byte
 task automatic test_tcp_cut();
   int r = RuleOrderR;
@@ -1034,6 +1090,7 @@ task automatic run_test(string name);
     "basic": test_basic();
     "udp_random": test_udp_random();
     "overflow": test_overflow();
+    "event_overflow": test_event_overflow();
     "tcp_cut": test_tcp_cut();
     "tcp_seq": test_tcp_seq();
     "tcp_dr1": test_tcp_dr1();
