@@ -976,11 +976,11 @@ gives its address 0x8000 + 4 i. Unlisted indices are unmapped.
    * - 464 + q
      - transmit port q: frames forwarded (see Inline pass-through)
 
-The byte counter adds the frame length, the missing-messages counter adds the
-size of the gap, and the marker-miss counter adds the number of ``miss`` flags
-in one scan result (up to three).
-Every other counter adds one per event. An increment
-reaches the counter one cycle after the unit reports it.
+The byte counter adds the frame length, and the missing-messages counter adds
+the size of the gap. Every other counter adds one per event, and one increment
+can carry several events, such as the up to three ``miss`` flags of one scan
+result or three lost alarm records. An increment reaches the counter one cycle
+after the unit reports it.
 
 A front-end counter of port 4g adds the increments of the lane front end of
 port 4g and of both verdict slots of the wide front end of group g, all three
