@@ -11,9 +11,9 @@ front-end format, one 8-byte word per cycle, so the parser needs no change for
 
 A TCP segment goes to the parser given by a hash of its IPv4 addresses and TCP
 ports, so every segment of a session is handled in order by one parser. Every
-other frame goes to the parser with the most free buffer space. The frames of
-each parser wait in a buffer of ``Cfg.DealBufBytes`` until the parser takes
-them. A frame that cannot be placed is dropped whole and counted.
+other frame goes to the emptiest parser that can take it. The frames of each
+parser wait in a buffer of ``Cfg.DealBufBytes`` until the parser takes them. A
+frame that cannot be placed is dropped whole and counted.
 
 Ports
 -----
@@ -205,16 +205,15 @@ Frames arrive one after another, so every frame placed before cycle d has
 delivered its ``eof`` block by cycle d - 5, and the figures count the words of
 earlier frames exactly. R stands only for the frame being decided.
 
-A frame that is a TCP segment with its ports present is offered to parser h.
-Any other frame is offered to the parser with the lowest held figure in cycle
-d, the lowest index on a tie. The frame is placed on the parser it is offered
-to when, in cycle d, its free space is at least R, its wait figure plus
-``parser_level_i[i]`` of cycle d plus R is at most ``Cfg.PayloadBufDepth`` - 2
-(510 words, the wait limit) and its slot figure is below
-``Cfg.PayloadBufDepth`` / 8 (64 frames, the shortest frames that the wait
-limit admits). Otherwise the
-frame is dropped. A dropped frame is never offered to another parser, so the segments
-of one session are never reordered.
+A frame fits parser i when, in cycle d, its free space is at least R, its
+wait figure plus ``parser_level_i[i]`` of cycle d plus R is at most
+``Cfg.PayloadBufDepth`` - 2 (510 words, the wait limit) and its slot figure is
+below ``Cfg.PayloadBufDepth`` / 8 (64 frames, the shortest frames that the
+wait limit admits). A frame that is a TCP segment with its ports present is
+placed on parser h if it fits parser h, and is dropped otherwise, so the
+segments of one session are never reordered. Any other frame is placed on the
+parser with the lowest held figure in cycle d among the parsers it fits, the
+lowest index on a tie, and is dropped only when it fits no parser.
 
 The wait limit bounds the words of a frame and of everything ahead of it, in
 the dealer buffer and in the parser's payload buffer together, by the size of
@@ -309,7 +308,8 @@ is the rate of one 25G port. A TCP session, and all the sessions that hash to
 one parser, therefore get at most one 25G port's rate, a quarter of the 100G
 line rate. Traffic beyond it fills that parser's queue up to the wait limit,
 and further segments for it are then dropped whole and counted. Other frames
-are not affected, because they avoid a full parser.
+are not affected, because one that does not fit that parser is placed on
+another.
 
 Four parsers together take more than the line rate of every frame length from
 64 bytes. A parser takes a frame of L bytes in max(ceil(L / 8) + 1, 10)

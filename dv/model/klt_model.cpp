@@ -613,8 +613,9 @@ int Model::deal(const WireFrame &frame, size_t delivered) {
   bool tcp = tcp_ports_present(frame.bytes, delivered, source, destination, source_port, destination_port);
 
   // figures of each parser in the decision cycle. The wait limit also counts the parser's own payload
-  // level, which the model does not follow, so a drop by it is not predicted: a test that can reach it
-  // marks the frames it expects dropped (dealer_drop).
+  // level, which the model does not follow, so neither a drop by it nor a frame that it moves to
+  // another parser is predicted: a test that can reach it marks the frames it expects dropped
+  // (dealer_drop).
   std::array<u64, 4> used{}, held{}, slots{};
   for (const Dealt &old : log) {
     if (old.parser < 0 || old.decision >= d) continue;
@@ -623,15 +624,20 @@ int Model::deal(const WireFrame &frame, size_t delivered) {
     slots[old.parser] += old.verdict >= d;
     for (u64 j = started; j < old.words; j++) held[old.parser] += old.wire_cycle + (i64)((old.offset + 8 * j) / 32) + 5 <= d - 7;
   }
-  int offered = 0;
+  // a tcp segment goes to parser h only, any other frame to the lowest held figure among the parsers
+  // it fits, the lowest index on a tie
+  auto fits = [&](int i) { return cfg.deal_buffer_words >= used[i] + next.reserved && slots[i] < DealSlots; };
+  int offered = -1;
+  bool fit = false;
   if (tcp) {
     offered = (int)(fold2(source ^ destination, 32) ^ fold2(source_port ^ destination_port, 16));
+    fit = fits(offered);
   } else {
-    for (int i = 1; i < 4; i++)
-      if (held[i] < held[offered]) offered = i;
+    for (int i = 0; i < 4; i++)
+      if (fits(i) && (offered < 0 || held[i] < held[offered])) offered = i;
+    fit = offered >= 0;
   }
-  bool placed = cfg.deal_buffer_words >= used[offered] + next.reserved && slots[offered] < DealSlots &&
-                !frame.dealer_drop;
+  bool placed = fit && !frame.dealer_drop;
   if (!deal_exact) placed = !frame.dealer_drop;
   bool known = tcp || deal_exact;
 

@@ -299,19 +299,20 @@ module klt_port_dealer
   end
 
   // choice, with the sof block in stage 4
-  logic [1:0] emptiest;
-  logic [1:0] offered;
   logic [Parsers-1:0] fits;
   logic place;
   klt_deal_pick_t pick;
 
-  // The emptiest parser is found one-hot from all six pairs side by side, ties to the lower
-  // index, by the words in its buffer. The limits are compared against every count of words still
-  // in the pipeline at once, so that count only selects a result.
+  // A frame fits a parser when its room, wait limit and frame slots all admit it. The limits are
+  // compared against every count of words still in the pipeline at once, so that count only
+  // selects a result. A TCP segment goes to its hashed parser only. Any other frame goes to the
+  // parser with the fewest words in its buffer among those it fits, ties to the lower index: the
+  // order of the parsers by their words is found from all six pairs side by side, apart from the
+  // fit checks, which only mask it.
   localparam int unsigned MaxPending = 7;
 
-  logic [Parsers-1:0] emptiest_onehot;
-  logic [Parsers-1:0] offered_onehot;
+  logic [Parsers-1:0][Parsers-1:0] preferred;
+  logic [Parsers-1:0] emptiest_fit;
   logic [Parsers-1:0] place_onehot;
 
   always_comb begin
@@ -320,12 +321,6 @@ module klt_port_dealer
     logic [MaxPending:0] room;
     logic [MaxPending:0] below_limit;
     for (int parser = 0; parser < Parsers; parser++) begin
-      emptiest_onehot[parser] = 1'b1;
-      for (int other = 0; other < Parsers; other++) begin
-        if (other < parser && used[other] <= used[parser]) emptiest_onehot[parser] = 1'b0;
-        if (other > parser && used[other] < used[parser]) emptiest_onehot[parser] = 1'b0;
-      end
-      offered_onehot[parser] = class_tcp_q ? class_hash_q == 2'(parser) : emptiest_onehot[parser];
       used_reserve = ReserveW'(used[parser]) + reserve_q;
       ahead = LevelW'(waiting[parser]) + LevelW'(parser_level_i[parser]) + LevelW'(reserve_q);
       for (int count = 0; count <= MaxPending; count++) begin
@@ -334,16 +329,26 @@ module klt_port_dealer
       end
       fits[parser] = room[pending[parser]] && below_limit[pending[parser]] &&
           slots[parser] < SlotW'(FrameSlots);
-      place_onehot[parser] = class_valid_q && offered_onehot[parser] && fits[parser];
     end
-    emptiest = '0;
+    // preferred[other][parser]: other comes before parser in the order by words
     for (int parser = 0; parser < Parsers; parser++) begin
-      if (emptiest_onehot[parser]) emptiest = 2'(parser);
+      for (int other = 0; other < Parsers; other++) begin
+        if (other < parser) preferred[other][parser] = used[other] <= used[parser];
+        else if (other > parser) preferred[other][parser] = used[other] < used[parser];
+        else preferred[other][parser] = 1'b0;
+      end
     end
-    offered = class_tcp_q ? class_hash_q : emptiest;
+    for (int parser = 0; parser < Parsers; parser++) begin
+      emptiest_fit[parser] = fits[parser];
+      for (int other = 0; other < Parsers; other++) begin
+        if (preferred[other][parser] && fits[other]) emptiest_fit[parser] = 1'b0;
+      end
+      place_onehot[parser] = class_valid_q &&
+          (class_tcp_q ? class_hash_q == 2'(parser) && fits[parser] : emptiest_fit[parser]);
+    end
     place = place_onehot != '0;
     pick.placed = place;
-    pick.parser = offered;
+    pick.parser = {place_onehot[2] || place_onehot[3], place_onehot[1] || place_onehot[3]};
   end
 
   // owner of each lane of the choice stage for its write in the next cycle
@@ -592,6 +597,13 @@ module klt_port_dealer
                            (~write_new & {GroupLanes{current_placed_q}}))));
   a_decision_aligned :
   assert property (@(posedge clk_i) disable iff (!rst_ni) stage_sof[WriteStage] == decision_valid_q);
+
+  // one parser at most, and a frame that is not a TCP segment is dropped only when it fits none
+  a_place_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(place_onehot));
+  a_drop_only_unfit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      class_valid_q && !class_tcp_q && fits != '0 |-> place);
 
   // pairing queues
   a_decision_room :

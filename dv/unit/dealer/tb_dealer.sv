@@ -401,6 +401,7 @@ module tb_dealer;
     int held[Lanes];
     int wait_cycles[Lanes];
     int slots[Lanes];
+    bit fits[Lanes];
     int offered;
     peak = 0;
     for (longint c = d - 34; c <= d - 3; c++) if (max_len_of(c) > peak) peak = max_len_of(c);
@@ -427,16 +428,26 @@ module tb_dealer;
         if (g.verdict_shown == -1) slots[i]++;
       end
     end
-    for (int i = 0; i < Lanes; i++) wait_cycles[i] += int'(parser_level[i]) + f.reserve;
+    for (int i = 0; i < Lanes; i++) begin
+      wait_cycles[i] += int'(parser_level[i]) + f.reserve;
+      fits[i] = Words - used[i] >= f.reserve && wait_cycles[i] <= WaitLimit &&
+          slots[i] < FrameSlots;
+    end
     classify(f);
-    offered = 0;
-    for (int i = 1; i < Lanes; i++) if (held[i] < held[offered]) offered = i;
-    if (f.tcp) offered = f.hash;
+    // a tcp segment goes to parser h only, any other frame to the lowest held figure among the
+    // parsers it fits, the lowest index on a tie
+    offered = -1;
+    if (f.tcp) begin
+      if (fits[f.hash]) offered = f.hash;
+    end else begin
+      for (int i = 0; i < Lanes; i++) begin
+        if (fits[i] && (offered == -1 || held[i] < held[offered])) offered = i;
+      end
+    end
     f.decided = 1'b1;
     f.decision = d;
     f.parser = offered;
-    f.placed = Words - used[offered] >= f.reserve && wait_cycles[offered] <= WaitLimit &&
-        slots[offered] < FrameSlots;
+    f.placed = offered != -1;
     if (f.placed) begin
       queue[offered].push_back(f);
       dealt_at[d+1] = offered;
