@@ -413,3 +413,8 @@ both simulators, at full size unless named reduced.
        of the wait limit, one word below the wait limit and one word over
        each, for a UDP frame and a TCP segment, placed or dropped by the
        placement rule
+   * - long_short
+     - ``max_len`` 2,040 (R = 256), twelve pairs of a 2,036-byte UDP frame
+       and a 66-byte UDP frame whose ``sof`` block follows 215 to 292 cycles
+       later in steps of 7, some while the long frame's parser holds its words
+       in its level, at both sizes: every frame placed, no drop

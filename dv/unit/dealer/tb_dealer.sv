@@ -1112,6 +1112,26 @@ module tb_dealer;
     report_drops("frames of a whole reservation", -1);
   endtask
 
+  // Pairs of a 2,036-byte UDP frame (255 words, R = 256 with max_len 2,040) and a 66-byte UDP
+  // frame whose sof block comes 215 + 7k cycles after the long frame's, for k = 0 to 11, one pair
+  // every 500 cycles. Late in the sweep the long frame's parser has started every word and holds
+  // them in its level, so the short frame exceeds the wait limit there and fits the others.
+  task automatic test_long_short();
+    int sof_slot;
+    cfg.max_len = 14'd2040;
+    wait_cycles(40);
+    enter_wide();
+    sof_slot = Lanes;
+    for (int k = 0; k < 12; k++) begin
+      add_frame(make_udp(2036), sof_slot - slot_frame.size() - 1);
+      add_frame(make_udp(66), sof_slot + Lanes * (215 + 7 * k) - slot_frame.size() - 1);
+      sof_slot += Lanes * 500;
+    end
+    drain();
+    check(placed_total == 24, $sformatf("%0d of 24 frames placed", placed_total));
+    report_drops("a 66-byte frame 215 to 292 cycles after a 2,036-byte one", 0);
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "mixed";
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
@@ -1215,6 +1235,7 @@ module tb_dealer;
       "parser_level": test_parser_level();
       "reset": test_reset();
       "fill": test_fill();
+      "long_short": test_long_short();
       default: begin
         $display("unknown test %s", test_name);
         errors++;
