@@ -21,7 +21,9 @@ TR-14 to TR-18. The 100GbE ports (a wide front end and a frame dealer per port
 group) were reviewed from the requirements and the plan, which added HG-1 to
 HG-8 before design work, and then from the requirements, the plan and the new
 and changed sections of the specification, by one reviewer who had no part in
-them, which added HG-9 and the findings after it. The inline pass-through
+them, which added HG-9 to HG-25. The dealer's placement on every parser that a
+frame fits (HG-26) was reviewed the same way from the requirements, the plan and
+the changed dealer section, which added HG-27 to HG-30. The inline pass-through
 was reviewed from the requirements and the plan, which added IL-1 to IL-5
 before design work, and then from the requirements, the plan and the new
 sections of the specification by one reviewer who had no part in them, which
@@ -698,6 +700,52 @@ added IL-6 to IL-12.
      - minor
      - The dealer compares with ``Cfg.PayloadBufDepth`` - 2.
      - dealer_parser_level (unit, parser held at its limit)
+   * - HG-26
+     - Group 0 at 100G with ``max_len`` 2,040 (R = 256). Once parser 0 has
+       started every word of a 2,036-byte frame, all four parsers hold no
+       waiting word, so a 66-byte frame 264 cycles after the long frame's /S/
+       was offered to parser 0, failed the wait limit there on the long
+       frame's words in its payload level, and was dropped while parsers 1 to
+       3 were empty.
+     - major
+     - The fit checks are made on every parser. A frame that is not a TCP
+       segment is placed on the parser with the lowest held figure among those
+       it fits, and is dropped only when it fits none.
+     - dealer_long_short, dealer_reduced_long_short (unit), the top-level long
+       and short frame test
+   * - HG-27
+     - The dealer section named the choice among parsers three ways (by free
+       space, the emptiest parser, the lowest held figure), and these give
+       different parsers when a parser's last words of a frame are still being
+       written.
+     - minor
+     - The held figure is the one rule, and the other passages refer to it.
+     - none; a document change
+   * - HG-28
+     - A 64-byte frame that fits the parser of a backlogged TCP session ties at
+       no waiting word with three idle parsers and is placed on it, so it
+       waits behind that parser's work, and frames that the old rule dropped
+       can now take room that a later segment within its rate needs.
+     - minor
+     - Limits and rates states both effects. The choice by waiting words is
+       kept, because the model cannot follow the parsers' levels.
+     - none; a document change
+   * - HG-29
+     - The hash section still said a frame is offered to parser h, the merger
+       section said the dealer drops a frame that exceeds the wait limit, and
+       the fit rule read "its free space" as the frame's.
+     - minor
+     - The passages state placement on parser h only, the other parsers tried
+       for a frame that is not a TCP segment, and the figures of parser i.
+     - none; a document change
+   * - HG-30
+     - No directed test told the placement on every fitting parser from the
+       former rule except through the wait limit, and the top-level model
+       does not follow the parsers' levels.
+     - minor
+     - A directed unit test spills a frame past a parser that fails on each
+       check in turn, on a tie, and for a TCP segment whose parser is full.
+     - dealer_spill, dealer_reduced_spill (unit)
    * - IL-1
      - The host writes the enables in the first cycle after ``rst_ni``
        releases, and the pass-through's own copy of the reset releases a

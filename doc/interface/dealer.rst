@@ -11,7 +11,8 @@ front-end format, one 8-byte word per cycle, so the parser needs no change for
 
 A TCP segment goes to the parser given by a hash of its IPv4 addresses and TCP
 ports, so every segment of a session is handled in order by one parser. Every
-other frame goes to the emptiest parser that can take it. The frames of each
+other frame goes to the parser that holds the fewest waiting words among those
+that can take it. The frames of each
 parser wait in a buffer of ``Cfg.DealBufBytes`` until the parser takes them. A
 frame that cannot be placed is dropped whole and counted.
 
@@ -156,7 +157,8 @@ A frame is a *TCP segment with its ports present* when all of these hold:
 
 T lies between 34 and 82 and T + 3 within the first 86 bytes, so every IHL
 with up to two tags is covered. A fragment, and a segment that ends before its
-ports, is dealt by free space. The IPv4 header checksum is not checked.
+ports, is dealt as a frame that is not a TCP segment. The IPv4 header checksum
+is not checked.
 
 Hash
 ----
@@ -172,8 +174,8 @@ parser index h:
         ^ XOR over j = 0..7  of ( p[2j+k] ^ q[2j+k] )      for k = 0, 1
 
 Sessions between one pair of hosts that differ in a port are spread over the
-parsers, and both directions of a session give the same h. The frame is
-offered to parser h only.
+parsers, and both directions of a session give the same h. The frame can be
+placed on parser h only.
 
 Free space and placement
 ------------------------
@@ -205,10 +207,10 @@ Frames arrive one after another, so every frame placed before cycle d has
 delivered its ``eof`` block by cycle d - 5, and the figures count the words of
 earlier frames exactly. R stands only for the frame being decided.
 
-A frame fits parser i when, in cycle d, its free space is at least R, its
-wait figure plus ``parser_level_i[i]`` of cycle d plus R is at most
-``Cfg.PayloadBufDepth`` - 2 (510 words, the wait limit) and its slot figure is
-below ``Cfg.PayloadBufDepth`` / 8 (64 frames, the shortest frames that the
+A frame fits parser i when, in cycle d, parser i's free space is at least R,
+parser i's wait figure plus ``parser_level_i[i]`` of cycle d plus R is at most
+``Cfg.PayloadBufDepth`` - 2 (510 words, the wait limit) and parser i's slot
+figure is below ``Cfg.PayloadBufDepth`` / 8 (64 frames, the shortest frames that the
 wait limit admits). A frame that is a TCP segment with its ports present is
 placed on parser h if it fits parser h, and is dropped otherwise, so the
 segments of one session are never reordered. Any other frame is placed on the
@@ -307,9 +309,11 @@ A parser takes a frame of n words in at least max(n + 1, 10) cycles, which
 is the rate of one 25G port. A TCP session, and all the sessions that hash to
 one parser, therefore get at most one 25G port's rate, a quarter of the 100G
 line rate. Traffic beyond it fills that parser's queue up to the wait limit,
-and further segments for it are then dropped whole and counted. Other frames
-are not affected, because one that does not fit that parser is placed on
-another.
+and further segments for it are then dropped whole and counted. A frame that
+is not a TCP segment and does not fit that parser is placed on another parser
+that it fits. One that fits it can still be placed there, where it waits behind
+that parser's backlog and takes room that a later segment of a session within
+its rate then lacks.
 
 Four parsers together take more than the line rate of every frame length from
 64 bytes. A parser takes a frame of L bytes in max(ceil(L / 8) + 1, 10)

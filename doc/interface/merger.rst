@@ -289,8 +289,9 @@ the merger within 1,019 cycles of its key.
 
 The dealer places a frame for parser i only while the words queued for i in its
 buffer, the parser's payload level (``level_o``) and the new frame's own
-reservation add up to at most ``Cfg.PayloadBufDepth`` - 2 (510 words), and
-drops it otherwise, counted (see the dealer section). The level misses at most
+reservation add up to at most ``Cfg.PayloadBufDepth`` - 2 (510 words). A
+frame that is not a TCP segment tries the other parsers, and a frame that fits
+none is dropped and counted (see the dealer section). The level misses at most
 the words of the last two cycles, so at the decision everything that the frame
 waits for, itself included, is at most 512 words of parser i's frames. The parser works
 through them at one message per cycle with 10 to 13 cycles between frames, or
