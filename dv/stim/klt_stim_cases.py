@@ -1,17 +1,24 @@
 #!/usr/bin/env python3
-"""Pcaps of the top-level TCP short-length and 100G late-order tests, in the format of
-klt_stim_wide_load (<name>_p<n>.pcap for a 25G port, <name>_g<g>.pcap for a 100G group).
+"""Pcaps of the top-level tests of single cases, in the format of klt_stim_wide_load
+(<name>_p<n>.pcap for a 25G port, <name>_g<g>.pcap for a 100G group).
 """
 import struct
 
 from klt_stim import ACK, ORDER, ORDER_LEN, Session, feed_frame, order_msg, pad, update_msg
-from klt_stim_wide_load import PortSession, client_ports
+from klt_stim_wide_load import PortSession, client_ports, sized_frame
 from klt_stim_wide_load import main as run_cases
 
 ONE_BYTE_DPORT = 9200
 ONE_BYTE_PER_SEGMENT = 100
 ONE_BYTE_SEGMENTS = 13
 FILLER_LEN = 64
+
+LONG_FRAME_LEN = 2036
+SHORT_FRAME_LEN = 66
+DEAL_PAIRS = 12
+PAIR_CYCLES = 500
+FIRST_LEAD = 215
+LEAD_STEP = 7
 
 
 def ip_checksum(frame):
@@ -145,6 +152,26 @@ def case_wide_late_order(case):
             case.add("g0", 1500 + 100 * n + 30 * k, session.send())
     case.note("slow", slow.client_port, "parser", slow_parser)
     case.note("others", *[session.client_port for session in others])
+
+
+def cycle_ns(cycle):
+    # the latest whole ns that the harness rounds up to this cycle, 2.56 ns a cycle
+    return cycle * 256 // 100
+
+
+def case_wide_deal_long_short(case):
+    # A long A frame, then a short B frame with the copy of one of its updates 215 + 7k cycles
+    # after it, so that the short frames are decided while the long frame's parser still works.
+    seq = 1
+    for k in range(DEAL_PAIRS):
+        start = 100 + PAIR_CYCLES * k
+        long_frame, count = sized_frame("A", 0, seq, LONG_FRAME_LEN)
+        short_frame = feed_frame("B", update_msg(0, seq + k, length=SHORT_FRAME_LEN - 46))
+        assert len(short_frame) + 4 == SHORT_FRAME_LEN
+        case.add("g0", cycle_ns(start), long_frame)
+        case.add("g0", cycle_ns(start + FIRST_LEAD + LEAD_STEP * k), short_frame)
+        seq += count
+    case.note("pairs", DEAL_PAIRS, "lead", FIRST_LEAD, LEAD_STEP)
 
 
 CASES = {name[5:]: fn for name, fn in globals().items() if name.startswith("case_")}

@@ -23,6 +23,12 @@ constexpr unsigned FirstOtherRule = 9;
 constexpr unsigned ShortSegments = 4;
 constexpr unsigned ShortOrders = 18;
 
+constexpr unsigned DealPairs = 12;
+constexpr unsigned LongFrameBytes = 2036;
+constexpr unsigned LongMaxLen = 2040;
+constexpr u64 FirstLead = 215;
+constexpr u64 LeadStep = 7;
+
 // stimulus from the case script, its notes by tag
 
 using Notes = std::map<std::string, std::vector<std::string>>;
@@ -283,8 +289,72 @@ void test_wide_late_order(TopContext &context) {
   std::printf("simulated %llu cycles, %zu frames sent\n", (unsigned long long)bench.h.cycle, bench.h.sent.size());
 }
 
+
+// short frames decided while the long frame before them fills its parser
+
+u64 wire_field(const std::vector<u8> &bytes, size_t at, unsigned width) {
+  u64 value = 0;
+  for (unsigned i = 0; i < width; i++) value = (value << 8) | bytes[at + i];
+  return value;
+}
+
+void test_wide_deal_long_short(TopContext &context) {
+  TopBench bench(context);
+  Checker &c = bench.check;
+  kltm::Config &cfg = bench.cfg;
+  cfg.group_wide = {true, false};
+  for (unsigned p = 0; p < 8; p++) cfg.port[p].enable = p == 0;
+  cfg.port[0].max_len = LongMaxLen;
+  cfg.rules[1].port_mask |= 0x01;
+
+  // The offered parser depends on the parsers' payload levels, which the model does not follow, so
+  // it counts the group's frames together and predicts every frame placed.
+  bench.model.deal_exact = false;
+  Notes notes;
+  if (!generate(bench, "wide_deal_long_short", notes) || !bring_up(bench)) return;
+  load(bench, bench.traffic_start);
+  bench.drain();
+  std::vector<HostRecord> host;
+  bench.check_all(host);
+
+  // the stimulus as planned
+  std::vector<const kltm::WireFrame *> long_frames, short_frames;
+  for (const auto &frame : bench.h.sent)
+    if (frame.wide && frame.port == 0) (frame.bytes.size() == LongFrameBytes ? long_frames : short_frames).push_back(&frame);
+  if (!c.check(long_frames.size() == DealPairs && short_frames.size() == DealPairs,
+               "%zu long and %zu short frames sent, expected %u of each", long_frames.size(), short_frames.size(),
+               DealPairs))
+    return;
+
+  // every short frame placed, its B copy measured against the long frame's A copy
+  std::map<u64, const HostRecord *> copies;
+  for (const HostRecord &r : host)
+    if (r.port == 0 && r.line_b) copies[r.ident] = &r;
+  for (unsigned k = 0; k < DealPairs; k++) {
+    u64 lead = short_frames[k]->cycle - long_frames[k]->cycle;
+    c.check(lead == FirstLead + LeadStep * k, "pair %u: short frame %llu cycles after the long one, planned %llu", k,
+            (unsigned long long)lead, (unsigned long long)(FirstLead + LeadStep * k));
+    u64 seq = wire_field(short_frames[k]->bytes, 46, 8);
+    auto found = copies.find(seq);
+    bool measured = found != copies.end() && found->second->outcome == kltm::OutMeasured;
+    c.check(measured, "short frame %llu cycles after the long frame's /S/: B copy of update %llu %s",
+            (unsigned long long)lead, (unsigned long long)seq,
+            found == copies.end() ? "not exported" : kltm::outcome_name(found->second->outcome));
+  }
+  u32 drops = read_counter(bench.h, deal_drop_counter(0));
+  c.check(drops == 0, "dealer drops of port 0 (CNT(%u)): %u, expected 0", deal_drop_counter(0), drops);
+  u64 dealt = 0;
+  for (unsigned parser = 0; parser < 4; parser++) {
+    u32 count = read_counter(bench.h, dealt_counter(parser));
+    std::printf("frames dealt to parser %u: %u\n", parser, count);
+    dealt += count;
+  }
+  c.check(dealt == 2 * DealPairs, "%llu frames dealt, %u sent", (unsigned long long)dealt, 2 * DealPairs);
+}
+
 }  // namespace
 
 static RegisterTest tcp_short_ip_test("tcp_short_ip", test_tcp_short_ip);
 static RegisterTest wide_tcp_short_test("wide_tcp_short", test_wide_tcp_short);
 static RegisterTest wide_late_order_test("wide_late_order", test_wide_late_order);
+static RegisterTest wide_deal_long_short_test("wide_deal_long_short", test_wide_deal_long_short);
