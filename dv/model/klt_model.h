@@ -150,11 +150,11 @@ struct PortCfg {
 // the shipped configurations of klt_pkg (KltCfgFull, KltCfgReduced)
 struct BuildSize {
   const char *name;
-  unsigned rules, profiles, streams, ring_depth, order_sets, order_ways, deal_buffer_words;
+  unsigned rules, profiles, streams, ring_depth, order_sets, order_ways, deal_buffer_words, event_fifo_depth;
 };
 
-inline constexpr BuildSize FullSize = {"full", 64, 8, 64, 16384, 4096, 4, 512};
-inline constexpr BuildSize ReducedSize = {"reduced", 16, 4, 4, 256, 64, 4, 256};
+inline constexpr BuildSize FullSize = {"full", 64, 8, 64, 16384, 4096, 4, 512, 256};
+inline constexpr BuildSize ReducedSize = {"reduced", 16, 4, 4, 256, 64, 4, 256, 64};
 #ifdef KLT_REDUCED
 inline constexpr BuildSize DefaultSize = ReducedSize;
 #else

@@ -20,6 +20,10 @@ PAIR_CYCLES = 500
 FIRST_LEAD = 215
 LEAD_STEP = 7
 
+ONE_BYTE_FEED_DPORT = 9300
+ONE_BYTE_FEED_MESSAGES = 1472
+PACKET_SEQ = 5000
+
 
 def ip_checksum(frame):
     frame[24:26] = b"\0\0"
@@ -172,6 +176,15 @@ def case_wide_deal_long_short(case):
         case.add("g0", cycle_ns(start + FIRST_LEAD + LEAD_STEP * k), short_frame)
         seq += count
     case.note("pairs", DEAL_PAIRS, "lead", FIRST_LEAD, LEAD_STEP)
+
+
+def case_event_queue_overflow(case):
+    # one frame of one-byte messages after a 4-byte packet sequence, 1,522 bytes with its FCS
+    payload = struct.pack(">I", PACKET_SEQ) + bytes(i & 0xFF for i in range(ONE_BYTE_FEED_MESSAGES))
+    frame = feed_frame("A", payload, dport=ONE_BYTE_FEED_DPORT)
+    assert len(frame) == 1518
+    case.add("p0", 1000, frame)
+    case.note("messages", ONE_BYTE_FEED_MESSAGES, "seq", PACKET_SEQ)
 
 
 CASES = {name[5:]: fn for name, fn in globals().items() if name.startswith("case_")}

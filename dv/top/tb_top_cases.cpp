@@ -29,6 +29,11 @@ constexpr unsigned LongMaxLen = 2040;
 constexpr u64 FirstLead = 215;
 constexpr u64 LeadStep = 7;
 
+constexpr unsigned OneByteFeedDport = 9300;
+constexpr unsigned OneByteFeedProfile = 2;
+constexpr unsigned OneByteFeedRule = 4;
+constexpr u64 OneByteFeedMessages = 1472;
+
 // stimulus from the case script, its notes by tag
 
 using Notes = std::map<std::string, std::vector<std::string>>;
@@ -352,9 +357,81 @@ void test_wide_deal_long_short(TopContext &context) {
   c.check(dealt == 2 * DealPairs, "%llu frames dealt, %u sent", (unsigned long long)dealt, 2 * DealPairs);
 }
 
+// one frame of more one-byte messages than the event queue holds
+
+void test_event_queue_overflow(TopContext &context) {
+  TopBench bench(context);
+  Checker &c = bench.check;
+  kltm::Config &cfg = bench.cfg;
+  kltm::Profile profile;
+  profile.first_offset = 4;
+  profile.min_len = 1;
+  profile.seq_per_packet = true;
+  profile.pkt_seq_offset = 0;
+  profile.pkt_seq_width = 4;
+  profile.pkt_seq_big_endian = true;
+  profile.type_map[0] = {true, 0, kltm::KindUpdate};
+  cfg.profiles[OneByteFeedProfile] = profile;
+  kltm::Rule rule = lab_feed_rule(0x01, OneByteFeedDport, false);
+  rule.action.profile = OneByteFeedProfile;
+  cfg.rules[OneByteFeedRule] = rule;
+  Notes notes;
+  if (!generate(bench, "event_queue_overflow", notes) || !bring_up(bench)) return;
+  load(bench, bench.traffic_start);
+  bench.drain();
+  bench.run_model();
+
+  // messages sent, from the frame's IPv4 total length
+  if (!c.check(bench.h.sent.size() == 1, "%zu frames sent, expected 1", bench.h.sent.size())) return;
+  u64 sent = wire_field(bench.h.sent[0].bytes, 16, 2) - 20 - 8 - profile.first_offset;
+  unsigned messages_index = KLT_CNT_PARSER(0, KLT_CNT_PARSER_MESSAGES);
+  unsigned drops_index = KLT_CNT_PARSER(0, KLT_CNT_PARSER_FIFO_DROP);
+  u64 model_messages = bench.model.counters.get(messages_index);
+  c.check(sent == OneByteFeedMessages && model_messages == sent, "%llu messages sent, model counts %llu",
+          (unsigned long long)sent, (unsigned long long)model_messages);
+
+  // The frame's events stay invisible until its verdict, so the queue keeps the first
+  // Cfg.EventFifoDepth of them and drops the rest.
+  u64 depth = context.size.event_fifo_depth;
+  std::vector<HostRecord> host;
+  for (const Beat &beat : read_ring(bench.h, KLT_RING_RECORDS)) host.push_back(decode_record(beat));
+  u64 released = 0;
+  for (const HostRecord &r : host) released += r.port == 0;
+  u64 messages = read_counter(bench.h, messages_index);
+  u64 drops = read_counter(bench.h, drops_index);
+  std::printf("port 0: %llu messages sent, messages counter %llu, FIFO drops %llu, %llu records, event queue %llu\n",
+              (unsigned long long)sent, (unsigned long long)messages, (unsigned long long)drops,
+              (unsigned long long)released, (unsigned long long)depth);
+  c.check(messages == model_messages, "messages (CNT(%u)) = %llu, model %llu", messages_index,
+          (unsigned long long)messages, (unsigned long long)model_messages);
+  c.check(released == depth, "%llu records of port 0, the event queue holds %llu", (unsigned long long)released,
+          (unsigned long long)depth);
+  c.check(drops == sent - depth, "FIFO drops (CNT(%u)) = %llu, expected %llu", drops_index,
+          (unsigned long long)drops, (unsigned long long)(sent - depth));
+  c.check(released + drops == messages, "released %llu is not messages %llu less event drops %llu",
+          (unsigned long long)released, (unsigned long long)messages, (unsigned long long)drops);
+  c.check(read_counter(bench.h, KLT_CNT_PARSER(0, KLT_CNT_PARSER_ROLLBACK)) == 0, "frame rolled back");
+
+  // the records kept are the model's first ones
+  u64 differ = 0;
+  for (size_t i = 0; i < std::min<size_t>(host.size(), bench.model.records.size()); i++) {
+    const HostRecord &got = host[i];
+    const kltm::Record &want = bench.model.records[i];
+    bool same = got.kind == (unsigned)want.kind && got.outcome == (unsigned)want.outcome && got.port == 0 &&
+                got.rule == OneByteFeedRule && got.ident == want.ident && got.ts == (u64)want.ts;
+    if (!same && ++differ <= 5)
+      c.note("record %zu: kind %s outcome %s ident %llu ts %llu, model %s %s %llu %llu", i, kltm::kind_name(got.kind),
+             kltm::outcome_name(got.outcome), (unsigned long long)got.ident, (unsigned long long)got.ts,
+             kltm::kind_name(want.kind), kltm::outcome_name(want.outcome), (unsigned long long)want.ident,
+             (unsigned long long)(u64)want.ts);
+  }
+  c.check(differ == 0, "%llu of the records kept differ from the model's first ones", (unsigned long long)differ);
+}
+
 }  // namespace
 
 static RegisterTest tcp_short_ip_test("tcp_short_ip", test_tcp_short_ip);
 static RegisterTest wide_tcp_short_test("wide_tcp_short", test_wide_tcp_short);
 static RegisterTest wide_late_order_test("wide_late_order", test_wide_late_order);
 static RegisterTest wide_deal_long_short_test("wide_deal_long_short", test_wide_deal_long_short);
+static RegisterTest event_queue_overflow_test("event_queue_overflow", test_event_queue_overflow);
