@@ -312,7 +312,7 @@ void test_wide_deal_long_short(TopContext &context) {
   cfg.port[0].max_len = LongMaxLen;
   cfg.rules[1].port_mask |= 0x01;
 
-  // The offered parser depends on the parsers' payload levels, which the model does not follow, so
+  // Which parsers a frame fits depends on their payload levels, which the model does not follow, so
   // it counts the group's frames together and predicts every frame placed.
   bench.model.deal_exact = false;
   Notes notes;
