@@ -458,6 +458,13 @@ Tests
    * - ``top_long_overload2``
      - 12 long frames on each of ports 0 and 2, one every 600 cycles, with
        full load on the others
+   * - ``top_event_queue_overflow``
+     - one 1,522-byte frame of 1,472 one-byte updates on port 0, sequence
+       numbers taken from a 4-byte packet sequence, with the block otherwise
+       idle: the event queue keeps ``Cfg.EventFifoDepth`` events, and
+       ``messages`` = 1,472 (as in the model), ``fifo_drop`` = 1,472 less the
+       records of port 0, and the records kept match the model's first ones;
+       also at the reduced size
    * - ``top_reset_traffic``
      - reset in mid-traffic with the host memory reset alongside, an access in
        the first cycle after it, then new traffic compared in full
@@ -735,6 +742,14 @@ the records and checks the drop counter against them.
    * - ``top_wide_load_limit``
      - a parser kept at its payload limit by segments of short messages:
        frames over the limit dropped and counted, and no late event (HG-8)
+   * - ``top_wide_deal_long_short``
+     - port 0 at 100G with ``max_len`` 2,040 (R = 256): twelve 2,036-byte
+       A frames 500 cycles apart, each followed 215 + 7k cycles later
+       (k = 0 to 11) by a 66-byte B frame with the copy of one of its
+       updates, so that some short frames are decided while the long frame's
+       parser is too full for them: every frame placed, no dealer drop, every
+       B copy measured, and every record and counter as in the model with the
+       group's parsers summed; also at the reduced size
 
 100G random runs
 ----------------
