@@ -711,8 +711,8 @@ added IL-6 to IL-12.
      - The fit checks are made on every parser. A frame that is not a TCP
        segment is placed on the parser with the lowest held figure among those
        it fits, and is dropped only when it fits none.
-     - dealer_long_short, dealer_reduced_long_short (unit), the top-level long
-       and short frame test
+     - dealer_long_short, dealer_reduced_long_short (unit),
+       top_wide_deal_long_short, top_wide_deal_long_short_reduced
    * - HG-27
      - The dealer section named the choice among parsers three ways (by free
        space, the emptiest parser, the lowest held figure), and these give
