@@ -85,13 +85,14 @@ module klt_pct_probe
     return two[MemberW][0];
   endfunction
 
-  // per marker: a run of probes in one direction, the last word it asked for, and the
-  // answers still owed
+  // per marker: a run of probes in one direction, the last word it asked for, the answers
+  // still owed, and a run started in the last cycle
   logic [NumStreams-1:0][NumPct-1:0] run_q;
   logic [NumStreams-1:0][NumPct-1:0] up_q;
   logic [NumStreams-1:0][NumPct-1:0] burst_q;
   word_t [NumStreams-1:0][NumPct-1:0] last_q;
   logic [NumStreams-1:0][NumPct-1:0][FlightW-1:0] flight_q;
+  logic [NumStreams-1:0][NumPct-1:0] fresh_q;
 
   logic pick_valid_q;
   logic [SlotW-1:0] pick_q;
@@ -105,17 +106,20 @@ module klt_pct_probe
   // stage are held as per-slot masks, so no slot compares an index here.
   group_t [NumGroups-1:0] eligible;
   group_t [NumGroups-1:0] running;
+  group_t [NumGroups-1:0] fresh;
   group_t [NumGroups-1:0] pick_hot_q;
   group_t [NumGroups-1:0] sel_hot_q;
 
   always_comb begin
     running  = '0;
+    fresh    = '0;
     eligible = '0;
     for (int s = 0; s < NumStreams; s++) begin
       for (int p = 0; p < NumPct; p++) begin
         int unsigned slot;
         slot = s * (1 << PctIdxW) + p;
         running[slot>>MemberW][slot%GroupSize] = run_q[s][p];
+        fresh[slot>>MemberW][slot%GroupSize] = fresh_q[s][p];
         // a marker further on in the pipeline sits out, because its last word is not yet updated,
         // and one probe goes at a time until a taken answer leaves the percentile still beyond
         eligible[slot>>MemberW][slot%GroupSize] = run_q[s][p] &&
@@ -249,7 +253,7 @@ module klt_pct_probe
       for (int g = 0; g < NumGroups; g++) begin
         pick_hot_q[g] <= (slot_active && group_hot_q[g]) ? own_hot[g] : '0;
       end
-      sel_hot_q <= pick_hot_q & running;
+      sel_hot_q <= pick_hot_q & running & ~fresh;
 
       // a group that gives no pick still moves the pointer to its start, as the first level
       // has assumed
@@ -272,9 +276,14 @@ module klt_pct_probe
   assign pick_stream = pick_q[SlotW-1:PctIdxW];
   assign pick_pct = pick_q[PctIdxW-1:0];
 
+  // A pick whose marker starts a new run in its pick cycle or the next one is dropped. The pick
+  // was allowed under the old run's limit, and the new run's first probe must wait until the old
+  // run's probes are answered.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) sel_valid_q <= 1'b0;
-    else sel_valid_q <= pick_valid_q && run_q[pick_stream][32'(pick_pct)%NumPct];
+    else
+      sel_valid_q <= pick_valid_q && run_q[pick_stream][32'(pick_pct)%NumPct] &&
+          !fresh_q[pick_stream][32'(pick_pct)%NumPct];
   end
 
   always_ff @(posedge clk_i) begin
@@ -317,11 +326,11 @@ module klt_pct_probe
     target = tree_index[WordIdxW][0];
   end
 
-  // a marker stopped or turned around since its pick sends nothing, and its run goes on
+  // a marker stopped or started again since its pick sends nothing, and its run goes on
   logic sel_live;
 
   assign sel_live = run_q[sel_stream_q][32'(sel_pct_q)%NumPct] &&
-      (up_q[sel_stream_q][32'(sel_pct_q)%NumPct] == sel_up_q);
+      !fresh_q[sel_stream_q][32'(sel_pct_q)%NumPct];
 
   assign send = sel_valid_q && sel_live && found;
 
@@ -359,6 +368,7 @@ module klt_pct_probe
       burst_q <= '0;
       last_q <= '0;
       flight_q <= '0;
+      fresh_q <= '0;
     end else begin
       for (int s = 0; s < NumStreams; s++) begin
         for (int p = 0; p < NumPct; p++) begin
@@ -386,6 +396,7 @@ module klt_pct_probe
           if (sent && !answered) flight_q[s][p] <= flight_q[s][p] + 1'b1;
           else if (answered && !sent) flight_q[s][p] <= flight_q[s][p] - 1'b1;
 
+          fresh_q[s][p] <= started;
           if (started) begin
             run_q[s][p] <= 1'b1;
             up_q[s][p] <= wish_up_i[p];
