@@ -16,6 +16,7 @@ module tb_klt_pct_probe;
   logic [NumStreams-1:0][WordsPerStream-1:0] occupied;
   logic wish_valid;
   logic [NumPct-1:0] wish;
+  logic [NumPct-1:0] wish_up;
   logic answer_valid;
   logic stop_valid;
   logic go_valid;
@@ -33,7 +34,7 @@ module tb_klt_pct_probe;
       .wish_valid_i   (wish_valid),
       .wish_stream_i  (IndexW'(Stream)),
       .wish_i         (wish),
-      .wish_up_i      ('1),
+      .wish_up_i      (wish_up),
       .wish_window_i  ({NumPct{WordIdxW'(Window)}}),
       .answer_valid_i (answer_valid),
       .answer_stream_i(IndexW'(Stream)),
@@ -83,6 +84,7 @@ module tb_klt_pct_probe;
   task automatic quiet();
     wish_valid   = 1'b0;
     wish         = '0;
+    wish_up      = '1;
     answer_valid = 1'b0;
     stop_valid   = 1'b0;
     go_valid     = 1'b0;
@@ -127,6 +129,86 @@ module tb_klt_pct_probe;
     end
   endfunction
 
+  // probes that arrive after a turn, and the cycle the last one came
+  int turn_cycle = -1;
+  bit old_pending = 1'b0;
+  int after_turn = 0;
+  int first_word = -1;
+
+  always @(posedge clk) begin
+    if (rst_n && probe_valid && turn_cycle >= 0 && cycle > turn_cycle + 1) begin
+      if (old_pending) begin
+        $error("probe in cycle %0d while the old run's probes are outstanding", cycle);
+        errors++;
+      end
+      if (after_turn == 0) first_word = int'(probe.word);
+      after_turn++;
+    end
+  end
+
+  // a wish in the other direction, lag cycles after a pick made with two probes outstanding
+  // under a burst
+  task automatic turn_under_pick(int lag);
+    bit reached = 1'b0;
+    taken = 0;
+    start_run();
+    tick(30);
+    expect_taken(1, "before the answer");
+    answer_valid = 1'b1;
+    go_valid = 1'b1;
+    for (int i = 0; i < 40 && !reached; i++) begin
+      @(negedge clk);
+      quiet();
+      reached = dut.pick_valid && dut.pick == {IndexW'(Stream), PctIdxW'(Pct)} &&
+          dut.flight_q[Stream][Pct] == 2 && dut.burst_q[Stream][Pct];
+    end
+    if (!reached) begin
+      $error("lag %0d: no pick with two probes outstanding", lag);
+      errors++;
+    end
+    tick(lag);
+    wish_valid = 1'b1;
+    wish[Pct] = 1'b1;
+    wish_up[Pct] = 1'b0;
+    turn_cycle = cycle;
+    old_pending = 1'b1;
+    after_turn = 0;
+    first_word = -1;
+
+    // the old run's probes go unanswered for a while, then each is answered
+    tick(20);
+    if (owed < 2) begin
+      $error("lag %0d: %0d probes outstanding after the turn", lag, owed);
+      errors++;
+    end
+    for (int left = owed; left > 0; left--) begin
+      answer_valid = 1'b1;
+      if (left == 1) old_pending = 1'b0;
+      tick(3);
+    end
+    tick(30);
+    if (after_turn != 1) begin
+      $error("lag %0d: %0d probes after the turn, one expected", lag, after_turn);
+      errors++;
+    end else if (first_word != Window - 1) begin
+      $error("lag %0d: first probe of the turned run for word %0d, %0d expected", lag, first_word,
+             Window - 1);
+      errors++;
+    end
+    turn_cycle = -1;
+    drain();
+  endtask
+
+  task automatic finish_test();
+    if (errors == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("TEST FAILED, %0d errors", errors);
+      $fatal(1);
+    end
+  endtask
+
   initial begin
     occupied = '0;
     occupied[Stream] = '1;
@@ -134,6 +216,11 @@ module tb_klt_pct_probe;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     tick(2);
+
+    if ($test$plusargs("test=turn")) begin
+      for (int lag = 0; lag <= 2; lag++) turn_under_pick(lag);
+      finish_test();
+    end
 
     // a run with no answer sends one probe
     taken = 0;
@@ -178,13 +265,7 @@ module tb_klt_pct_probe;
     end
     drain();
 
-    if (errors == 0) begin
-      $display("TEST PASSED");
-      $finish;
-    end else begin
-      $display("TEST FAILED, %0d errors", errors);
-      $fatal(1);
-    end
+    finish_test();
   end
 
 endmodule
