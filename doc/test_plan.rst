@@ -653,9 +653,13 @@ counters, keys K(S) + (b >= 2), block times and the offset of bytes 4 to 7)
 and the dealer (the decision bytes and cycle, the hash, the held and used
 figures, 64 frames per parser, the reader's spacing and the pairing of
 verdicts), so the frames dealt to each parser and its counters are predicted
-exactly. It does not know the parsers' payload levels, so a test whose traffic
-can meet the dealer's level limit takes the frames that the dealer dropped from
-the records and checks the drop counter against them.
+exactly. It does not know the parsers' payload levels. A frame that is not a
+TCP segment and meets the level limit of one parser is placed on another, so
+where traffic can meet that limit the model cannot tell which parser takes such
+a frame, and a test then compares the frames dealt summed over the group's
+parsers. A test whose traffic can meet the level limit with no parser left
+takes the frames that the dealer dropped from the records and checks the drop
+counter against them.
 
 .. list-table::
    :header-rows: 1
