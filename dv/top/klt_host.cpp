@@ -935,6 +935,156 @@ unsigned compare_snapshots(Harness &h, const kltm::Model &m, unsigned streams, s
   return snapshots;
 }
 
+// message accounting
+
+// The ring holds one record per released event only while it dropped none, took every kind and
+// outcome, got no error response and was read whole. The rule is judged from the end state, so a
+// test that disables the ring in mid-run must not rely on it.
+static bool ring_took_every_record(Harness &h, size_t records_read) {
+  u32 producer = h.read32(KLT_RING_PRODUCER(KLT_RING_RECORDS));
+  u32 dropped = read_counter(h, KLT_CNT_EXPORT_DROP(KLT_RING_RECORDS));
+  u32 written = read_counter(h, KLT_CNT_EXPORT_WRITE(KLT_RING_RECORDS));
+  u32 status = h.read32(KLT_RING_STATUS(KLT_RING_RECORDS));
+  u32 enabled = h.read32(KLT_RING_CTRL(KLT_RING_RECORDS)) & KLT_RING_CTRL_ENABLE;
+  u32 kinds = h.read32(KLT_EXPORT_KIND_EN), outcomes = h.read32(KLT_EXPORT_OUTCOME_EN);
+  const u32 every_kind = 0x3E, every_outcome = 0x7FF;
+  bool whole = dropped == 0 && written == producer && status == 0 && enabled && (kinds & every_kind) == every_kind &&
+               (outcomes & every_outcome) == every_outcome && records_read == producer;
+  if (!whole)
+    std::printf("record ring: %u drops, %u writes, producer %u, %zu read, status 0x%x, enable %u, kinds 0x%x, "
+                "outcomes 0x%x, so the records stand for a part of the released events\n",
+                dropped, written, producer, records_read, status, enabled, kinds, outcomes);
+  return whole;
+}
+
+// Event drops and frame drops share the FIFO drops counter, so event drops are taken as messages
+// less records, and frame drops are known only as the rest of the FIFO drops. An event drop and a
+// frame drop in one cycle count once, so the rest can fall short of the frames dropped, and only
+// event drops <= FIFO drops is asserted. The messages of the frames dropped whole are bounded by
+// those of the frames that left no record. The rules hold for good frames only, so a parser that
+// rolled a frame back has its events that never leave in the messages counter, and only
+// records <= messages is checked for it.
+void check_message_accounting(Harness &h, Checker &check, const kltm::Model &model,
+                              const std::vector<HostRecord> &host) {
+  bool ring_whole = ring_took_every_record(h, host.size());
+  for (unsigned g = 0; g < 2; g++) {
+    bool wide = model.cfg.group_wide[g];
+    for (const auto &change : model.mode_changes) wide = wide || change.group == g;
+    for (unsigned first = 4 * g; first < 4 * g + 4; first += wide ? 4 : 1) {
+      unsigned last = wide ? first + 3 : first;
+      char name[32];
+      if (wide)
+        std::snprintf(name, sizeof name, "ports %u to %u", first, last);
+      else
+        std::snprintf(name, sizeof name, "port %u", first);
+
+      // counters
+      u64 messages = 0, fifo_drops = 0, rollbacks = 0, sent_low = 0, sent_high = 0;
+      for (unsigned p = first; p <= last; p++) {
+        unsigned index = KLT_CNT_PARSER(p, KLT_CNT_PARSER_MESSAGES);
+        messages += read_counter(h, index);
+        fifo_drops += read_counter(h, KLT_CNT_PARSER(p, KLT_CNT_PARSER_FIFO_DROP));
+        rollbacks += read_counter(h, KLT_CNT_PARSER(p, KLT_CNT_PARSER_ROLLBACK));
+        sent_low += model.counters.lowest(index);
+        sent_high += model.counters.highest(index);
+      }
+      if (wide) {
+        unsigned index = KLT_CNT_PARSER(first, KLT_CNT_PARSER_MESSAGES);
+        u64 shared = model.counters.get_shared(index);
+        auto spread = model.counters.shared_spread.find(index);
+        u64 below = spread == model.counters.shared_spread.end() ? 0 : spread->second.first;
+        u64 above = spread == model.counters.shared_spread.end() ? 0 : spread->second.second;
+        sent_low += shared - std::min(below, shared);
+        sent_high += shared + above;
+      }
+
+      // records against the model's messages, each frame's released and sent
+      std::map<u64, std::pair<u64, u64>> frames;
+      u64 records = 0, sent = 0;
+      bool ordered = true;
+      auto ident = [](const kltm::Event &event) {
+        bool feed = event.kind == kltm::KindUpdate || event.kind == kltm::KindSeqOnly;
+        return feed ? event.seq : event.order_id;
+      };
+      for (unsigned q = first; q <= last; q++) {
+        std::vector<const kltm::Event *> events;
+        for (const auto &event : model.events)
+          if ((unsigned)event.port == q) events.push_back(&event);
+        size_t at = 0;
+        for (const HostRecord &r : host) {
+          if (r.port != q) continue;
+          records++;
+          while (at < events.size() &&
+                 !((unsigned)events[at]->kind == r.kind && (unsigned)events[at]->rule == r.rule &&
+                   events[at]->line_b == r.line_b && events[at]->channel == r.channel && ident(*events[at]) == r.ident))
+            at++;
+          if (at == events.size()) {
+            ordered = false;
+            continue;
+          }
+          frames[events[at]->frame_index].second++;
+          at++;
+        }
+        for (const kltm::Event *event : events) frames[event->frame_index].first++;
+        sent += events.size();
+      }
+      u64 partial = 0, unreleased = 0;
+      for (const auto &frame : frames) {
+        if (frame.second.second)
+          partial += frame.second.first - frame.second.second;
+        else
+          unreleased += frame.second.first;
+      }
+      std::printf("%s: messages %llu, FIFO drops %llu, rollbacks %llu, records %llu, model sent %llu to %llu (%llu "
+                  "events), missing from frames with records %llu, in frames without records %llu\n",
+                  name, (unsigned long long)messages, (unsigned long long)fifo_drops, (unsigned long long)rollbacks,
+                  (unsigned long long)records, (unsigned long long)sent_low, (unsigned long long)sent_high,
+                  (unsigned long long)sent, (unsigned long long)partial, (unsigned long long)unreleased);
+
+      // released <= messages and messages <= messages sent
+      check.check(records <= messages, "%s: %llu records, more than the messages counter %llu", name,
+                  (unsigned long long)records, (unsigned long long)messages);
+      check.check(messages <= sent_high, "%s: messages counter %llu, above the %llu messages sent (model)", name,
+                  (unsigned long long)messages, (unsigned long long)sent_high);
+
+      // nothing dropped at the parser: messages = messages sent
+      if (fifo_drops == 0)
+        check.check(messages >= sent_low, "%s: no FIFO drop, messages counter %llu, model sent %llu to %llu", name,
+                    (unsigned long long)messages, (unsigned long long)sent_low, (unsigned long long)sent_high);
+      check.check(ordered, "%s: the %llu records are not the model's messages in order", name,
+                  (unsigned long long)records);
+      if (!ring_whole || rollbacks || !ordered || records > messages) {
+        std::printf("%s: event drop relations not checked (%s)\n", name,
+                    !ring_whole ? "records lost or filtered at the export"
+                    : rollbacks ? "frames rolled back"
+                                : "records do not match");
+        continue;
+      }
+
+      // released = messages - event drops, fifo drops = event drops + frame drops
+      u64 event_drops = messages - records;
+      check.check(event_drops <= fifo_drops,
+                  "%s: event drops (messages %llu - records %llu = %llu) above the FIFO drops counter %llu", name,
+                  (unsigned long long)messages, (unsigned long long)records, (unsigned long long)event_drops,
+                  (unsigned long long)fifo_drops);
+      check.check(event_drops >= partial,
+                  "%s: %llu messages missing from frames that left records, above the event drops (messages %llu - "
+                  "records %llu = %llu)",
+                  name, (unsigned long long)partial, (unsigned long long)messages, (unsigned long long)records,
+                  (unsigned long long)event_drops);
+
+      // messages sent = messages + the messages of the frames dropped whole
+      check.check(messages + unreleased >= sent,
+                  "%s: %llu messages sent (model) - messages counter %llu, above the %llu messages of frames "
+                  "without a record",
+                  name, (unsigned long long)sent, (unsigned long long)messages, (unsigned long long)unreleased);
+      if (fifo_drops == 0)
+        check.check(records == sent, "%s: no FIFO drop, %llu records, %llu messages sent (model)", name,
+                    (unsigned long long)records, (unsigned long long)sent);
+    }
+  }
+}
+
 // tracked markers against the exact scan over the interval ends of one run
 void check_markers(Checker &check, u64 checks, u64 misses) {
   check.check(checks > 0, "no interval end to compare the markers with");

@@ -118,6 +118,11 @@ unsigned compare_snapshots(Harness &h, const kltm::Model &m, unsigned streams, s
 // the marker target over the interval ends of one run
 void check_markers(Checker &check, u64 checks, u64 misses);
 
+// the per-port message accounting of the merger section against the counters, the records read
+// and the model; a 100G group, or one that changed mode, is checked as one port
+void check_message_accounting(Harness &h, Checker &check, const kltm::Model &model,
+                              const std::vector<HostRecord> &host);
+
 // test case stimulus from the pcap generator
 
 // file name of a run's own stimulus or output; the runner names each run, so that

@@ -1395,11 +1395,12 @@ void test_full_load(Env &env, const LoadSteps &steps = LoadSteps()) {
     e.h->irq_rises.clear();
     if (steps.traffic) steps.traffic(*e.h);
   };
-  options.extra = [](Env &e, std::vector<HostRecord> &) {
+  options.extra = [](Env &e, std::vector<HostRecord> &host) {
     Harness &h = *e.h;
     for (unsigned s = 0; s < 8; s++)
       e.check.check(read_counter(h, KLT_CNT_HIST_DROP(s)) == 0, "histogram drops on stream %u", s);
     e.check.check(read_counter(h, KLT_CNT_MERGER_LATE) == 0, "late events at full load");
+    check_message_accounting(h, e.check, e.model, host);
 
     // alarm latency: last byte of the message named by the first alarm record to the interrupt
     auto alarms = read_ring(h, KLT_RING_ALARMS);
@@ -1613,6 +1614,7 @@ void test_long_frame(Env &env, const std::string &case_name, u8 long_ports, u64 
         e.check.check(exported[n] == PerLongFrame * frames[n], "%llu port %u update records, expected %llu",
                       (unsigned long long)exported[n], n, (unsigned long long)(PerLongFrame * frames[n]));
     e.check.check(measured > 0, "no A/B measurement against the long frames");
+    check_message_accounting(h, e.check, e.model, host);
     std::printf("long frames on ports 0x%02x: %zu records, %llu A/B measurements\n", long_ports, host.size(),
                 (unsigned long long)measured);
   };
@@ -1641,6 +1643,9 @@ u64 check_port_accounting(Env &env, const std::vector<HostRecord> &host, const P
 
     // a drop stands for one event, or for one frame dropped whole on arrival
     u64 messages_sent = PerLongFrame * sent.long_frames[n] + sent.short_frames[n];
+    u64 model_sent = env.model.counters.get(KLT_CNT_PARSER(n, KLT_CNT_PARSER_MESSAGES));
+    c.check(model_sent == messages_sent, "port %u: model counts %llu messages sent, the frames carry %llu", n,
+            (unsigned long long)model_sent, (unsigned long long)messages_sent);
     u64 released = seen[n].size();
     u64 written = read_counter(h, KLT_CNT_PARSER(n, KLT_CNT_PARSER_MESSAGES));
     u64 drops = read_counter(h, KLT_CNT_PARSER(n, KLT_CNT_PARSER_FIFO_DROP));
@@ -1654,6 +1659,7 @@ u64 check_port_accounting(Env &env, const std::vector<HostRecord> &host, const P
                 (unsigned long long)messages_sent, (unsigned long long)released, (unsigned long long)drops,
                 (unsigned long long)written);
   }
+  check_message_accounting(h, c, env.model, host);
   return dropped_total;
 }
 

@@ -321,6 +321,7 @@ void test_wide_deal_long_short(TopContext &context) {
   bench.drain();
   std::vector<HostRecord> host;
   bench.check_all(host);
+  check_message_accounting(bench.h, c, bench.model, host);
 
   // the stimulus as planned
   std::vector<const kltm::WireFrame *> long_frames, short_frames;
@@ -411,6 +412,7 @@ void test_event_queue_overflow(TopContext &context) {
   c.check(released + drops == messages, "released %llu is not messages %llu less event drops %llu",
           (unsigned long long)released, (unsigned long long)messages, (unsigned long long)drops);
   c.check(read_counter(bench.h, KLT_CNT_PARSER(0, KLT_CNT_PARSER_ROLLBACK)) == 0, "frame rolled back");
+  check_message_accounting(bench.h, c, bench.model, host);
 
   // the records kept are the model's first ones
   u64 differ = 0;

@@ -343,6 +343,7 @@ bool run_whole(TopBench &bench, const std::string &case_name, Stimulus &stimulus
   bench.drain();
   bench.check_all(host);
   check_nothing_lost(bench);
+  check_message_accounting(bench.h, bench.check, bench.model, host);
   return true;
 }
 
@@ -463,6 +464,7 @@ DropScan run_dealt(TopBench &bench, const Stimulus &stimulus, size_t order_len, 
   check_nothing_lost(bench, true);
   check_drop_scan(bench, scan);
   check_placed_measured(bench, host, order_len);
+  check_message_accounting(bench.h, bench.check, bench.model, host);
   return scan;
 }
 
@@ -695,6 +697,7 @@ void test_mode(TopContext &context) {
   std::vector<HostRecord> host;
   bench.check_all(host);
   check_nothing_lost(bench);
+  check_message_accounting(h, bench.check, bench.model, host);
   for (unsigned n = 0; n < 4; n++) {
     for (unsigned item : {KLT_CNT_PARSER_TCP_GAP, KLT_CNT_PARSER_TCP_CARRY_DROP, KLT_CNT_PARSER_TCP_RESYNC_FAIL,
                           KLT_CNT_PARSER_FRAMING_ERR}) {
@@ -788,6 +791,7 @@ void test_reset(TopContext &context) {
   std::vector<HostRecord> host;
   bench.check_all(host);
   check_nothing_lost(bench);
+  check_message_accounting(h, bench.check, bench.model, host);
   print_run(bench, bench.traffic_start);
 }
 
