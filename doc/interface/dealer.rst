@@ -418,3 +418,9 @@ both simulators, at full size unless named reduced.
        and a 66-byte UDP frame whose ``sof`` block follows 215 to 292 cycles
        later in steps of 7, some while the long frame's parser holds its words
        in its level, at both sizes: every frame placed, no drop
+   * - spill
+     - the parser with the lowest held figure refusing a frame on the wait
+       limit, on frame slots (64 one-word frames waiting), on free space and in
+       a tie, then a frame that every parser refuses and a TCP segment whose
+       parser h refuses, at both sizes: each frame placed on the parser stated
+       by the placement rule, or dropped whole and counted once

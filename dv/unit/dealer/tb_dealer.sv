@@ -35,6 +35,10 @@ module tb_dealer;
     int hash;
     int parser;
     int reserve;
+    bit room_ok[Lanes];
+    bit wait_ok[Lanes];
+    bit slot_ok[Lanes];
+    int held[Lanes];
     longint decision;
     longint pair_cycle;
     int started;
@@ -162,6 +166,7 @@ module tb_dealer;
   int level_at[longint][Lanes];
   int commit_words[longint][Lanes];
   int level_extra;
+  int level_bias[Lanes];
 
   // totals
   int placed_total;
@@ -170,6 +175,8 @@ module tb_dealer;
   int dut_drop_count;
   int dut_dealt_count[Lanes];
   int frames_done;
+  int dut_deal_at[longint];
+  int dut_sofs[Lanes];
   int session_parser[int];
 
   function automatic void check(input bit ok, input string what);
@@ -432,6 +439,10 @@ module tb_dealer;
       wait_cycles[i] += int'(parser_level[i]) + f.reserve;
       fits[i] = Words - used[i] >= f.reserve && wait_cycles[i] <= WaitLimit &&
           slots[i] < FrameSlots;
+      f.room_ok[i] = Words - used[i] >= f.reserve;
+      f.wait_ok[i] = wait_cycles[i] <= WaitLimit;
+      f.slot_ok[i] = slots[i] < FrameSlots;
+      f.held[i] = held[i];
     end
     classify(f);
     // a tcp segment goes to parser h only, any other frame to the lowest held figure among the
@@ -750,9 +761,12 @@ module tb_dealer;
         check(cnt.dealt[i] === (dealt_at.exists(t) && dealt_at[t] == i), $sformatf("dealt[%0d]", i
               ));
         if (cnt.dealt[i] === 1'b1) dut_dealt_count[i]++;
+        if (cnt.dealt[i] === 1'b1) dut_deal_at[t] = i;
+        if (word_valid[i] === 1'b1 && word[i].sof === 1'b1) dut_sofs[i]++;
       end
       check(cnt.drop === drop_at.exists(t), "drop count");
       if (cnt.drop === 1'b1) dut_drop_count++;
+      if (cnt.drop === 1'b1) dut_deal_at[t] = -1;
     end
     for (int i = 0; i < Lanes; i++) begin
       klt_key_t expected;
@@ -783,7 +797,7 @@ module tb_dealer;
       end
       for (int i = 0; i < Lanes; i++) begin
         int level;
-        level = level_extra;
+        level = level_extra + level_bias[i];
         if (level_at.exists(cycle - 2)) level += level_at[cycle-2][i];
         parser_level[i] = 16'(level);
       end
@@ -1132,6 +1146,213 @@ module tb_dealer;
     report_drops("a 66-byte frame 215 to 292 cycles after a 2,036-byte one", 0);
   endtask
 
+  // spill: placement when the parser with the lowest held figure does not fit
+
+  int case_drops;
+  int case_sofs  [Lanes];
+
+  // 10.0.0.1 and 10.0.0.2 fold to h = 3, so ports 1024 ^ parser ^ 3 and 1024 give h = parser
+  function automatic frame_c tcp_to(int len, int parser);
+    return make_ip(len, 0, 5, 6, 32'h0a000001, 32'h0a000002, 1024 ^ parser ^ 3, 1024, 1'b0);
+  endfunction
+
+  function automatic void check_hash(frame_c f, int parser);
+    classify(f);
+    check(f.tcp && f.hash == parser, $sformatf(
+          "frame %0d hashes to %0d, not %0d", f.id, f.hash, parser));
+  endfunction
+
+  // sof block in lane slot % 4 of cycle slot / 4 of the case
+  function automatic void add_at(frame_c f, int slot);
+    add_frame(f, slot - slot_frame.size() - 1);
+    check(last_sof_slot == slot, $sformatf("frame %0d not at slot %0d", f.id, slot));
+  endfunction
+
+  task automatic set_max_len(int value);
+    cfg.max_len = 14'(value);
+    wait_cycles(40);
+  endtask
+
+  task automatic start_case();
+    check(slot_frame.size() == 0, "frames left over from the case before");
+    last_sof_slot = -2 * Lanes;
+    case_drops = dut_drop_count;
+    foreach (case_sofs[i]) case_sofs[i] = dut_sofs[i];
+  endtask
+
+  // frames presented and dropped by the dealer in the case, then parser levels back to zero
+  task automatic finish_case(string what, int drops, int frames[Lanes]);
+    drain();
+    wait_cycles(2 * CommitDelay);
+    check(dut_drop_count - case_drops == drops, $sformatf(
+          "%s: %0d drops counted, expected %0d", what, dut_drop_count - case_drops, drops));
+    for (int i = 0; i < Lanes; i++) begin
+      int taken;
+      taken = dut_sofs[i] - case_sofs[i];
+      check(taken == frames[i], $sformatf(
+            "%s: parser %0d took %0d frames, expected %0d", what, i, taken, frames[i]));
+    end
+    foreach (level_bias[i]) level_bias[i] = 0;
+  endtask
+
+  // The counters show a placement in the cycle after its decision, s + 6. The expectation is
+  // checked against the dealer and the reference alike.
+  function automatic void expect_deal(frame_c f, int parser, string what);
+    int seen;
+    seen = -2;
+    if (f.s != -1 && dut_deal_at.exists(f.s + 6)) seen = dut_deal_at[f.s+6];
+    check(seen == parser, $sformatf(
+          "%s: frame %0d dealt to %0d, expected %0d", what, f.id, seen, parser));
+    check(f.parser == parser, $sformatf(
+          "%s: reference places frame %0d on %0d, expected %0d", what, f.id, f.parser, parser));
+  endfunction
+
+  // checks each parser passes in the decision cycle, bit i for parser i, printed as free space,
+  // wait limit and slots
+  function automatic void expect_checks(frame_c f, logic [Lanes-1:0] room, logic [Lanes-1:0] limit,
+                                        logic [Lanes-1:0] slot, string what);
+    check(f.decided, $sformatf("%s: frame %0d not decided", what, f.id));
+    for (int i = 0; i < Lanes; i++) begin
+      logic [2:0] seen;
+      logic [2:0] expected;
+      seen = {f.room_ok[i], f.wait_ok[i], f.slot_ok[i]};
+      expected = {room[i], limit[i], slot[i]};
+      check(seen == expected, $sformatf(
+            "%s: parser %0d passes %b, expected %b", what, i, seen, expected));
+    end
+  endfunction
+
+  task automatic test_spill();
+    frame_c probe;
+    frame_c last;
+    frame_c loads [$];
+    frame_c runts [$];
+    enter_wide();
+
+    // wait limit
+    // R = 128. Parsers 1, 3 and 2 take 100, 60 and 30 words with their sof blocks in cycles 0,
+    // 25 and 40, and the probe's in cycle 48, so in its decision cycle 53 they hold 54, 39 and 19
+    // words. Parser 0 holds none and its level puts it over the wait limit.
+    set_max_len(1016);
+    start_case();
+    level_bias = '{400, 0, 0, 0};
+    loads = '{tcp_to(800, 1), tcp_to(480, 3), tcp_to(240, 2)};
+    add_at(loads[0], 1);
+    add_at(loads[1], 102);
+    add_at(loads[2], 163);
+    probe = make_udp(64);
+    add_at(probe, 194);
+    check_hash(loads[0], 1);
+    check_hash(loads[1], 3);
+    check_hash(loads[2], 2);
+    finish_case("wait limit", 0, '{0, 1, 2, 1});
+    expect_deal(probe, 2, "wait limit");
+    expect_checks(probe, 4'b1111, 4'b1110, 4'b1111, "wait limit");
+    check(probe.held[0] == 0 && probe.held[1] == 54 && probe.held[2] == 19 && probe.held[3] == 39,
+          "wait limit: held figures");
+
+    // frame slots
+    // R = 6. Parsers 1 to 3 first build up about 180 words each in 5-word segments, read at half
+    // a word per cycle, and parsers 2 and 3 then exceed the wait limit. One-word frames follow at
+    // one per cycle, j = 0 to 71, and go to parser 0, which starts one every 10 cycles from cycle
+    // 7 and presents its verdict in cycle 11 + 10k. Frame j is decided in cycle j + 5 and sees j
+    // frames placed less floor((j - 7) / 10) + 1 verdicts, so frame 71 is the first to find 64.
+    // Parser 0 then holds 63 words, fewer than any other parser.
+    set_max_len(40);
+    start_case();
+    for (int n = 0; n < 200; n++) begin
+      last = tcp_to(40, 1 + n % 3);
+      add_frame(last, 0);
+    end
+    while (!last.decided) step();
+    level_bias = '{0, 0, 400, 400};
+    runts.delete();
+    for (int n = 0; n < 72; n++) begin
+      runts.push_back(make_raw(8));
+      add_frame(runts[n], 0);
+    end
+    finish_case("frame slots", 0, '{71, 68, 67, 66});
+    foreach (runts[n]) expect_deal(runts[n], (n < 71) ? 0 : 1, "frame slots");
+    expect_checks(runts[71], 4'b1111, 4'b0011, 4'b1110, "frame slots");
+    probe = runts[71];
+    check(probe.held[0] == 63 && probe.held[1] > 63 && probe.held[2] > 63 && probe.held[3] > 63,
+          "frame slots: held figures");
+
+    // free space
+    // R = Words - 4. Parsers 2 and 1 take 40 words in cycles 0 and 10, and a 6-word segment for
+    // parser 0 arrives in cycles 21 and 22, just ahead of the probe. In the probe's decision cycle
+    // 27 parser 0 holds none of the segment's words yet but has used 6, so it ties parser 3 at no
+    // word held and wins the tie, but only parser 3 has room. At full size the buffer exceeds the
+    // wait limit, so a parser short of free space is over the wait limit too.
+    set_max_len((Words - 5) * 8);
+    start_case();
+    loads = '{tcp_to(320, 2), tcp_to(320, 1), tcp_to(48, 0)};
+    add_at(loads[0], 1);
+    add_at(loads[1], 42);
+    add_at(loads[2], 84);
+    probe = make_udp(64);
+    add_at(probe, 91);
+    check_hash(loads[0], 2);
+    check_hash(loads[1], 1);
+    check_hash(loads[2], 0);
+    finish_case("free space", 0, '{1, 1, 1, 1});
+    expect_deal(probe, 3, "free space");
+    expect_checks(probe, 4'b1000, (Words < WaitLimit) ? 4'b1111 : 4'b1000, 4'b1111, "free space");
+    check(probe.held[0] == 0 && probe.held[1] == 30 && probe.held[2] == 20 && probe.held[3] == 0,
+          "free space: held figures");
+
+    // tie at no word held, parsers 0 and 1 over the wait limit
+    set_max_len(1522);
+    start_case();
+    level_bias = '{400, 400, 0, 0};
+    probe = make_udp(64);
+    add_frame(probe, 1);
+    finish_case("tie", 0, '{0, 0, 1, 0});
+    expect_deal(probe, 2, "tie");
+    expect_checks(probe, 4'b1111, 4'b1100, 4'b1111, "tie");
+
+    // every parser refuses
+    // As for frame slots, with parser 1 empty and over the wait limit, parsers 2 and 3 holding
+    // about 130 words, and R raised to Words - 80 for the probe, which parser 0 has room for. So
+    // parser 0 has no slot, parser 1 exceeds the wait limit, parser 2 is short of free space
+    // (and at full size over the wait limit) and parser 3 fails both.
+    set_max_len(40);
+    start_case();
+    level_bias = '{0, 400, 0, 0};
+    for (int n = 0; n < 100; n++) begin
+      last = tcp_to(40, 2 + n % 2);
+      add_frame(last, 0);
+    end
+    while (!last.decided) step();
+    level_bias[3] = 400;
+    cfg.max_len   = 14'((Words - 81) * 8);
+    runts.delete();
+    for (int n = 0; n < 71; n++) begin
+      runts.push_back(make_raw(8));
+      add_frame(runts[n], 0);
+    end
+    probe = make_udp(64);
+    add_frame(probe, 0);
+    finish_case("every parser refuses", 1, '{71, 0, 50, 50});
+    foreach (runts[n]) expect_deal(runts[n], 0, "every parser refuses");
+    expect_deal(probe, -1, "every parser refuses");
+    expect_checks(probe, 4'b0011, {1'b0, Words < WaitLimit, 1'b0, 1'b1}, 4'b1110,
+                  "every parser refuses");
+
+    // tcp segment whose parser is over the wait limit
+    set_max_len(1522);
+    start_case();
+    level_bias = '{0, 0, 400, 0};
+    probe = tcp_to(64, 2);
+    add_frame(probe, 1);
+    check_hash(probe, 2);
+    finish_case("tcp segment", 1, '{0, 0, 0, 0});
+    expect_deal(probe, -1, "tcp segment");
+    expect_checks(probe, 4'b1111, 4'b1011, 4'b1111, "tcp segment");
+
+    report_drops("spill", 1);
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "mixed";
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
@@ -1236,6 +1457,7 @@ module tb_dealer;
       "reset": test_reset();
       "fill": test_fill();
       "long_short": test_long_short();
+      "spill": test_spill();
       default: begin
         $display("unknown test %s", test_name);
         errors++;
