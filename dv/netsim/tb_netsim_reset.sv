@@ -87,7 +87,7 @@ module tb_netsim_reset;
   end
 
   // every transmit output is watched from the release of the link reset on; no port is
-  // enabled, so each sends the 25G Local Fault word
+  // enabled, so each sends the Local Fault word
   bit tx_watching = 1'b0;
   int unsigned tx_watched_cycles = 0;
   int unsigned tx_bad_cycles = 0;
@@ -96,7 +96,7 @@ module tb_netsim_reset;
     if (tx_watching) begin
       tx_watched_cycles++;
       for (int port = 0; port < int'(MaxPorts); port++) begin
-        if (xgmii_txd[port] !== LocalFaultData25g || xgmii_txc[port] !== LocalFaultCtrl25g) begin
+        if (xgmii_txd[port] !== LocalFaultData || xgmii_txc[port] !== LocalFaultCtrl) begin
           tx_bad_cycles++;
           if (tx_bad_cycles <= 10) begin
             $display("port %0d transmits %h/%h at %0t", port, xgmii_txd[port], xgmii_txc[port],
