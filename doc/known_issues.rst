@@ -36,7 +36,10 @@ Missed targets and steps not passed
        higher synthesis effort (``SYNTH_EFFORT=high``) gave -227.2 ps by the
        path report and +10 ps by the estimate, so the default effort stays.
        The path is a one-cycle recurrence and has the least margin of the
-       design in every whole-design run. This stands against release 1.2.
+       design in every whole-design run. ``make synth`` on the RTL of revision
+       694d4ba, which changes the dealer, parser, histogram engine, tracker and
+       register block but not the front end, gives the same +30.0 ps and
+       -1.0 ps on the same path. This stands against release 1.2.
    * - register block alone by the layout estimate
      - ``make synth-unit UNIT=klt_regs`` with the inline host port gives
        +244.8 ps by the path report (release 1.1: +244.6 ps) and +125 ps by
@@ -57,14 +60,14 @@ Missed targets and steps not passed
        counted as a pass. Every other unit takes a reset synchronized outside
        it.
    * - inline pass-through steps not yet run
-     - The layout (``make pnr``) and equivalence proofs (``make eqcheck``) of
-       the units changed since release 1.1 (register block, parser, flow
-       table, dealer, wide front end), the netlist
-       simulation with forwarding on, a formal proof of the inline unit, and
-       ``make test SIM=poppy`` over the whole suite have not been run on the
-       inline RTL. The parser alone was laid out and proven equal after the
-       shared key comparison (+140.6 ps WC setup, +3.9 ps BC hold). Release
-       1.2 is not declared until these hold.
+     - Of the units changed since release 1.1, the register block, the
+       parser and the dealer are laid out and proven equal on the RTL of
+       revision 694d4ba (see the README). The layout (``make pnr``) and
+       equivalence proofs (``make eqcheck``) of the flow table and the wide
+       front end, the netlist simulation with forwarding on, a formal proof of
+       the inline unit, and ``make test SIM=poppy`` over the whole suite have
+       not been run on the inline RTL. Release 1.2 is not declared until these
+       hold.
    * - tracked markers in two short runs
      - Over the tracker's five random unit tests at seeds 1 to 5 under both
        simulators on revision 941e28f, 43,037 of 43,050 interval ends (99.97%)
@@ -273,7 +276,10 @@ Weaknesses and limits
        traffic stays within rate, so a dealer that drops more than its rule
        requires once it is overloaded would pass them. top_wide_load_limit
        fills the payload buffer to 455 of its 512 words and checks the late
-       counter, not the wait against the skew.
+       counter, not the wait against the skew. For the same reason the model
+       cannot name the parser that takes a frame that the level limit moves
+       off its first choice, so tests whose traffic can meet that limit
+       compare the frames dealt summed over the group's parsers.
    * - 100G frames dropped by a parser
      - The dealer places a frame by the words queued for a parser and the
        parser's payload level, not by the parser's sixteen frame descriptors.
@@ -337,14 +343,29 @@ Weaknesses and limits
        it is argued, not proven, to be unreachable within those bounds. The
        dealer's simulation twin reaches two verdicts owed by one parser, and
        the flag form passed it at 40 seeds.
+   * - FIFO drops and the two drop kinds
+     - The merger section gives fifo drops = event drops + frame drops, while
+       the parser section counts two drops in one cycle once, and the two
+       kinds share one counter. The top-level accounting check therefore
+       asserts only that the event drops (messages less records) are at most
+       the FIFO drops, together with the bounds from the frames that left part
+       or none of their records. The equality is not checked.
+   * - hold margin after route
+     - The histogram engine's layout on the RTL of revision 694d4ba keeps
+       +1.7 ps of hold at BC after detailed routing, against the 15 ps that
+       its hold repair keeps after global routing. It is met, but the margin
+       that the repair aims at is lost in detailed routing.
    * - tracker timing alone
-     - ``make synth-unit UNIT=klt_pct_tracker`` gives +166.5 ps on revision
-       9cc1101, whose tracker RTL is that of c8a1bd0, and +122.9 ps on the RTL
-       of release 1.0. The order of the
-       terms of the copy reader's word select, which changes nothing in
-       function, moved the release RTL's figure between +90.3 and +122.9 ps,
-       so the margin above +150 ps follows from how the synthesis tool treats
-       that expression rather than from the design.
+     - ``make synth-unit UNIT=klt_pct_tracker`` gives +170.4 ps by the path
+       report and +114 ps by the layout estimate on revision 694d4ba, +166.5
+       ps on revision 9cc1101, whose tracker RTL is that of c8a1bd0, and
+       +122.9 ps on the RTL of release 1.0. Forms of the probe's run-start
+       check that are equal in function gave from -27 to +170.4 ps, each time
+       with the worst path in an adder outside the probe, and the order of the
+       terms of the copy reader's word select moved the release RTL's figure
+       between +90.3 and +122.9 ps. The margin above +150 ps therefore follows
+       from how the synthesis tool treats the unit's expressions rather than
+       from the design, and the layout estimate is below it.
    * - schedule lead
      - The time base's lead multiples are ready exactly two cycles before the
        length switch that uses them, and the prediction's 140 cycles after
