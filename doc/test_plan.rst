@@ -191,7 +191,9 @@ Checks
      - for every finished interval: header times, every bin exact, trailer
        statistics as above, rank, bin, below and bin count of the scan exact,
        geometric mean and percentile values within 0.1%, ``miss`` consistent
-       with marker and bin.
+       with marker and bin. The marker miss counter ``CNT(448)`` must equal the
+       number of trailers with ``miss`` set, empty streams included, and a run
+       with a truncated snapshot or a dropped snapshot entry fails this check.
    * - NumPy
      - ``dv/top/pct_check.py`` recomputes every exported bin and every
        percentile bin from the records with ``numpy.percentile`` (inverted CDF)

@@ -844,6 +844,7 @@ unsigned compare_snapshots(Harness &h, const kltm::Model &m, unsigned streams, s
   auto beats = read_ring(h, KLT_RING_SNAPSHOTS);
   size_t at = 0;
   unsigned snapshots = 0;
+  u64 miss_flags = 0;
   while (at < beats.size()) {
     const Beat &header = beats[at];
     if (!c.check(header.field(224, 32) == 0x4B4C5448, "snapshot entry %zu is not a header", at)) break;
@@ -911,6 +912,7 @@ unsigned compare_snapshots(Harness &h, const kltm::Model &m, unsigned streams, s
                 (unsigned long long)want_below, (unsigned long long)want_count);
         bool miss = b.field(160, 1);
         c.check(miss == (std::abs((int)marker - (int)bin) > 1), "interval %u stream %u p%u: miss flag", number, s, p);
+        miss_flags += miss;
         if (st.count) {
           marker_checks++;
           if (miss) {
@@ -932,6 +934,17 @@ unsigned compare_snapshots(Harness &h, const kltm::Model &m, unsigned streams, s
   }
   size_t finished = m.intervals.size() - 1;
   c.check(snapshots == finished, "%u snapshots, model finished %zu intervals", snapshots, finished);
+
+  // the marker miss counter against the flags of every trailer, empty streams included
+  u32 truncated = read_counter(h, KLT_CNT_HIST_SNAP_TRUNCATED);
+  u32 dropped = read_counter(h, KLT_CNT_EXPORT_DROP(KLT_RING_SNAPSHOTS));
+  u32 counted = read_counter(h, KLT_CNT_TRACKER_MISS);
+  std::printf("miss flags: %llu in %u snapshots, CNT(%u) = %u\n", (unsigned long long)miss_flags, snapshots,
+              KLT_CNT_TRACKER_MISS, counted);
+  if (c.check(truncated == 0 && dropped == 0,
+              "miss counter not compared: %u snapshots truncated and %u snapshot entries dropped", truncated, dropped))
+    c.check(counted == miss_flags, "CNT(%u) (%s) = %u, %llu miss flags in the snapshots", KLT_CNT_TRACKER_MISS,
+            counter_name(KLT_CNT_TRACKER_MISS).c_str(), counted, (unsigned long long)miss_flags);
   return snapshots;
 }
 

@@ -111,7 +111,7 @@ struct ScanRow {
 };
 
 // every snapshot in full, with the markers of streams that have samples counted and their misses
-// printed; returns the number of snapshots
+// printed, and the marker miss counter against the miss flags; returns the number of snapshots
 unsigned compare_snapshots(Harness &h, const kltm::Model &m, unsigned streams, std::vector<ScanRow> &rows,
                            u64 &marker_checks, u64 &marker_misses);
 
