@@ -363,6 +363,15 @@ Tests
        state. All six orders are measured, the first three in stream 2 and
        interval 0 and the last three in stream 5 and interval 1, with no
        framing error and no carry dropped.
+   * - ``top_marker_miss``, ``top_marker_miss_reduced``
+     - 200 us intervals from time base zero on both configurations. Ten acks
+       come about 20 us after their orders and five 1.6 to 4.3 us after theirs,
+       in five different words. Thirteen orders are sent between P - 170 and
+       P - 100 cycles of the boundary P, and one exchange frame with its /S/
+       at P - 60 carries 34 acks of unknown orders and then their acks, so the
+       p50 of the order-to-ack stream falls through the five words in the last
+       13 updates before the swap. The snapshot must hold at least one miss
+       flag, and ``CNT(448)`` must equal the number of flags.
    * - ``top_time_wrap``
      - a step scheduled 20 us ahead that lands 40 us before the 2^64 ns wrap,
        a 100 us interval length requested after it, whose first multiple is the

@@ -673,6 +673,60 @@ def case_thresh_apply(case):
         case.add(1, t + 300, feed_frame("B", update_msg(0, 50 + n)))
 
 
+def at_cycle(cycle):
+    # pcap time of a frame due in a given cycle from time base zero, at 2.56 ns a cycle
+    return cycle * 256 // 100
+
+
+# the time is zero up to cycle 4 and advances 2.56 ns a cycle from there
+MARKER_MISS_BOUNDARY = 4 + -(-200_000 * 100 // 256)
+
+
+def case_marker_miss(case):
+    # run with 200 us intervals from time base zero. The order-to-ack p50 rests among ten
+    # acks about 20 us after their orders. Thirteen orders sent between P - 170 and P - 100
+    # cycles are acknowledged in one frame at P - 60, behind 34 acks of unknown orders, so
+    # that the p50 falls through the five words of the acks 1.6 to 4.3 us after their orders
+    # in the last 13 updates before the swap at the boundary P.
+    boundary = MARKER_MISS_BOUNDARY
+    session = Session(0, case.rng)
+    case.add(2, 100_000, session.syn("out"))
+    case.add(3, 100_000, session.syn("in"))
+
+    def order(order_id):
+        session.queue("out", order_msg(ORDER, 0, 1, order_id))
+
+    def ack(order_id):
+        session.queue("in", order_msg(ACK, 0, 0, order_id))
+
+    # ten acks about 20 us after their orders
+    for n in range(10):
+        order(100 + n)
+        case.add(2, 105_000 + 300 * n, session.send("out"))
+    for n in range(10):
+        ack(100 + n)
+        case.add(3, 125_000 + 400 * n, session.send("in"))
+
+    # five acks a word or more apart
+    for n, latency in enumerate((1_600, 2_000, 2_600, 3_300, 4_300)):
+        order(200 + n)
+        case.add(2, 140_000 + 6_000 * n, session.send("out"))
+        ack(200 + n)
+        case.add(3, 140_000 + 6_000 * n + latency, session.send("in"))
+
+    # thirteen orders in three segments, then their acks behind the unknown ones
+    late = iter(range(300, 313))
+    for start, count in ((170, 4), (145, 4), (120, 5)):
+        for _ in range(count):
+            order(next(late))
+        case.add(2, at_cycle(boundary - start), session.send("out"))
+    for n in range(34):
+        ack(900_000 + n)
+    for order_id in range(300, 313):
+        ack(order_id)
+    case.add(3, at_cycle(boundary - 60), session.send("in"))
+
+
 CASES = {name[5:]: fn for name, fn in globals().items() if name.startswith("case_")}
 
 

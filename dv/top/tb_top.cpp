@@ -1800,6 +1800,75 @@ void test_tcp_apply(Env &env) {
   traffic_test(env, "tcp_apply", options);
 }
 
+// Thirteen acks just ahead of a swap pull the order-to-ack p50 down through five occupied words, which
+// the tracked marker cannot follow in time. The marker is not predicted, so the case must give at
+// least one miss flag, and CNT(448) must count every flag of the snapshots.
+void test_marker_miss(Env &env) {
+  constexpr i128 BoundaryNs = 200000, TrafficNs = 100000;
+  TrafficOptions options;
+  options.absolute = true;
+  options.settle = 40000;
+  options.tune = [](Env &e) { e.cfg.interval_len = BoundaryNs; };
+  options.during = [](Env &e) {
+    u64 first = e.model.cycle0 + (u64)plain_reaching(e, TrafficNs);
+    e.check.check(e.h->cycle < first, "traffic queued in cycle %llu, after its first frame in cycle %llu",
+                  (unsigned long long)e.h->cycle, (unsigned long long)first);
+  };
+  options.extra = [](Env &e, std::vector<HostRecord> &) {
+    const kltm::Model &m = e.model;
+    if (!e.check.check(!m.boundary_cycles.empty() && m.intervals.size() >= 2, "no boundary")) return;
+    kltm::i64 boundary = m.boundary_cycles.front();
+    e.check.check(boundary == plain_reaching(e, BoundaryNs), "model boundary in cycle %lld, planned %lld",
+                  (long long)boundary, (long long)plain_reaching(e, BoundaryNs));
+
+    // the frames near the boundary: three order segments and the ack frame
+    unsigned segments = 0, ack_frames = 0;
+    for (const kltm::WireFrame &frame : e.h->sent) {
+      kltm::i64 start = m.tb_cycle(frame.cycle);
+      if (start < boundary - 1000) continue;
+      if (frame.port == 2) {
+        segments++;
+        e.check.check(start >= boundary - 170 && start <= boundary - 100, "order segment at P%+lld",
+                      (long long)(start - boundary));
+      }
+      if (frame.port == 3) {
+        ack_frames++;
+        e.check.check(start == boundary - 60, "ack frame at P%+lld, planned P-60", (long long)(start - boundary));
+      }
+    }
+    e.check.check(segments == 3 && ack_frames == 1, "%u order segments and %u ack frames near the boundary",
+                  segments, ack_frames);
+
+    // the model's interval 0 of the order-to-ack stream holds all 28 acks
+    auto found = m.intervals[0].streams.find(StreamOrderAck);
+    u64 acks = found == m.intervals[0].streams.end() ? 0 : found->second.stats.count;
+    e.check.check(acks == 28, "interval 0 stream %u: %llu samples in the model, sent 28", StreamOrderAck,
+                  (unsigned long long)acks);
+
+    // miss flags of every trailer against the counter
+    auto beats = read_ring(*e.h, KLT_RING_SNAPSHOTS);
+    size_t length = 2 + 133 * (size_t)e.cfg.num_streams;
+    u64 flags = 0;
+    for (size_t at = 0; at + length <= beats.size(); at += length) {
+      unsigned number = (unsigned)beats[at].field(0, 32);
+      for (unsigned s = 0; s < e.cfg.num_streams; s++)
+        for (unsigned p = 0; p < 3; p++) {
+          const Beat &b = beats[at + 1 + 133 * s + 128 + 2 + p];
+          bool miss = b.field(160, 1);
+          flags += miss;
+          if (miss || (s == StreamOrderAck && p == 0))
+            std::printf("interval %u stream %u p%u: marker %u, exact bin %u, miss %d\n", number, s, p,
+                        (unsigned)b.field(144, 10), (unsigned)b.field(128, 10), miss);
+        }
+    }
+    u32 counted = read_counter(*e.h, KLT_CNT_TRACKER_MISS);
+    e.check.check(flags > 0, "no miss flag in the snapshots, the case does not reach its point");
+    e.check.check(counted == flags, "CNT(%u) = %u, %llu miss flags in the snapshots", KLT_CNT_TRACKER_MISS, counted,
+                  (unsigned long long)flags);
+  };
+  traffic_test(env, "marker_miss", options);
+}
+
 // a static correction on line A reverses the order of arrival
 void test_ab_lead(Env &env) {
   TrafficOptions options;
@@ -2127,6 +2196,7 @@ int main(int argc, char **argv) {
       {"swap_inflight", [&] { test_swap(env, "swap_inflight", 1); }},
       {"apply", [&] { test_apply(env); }},
       {"tcp_apply", [&] { test_tcp_apply(env); }},
+      {"marker_miss", [&] { test_marker_miss(env); }},
       {"ab_lead", [&] { test_ab_lead(env); }},
       {"aging", [&] { test_aging(env); }},
       {"age_limit", [&] { test_age_limit(env); }},
