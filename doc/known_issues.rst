@@ -350,6 +350,18 @@ Weaknesses and limits
        asserts only that the event drops (messages less records) are at most
        the FIFO drops, together with the bounds from the frames that left part
        or none of their records. The equality is not checked.
+   * - marker misses of empty streams
+     - A stream with no sample in an interval has exact bin 0 in its scan, so
+       its miss flag is set whenever its marker stands above bin 1, and
+       ``CNT(448)`` counts that flag as it counts every other
+       (``top_rule_hold`` exports three such flags). The marker target in the
+       README counts only streams with samples.
+   * - marker miss check at the top level
+     - The check that ``CNT(448)`` equals the miss flags of the exported
+       snapshots runs in the shared snapshot comparison of the 25G tests, the
+       100G random tests and ``top_marker_miss``. The other 100G and inline
+       tests compare only the bins and counts of their snapshots and do not
+       read ``CNT(448)``.
    * - hold margin after route
      - The histogram engine's layout on the RTL of revision 694d4ba keeps
        +1.7 ps of hold at BC after detailed routing, against the 15 ps that
