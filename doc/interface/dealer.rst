@@ -11,8 +11,8 @@ front-end format, one 8-byte word per cycle, so the parser needs no change for
 
 A TCP segment goes to the parser given by a hash of its IPv4 addresses and TCP
 ports, so every segment of a session is handled in order by one parser. Every
-other frame goes to the parser that holds the fewest waiting words among those
-that can take it. The frames of each
+other frame goes to the parser with the lowest held figure among those it fits
+(see Free space and placement). The frames of each
 parser wait in a buffer of ``Cfg.DealBufBytes`` until the parser takes them. A
 frame that cannot be placed is dropped whole and counted.
 

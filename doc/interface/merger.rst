@@ -255,8 +255,9 @@ input. They are handled as follows:
   while sixteen frames of the port are in flight, yields no events and counts
   one in the same FIFO drops counter.
 
-For each port n and frames with a good CRC, the messages of a run are
-accounted for as follows, where
+For each port n, over a run whose frames all have a good CRC and in which the
+port's ``rollback`` counter stays zero, the messages are accounted for as
+follows, where
 ``messages`` and ``fifo drops`` are the parser's counters, ``released`` is the
 number of records of port n and ``frame drops`` is the number of frames
 dropped whole:
@@ -289,9 +290,9 @@ the merger within 1,019 cycles of its key.
 
 The dealer places a frame for parser i only while the words queued for i in its
 buffer, the parser's payload level (``level_o``) and the new frame's own
-reservation add up to at most ``Cfg.PayloadBufDepth`` - 2 (510 words). A
-frame that is not a TCP segment tries the other parsers, and a frame that fits
-none is dropped and counted (see the dealer section). The level misses at most
+reservation add up to at most ``Cfg.PayloadBufDepth`` - 2 (510 words), and
+otherwise places it on another parser or drops it (see the dealer section,
+Free space and placement). The level misses at most
 the words of the last two cycles, so at the decision everything that the frame
 waits for, itself included, is at most 512 words of parser i's frames. The parser works
 through them at one message per cycle with 10 to 13 cycles between frames, or
@@ -349,8 +350,9 @@ the next frame on arrival and counts it in its FIFO drops counter, as a 25G
 port does under the same load. No event is released late in either case.
 
 The messages of a 100G port 4g are accounted for over its four parsers, with
-the counters of the `Overload`_ rules summed over parsers 4g to 4g + 3, for
-frames with a good CRC:
+the counters of the `Overload`_ rules summed over parsers 4g to 4g + 3, over a
+run whose frames all have a good CRC and in which none of the four parsers
+rolls a frame back:
 
 - ``released`` (records of port 4g) = the sum of ``messages`` less the event
   drops;

@@ -498,8 +498,8 @@ Counters
    * - ``unmapped``
      - one per message with an unmapped type, any verdict
    * - ``fifo_drop``
-     - one per event dropped at a full FIFO, or per frame dropped on arrival;
-       two drops in one cycle count once
+     - one per event dropped at a full FIFO and one per frame dropped on
+       arrival, also when both fall in one cycle
    * - ``rollback``
      - one per extracted frame with a bad verdict, and one per short frame
        with a good verdict

@@ -17,7 +17,8 @@ response is valid in the cycle after that. The units see a register's new value
 on their ``cfg_i`` from the cycle after the write takes effect. A read samples
 the register file in the cycle after its AR handshake, and its R response is
 valid in the third cycle after that handshake, except for ``RES_DATA`` (see the
-results window). A read whose AR handshake comes in the
+results window), the registers held by the tracker and a read that waits for a
+unit (see "Settings held by other units"). A read whose AR handshake comes in the
 same cycle as the later write handshake, or earlier, returns the value before
 that write. Reads and writes proceed independently, except that a read of a
 register held by the flow table or the tracker waits for the earlier writes to
@@ -824,7 +825,8 @@ big-endian in bit 12.
    * - 8 + e
      - type map entry e: ``VALUE``, ``KIND``, ``VALID``
      - 15..0, 18..16, 31
-     - type value, message kind (1 update, 2 order, 3 ack, 4 fill), entry valid
+     - type value, message kind (1 update, 2 order, 3 ack, 4 fill,
+       5 seq-only), entry valid
 
 Percentiles and thresholds
 --------------------------

@@ -92,7 +92,7 @@ carries no expired mark and its age is within ``FEED_AGE_LIMIT`` (see
 Updates and seq-only events
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-An update or a seq-only event (a message of an unmapped type on a feed rule)
+An update or a seq-only event (a message mapped to seq-only, or of an unmapped type, on a feed rule)
 looks up the entry of its channel and sequence number. The first matching row
 decides.
 

@@ -213,7 +213,7 @@ s + 1. When neither M nor M' lies above T(s), which needs the time to advance by
 more than L' during the lead, B is computed serially in cycle s.
 
 The serial computation finds N(T(t), L) for a cycle t. It is a remainder taken one bit at a
-time, so B is not compared before cycle t + 133, and another serial start
+time, so the new B is not compared before cycle t + 133, and another serial start
 during the computation starts it again. Besides the case above, it is used in
 the cycle t = f + 5 in which a step becomes visible, unless the step's schedule
 was computed ahead.

@@ -14,7 +14,8 @@ Percentiles
 A percentile is configured as a fraction q in 0.24 fixed point (``PCT_Q``,
 held by the tracker, see "Configuration"). For a stream with N samples in the current interval the rank
 is q*N in 32.24 fixed point, exact. The tracker adds q to the rank on every
-update of the stream, which gives the same value. The percentile's bin is the
+update of the stream, which gives the same value unless an apply-now restarted
+the rank within the interval (see "Configuration"). The percentile's bin is the
 lowest bin m with cum(m-1) < rank <= cum(m), where cum(m) is the number of
 samples in bins 0 to m. When the rank is zero (no sample yet, or q = 0) the
 percentile is not defined.
@@ -292,9 +293,9 @@ in the interface specification).
 and starts the same copy from A + 1. A copy already running is left to finish,
 because the shadow copy has not changed since it started. This also holds for an
 applying swap that arrives during a copy started by apply-now, so the ready
-outputs then return when that copy ends, before S + ``Cfg.NumStreams`` + 1. ``apply_now_i`` also
-restarts every count and rank at zero and re-arms every flag, as a swap does,
-without changing the snapshot. It is meant for a time without traffic. N, the
+outputs then return when that copy ends, before S + ``Cfg.NumStreams`` + 1.
+``apply_now_i`` also restarts every rank and every count that the tracker keeps
+at zero and re-arms every flag, as a swap does, without changing the snapshot. It is meant for a time without traffic. N, the
 histogram's count, is not restarted by ``apply_now_i``, so the minimum count and
 the alarm record's count include samples taken before it. The
 ranks and counts of an interval use the q that was active at its start, or
@@ -344,7 +345,7 @@ presented later.
    * - ``bin``
      - the marker's bin m
    * - ``rank``
-     - q*N
+     - the tracker's rank, q*N unless an apply-now came within the interval
    * - ``below``
      - cum(m-1)
    * - ``bin_count``
