@@ -23,7 +23,7 @@ HG-8 before design work, and then from the requirements, the plan and the new
 and changed sections of the specification, by one reviewer who had no part in
 them, which added HG-9 to HG-25. The dealer's placement on every parser that a
 frame fits (HG-26) was reviewed the same way from the requirements, the plan and
-the changed dealer section, which added HG-27 to HG-30. The inline pass-through
+the dealer section, which added HG-27 to HG-30. The inline pass-through
 was reviewed from the requirements and the plan, which added IL-1 to IL-5
 before design work, and then from the requirements, the plan and the new
 sections of the specification by one reviewer who had no part in them, which
@@ -723,11 +723,11 @@ added IL-6 to IL-12.
      - none; a document change
    * - HG-28
      - A 64-byte frame that fits the parser of a backlogged TCP session ties at
-       no waiting word with three idle parsers and is placed on it, so it
-       waits behind that parser's work, and frames that the old rule dropped
-       can now take room that a later segment within its rate needs.
+       no held word with three idle parsers and is placed on it, so it
+       waits behind that parser's work, and frames that are not TCP segments
+       can take room there that a later segment within its rate needs.
      - minor
-     - Limits and rates states both effects. The choice by waiting words is
+     - Limits and rates states both effects. The choice by the held figure is
        kept, because the model cannot follow the parsers' levels.
      - none; a document change
    * - HG-29
@@ -739,8 +739,8 @@ added IL-6 to IL-12.
        for a frame that is not a TCP segment, and the figures of parser i.
      - none; a document change
    * - HG-30
-     - No directed test told the placement on every fitting parser from the
-       former rule except through the wait limit, and the top-level model
+     - No directed test placed a frame away from the parser with the lowest
+       held figure except through the wait limit, and the top-level model
        does not follow the parsers' levels.
      - minor
      - A directed unit test spills a frame past a parser that fails on each

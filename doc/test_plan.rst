@@ -192,7 +192,7 @@ Checks
        statistics as above, rank, bin, below and bin count of the scan exact,
        geometric mean and percentile values within 0.1%, ``miss`` consistent
        with marker and bin. The marker miss counter ``CNT(448)`` must equal the
-       number of trailers with ``miss`` set, empty streams included, and a run
+       number of ``miss`` flags set in the trailers, empty streams included, and a run
        with a truncated snapshot or a dropped snapshot entry fails this check.
    * - NumPy
      - ``dv/top/pct_check.py`` recomputes every exported bin and every

@@ -971,9 +971,8 @@ static bool ring_took_every_record(Harness &h, size_t records_read) {
 }
 
 // Event drops and frame drops share the FIFO drops counter, so event drops are taken as messages
-// less records, and frame drops are known only as the rest of the FIFO drops. An event drop and a
-// frame drop in one cycle count once, so the rest can fall short of the frames dropped, and only
-// event drops <= FIFO drops is asserted. The messages of the frames dropped whole are bounded by
+// less records, and frame drops are known only as the rest of the FIFO drops. The equality of the
+// two sides therefore holds by construction, and only event drops <= FIFO drops is asserted. The messages of the frames dropped whole are bounded by
 // those of the frames that left no record. The rules hold for good frames only, so a parser that
 // rolled a frame back has its events that never leave in the messages counter, and only
 // records <= messages is checked for it.
