@@ -2,9 +2,9 @@ Known issues
 ============
 
 This is the one list of failing tests, missed targets, features not yet built
-and weaknesses found by tests, probes or reasoning. Tests named here are also
-listed in ``dv/known_issues.txt``, so ``make test`` runs and reports them
-without failing the suite.
+and weaknesses found by tests, probes or reasoning. A test of ``make test``
+that fails is listed here and in ``dv/known_issues.txt``, so ``make test`` runs
+and reports it without failing the suite.
 
 Failing tests
 -------------
@@ -24,50 +24,50 @@ Missed targets and steps not passed
 
    * - Item
      - Reason
-   * - full-size timing with the inline pass-through
-     - ``make synth`` on the RTL of the inline pass-through (revision
-       05594c8, which adds the inline unit, the register block's host port
-       and the shared key comparison) gives +30.0 ps by the path report but
-       misses 2.56 ns by 1.0 ps by the synthesis tool's layout estimate. Both
-       worst paths are in the 25G front end (``crc_q`` to ``crc_tail_q``, the
-       eight-byte CRC step of a word), whose RTL is that of release 1.1, which
-       gave +69.8 ps and +19 ps there. The inline unit is at +1,204.2 ps and
-       the register block at +148.0 ps in that run. A second attempt at a
-       higher synthesis effort (``SYNTH_EFFORT=high``) gave -227.2 ps by the
-       path report and +10 ps by the estimate, so the default effort stays.
-       The path is a one-cycle recurrence and has the least margin of the
-       design in every whole-design run. ``make synth`` on the RTL of revision
-       694d4ba, which changes the dealer, parser, histogram engine, tracker and
-       register block but not the front end, gives the same +30.0 ps and
-       -1.0 ps on the same path. This stands against release 1.2.
+   * - full-size timing
+     - ``make synth`` on the RTL of revision 694d4ba gives +30.0 ps by the
+       path report but misses 2.56 ns by 1.0 ps by the synthesis tool's layout
+       estimate. Both worst paths are in the 25G front end (``crc_q`` to
+       ``crc_tail_q``, the eight-byte CRC step of a word), a one-cycle
+       recurrence whose RTL is that of release 1.1, where it met. On the RTL of
+       revision 05594c8 a higher synthesis effort gave +10 ps by the estimate
+       but -227.2 ps by the path report, so the default effort is kept. This
+       stands against release 1.2.
    * - register block alone by the layout estimate
-     - ``make synth-unit UNIT=klt_regs`` with the inline host port gives
-       +244.8 ps by the path report (release 1.1: +244.6 ps) and +125 ps by
-       the layout estimate, against +202 ps for the release 1.1 RTL in a run
-       on the same machine. The worst path is the counter write decode from
-       the AW valid input to the counter rows, which the inline port does not
-       touch.
+     - ``make synth-unit UNIT=klt_regs`` on the RTL of revision 05594c8 gives
+       +244.8 ps by the path report and +125 ps by the layout estimate, below
+       the +150 ps set for a changed unit. The worst path is the counter write
+       decode from the AW valid input to the counter rows. The unit has not
+       been synthesized alone on the RTL of revision 694d4ba, which changes
+       the source of ``CNT(448)``.
+   * - tracker alone by the layout estimate
+     - ``make synth-unit UNIT=klt_pct_tracker`` on the RTL of revision
+       694d4ba gives +170.4 ps by the path report but +114 ps by the layout
+       estimate, below the +150 ps set for a changed unit. The worst path is
+       in an adder outside the probe. Forms of the unit's expressions that are
+       equal in function move this figure by up to 200 ps, so the margin
+       follows from how the synthesis tool treats them rather than from the
+       design.
    * - equivalence proof of the inline unit
-     - ``make pnr-unit UNIT=klt_inline`` meets timing at the reduced
-       configuration (9,105 cells, WC setup +1,254.9 ps, BC hold +5.0 ps, no
-       router DRC, every net routed). ``make eqcheck-unit UNIT=klt_inline``
-       ends undecided (exit 2) for both netlists, because the equivalence
-       checker's rule on reset and clock nets finds the output flop of the
-       unit's own reset synchronizer without a partner of its own in the
-       reference. With that rule switched off, in a trial job that is not
-       part of the project, the synthesized netlist was proven equal, but
-       without the rule glitches on resets are not looked for, so this is not
-       counted as a pass. Every other unit takes a reset synchronized outside
-       it.
-   * - inline pass-through steps not yet run
-     - Of the units changed since release 1.1, the register block, the
-       parser and the dealer are laid out and proven equal on the RTL of
-       revision 694d4ba (see the README). The layout (``make pnr``) and
-       equivalence proofs (``make eqcheck``) of the flow table and the wide
-       front end, the netlist simulation with forwarding on, a formal proof of
-       the inline unit, and ``make test SIM=poppy`` over the whole suite have
-       not been run on the inline RTL. Release 1.2 is not declared until these
-       hold.
+     - ``make pnr-unit UNIT=klt_inline`` on the RTL of revision 05594c8 meets
+       timing at the reduced configuration (9,105 cells, WC setup +1,254.9 ps,
+       BC hold +5.0 ps, no router DRC, every net routed). ``make eqcheck-unit
+       UNIT=klt_inline`` ends undecided (exit 2) for both netlists, because
+       the equivalence checker's rule on reset and clock nets finds the output
+       flop of the unit's own reset synchronizer without a partner of its own
+       in the reference. A proof with that rule switched off would not count,
+       because glitches on resets are then not looked for. Every other unit
+       takes a reset synchronized outside it, and ``make eqcheck``, which
+       includes the inline unit, therefore fails.
+   * - steps not yet run on the current RTL
+     - The layout (``make pnr``) and equivalence proofs (``make eqcheck``) of
+       the flow table and the wide front end, whose RTL changed after revision
+       c8a1bd0, the netlist simulation with forwarding on, a formal proof of
+       the inline unit, ``make test SIM=poppy`` over the whole suite, and
+       ``make synth-unit`` of the parser, the histogram engine and the register
+       block have not been run on the current RTL. The other units changed
+       since release 1.1 are laid out and proven equal (see the README,
+       Layout). Release 1.2 is not declared until these hold.
    * - tracked markers in two short runs
      - Over the tracker's five random unit tests at seeds 1 to 5 under both
        simulators on revision 941e28f, 43,037 of 43,050 interval ends (99.97%)
@@ -77,11 +77,11 @@ Missed targets and steps not passed
        98.96%, stream 2 at the 99.9th percentile with the marker at bin 448
        and the exact bin at 141, and stream 3 at 944 against 942) and
        klt_pct_tracker_reduced_reset at seed 5 (59 of 60, 98.33%, 848 against
-       674). In the first, the percentile fell from about bin 448 to bin 141
+       674). In the first, the percentile falls from about bin 448 to bin 141
        in the last updates before the swap, and the probe issued three cycles
-       before it could not return in time. The same traces and misses come
-       from revision ea7ffcb. ``make test`` runs these tests at seed 1, where
-       they pass.
+       before it cannot return in time. The two runs give the same misses on
+       the RTL of revision 694d4ba. ``make test`` runs these tests at seed 1,
+       where they pass.
    * - CI time on two cores
      - .ci/run on a clean clone of 3cd5270 with an empty HOME, pinned to two
        cores, passed every step (386 passed, 0 failed, coverage 99.3% of lines
@@ -124,16 +124,16 @@ Missed targets and steps not passed
        budgets (design review finding HG-24). A time per frame with a
        per-word offset would save most of it and was not taken.
    * - whole block not laid out
-     - The reduced block synthesizes to about 1.19 million cells with about
-       200 register-file macros, so layout and the equivalence of routed
-       netlists are done unit by unit, and the netlist simulation runs on the
-       synthesized netlist of the whole reduced block.
+     - The reduced block synthesizes to 1,287,787 cells with 330 register-file
+       macros (``make UNIT=klt_top layout-synth`` on the RTL of revision
+       694d4ba), so layout and the equivalence of routed netlists are done unit
+       by unit, and the netlist simulation runs on the synthesized netlist of
+       the whole reduced block.
    * - area
      - ``make synth`` reports the flops at full size (see the README), with
        nearly as many hold multiplexers (AO32 cells), because the library's
-       flops have no enable. A trial of the synthesis tool's clock gating, on an
-       earlier revision, cut the cells by a third but worsened the worst slack,
-       so it is not used. Flop arrays above 4,096 bits that remain: the flow
+       flops have no enable. Clock gating by the synthesis tool is not used,
+       because it cuts the cells by about a third but worsens the worst slack. Flop arrays above 4,096 bits that remain: the flow
        table's two banks of rules and profiles (13,360 bits each), because
        every rule is matched every cycle and the outgoing bank serves frames
        keyed before the boundary key; the register block's counters (two
@@ -147,8 +147,7 @@ Missed targets and steps not passed
        queues are held in register files behind a registered head, because the
        FIFO builds its body from register files above 4,096 bits.
    * - arrays across unit borders
-     - After the configuration moved into the units that use it, the only
-       per-stream or per-rule array that crosses a unit border is the
+     - The only per-stream or per-rule array that crosses a unit border is the
        tracker's alarm status to the register block (``alarm_set``, 64
        streams by 3 percentiles, 192 bits), which the ``ALARM_STATUS``
        registers need in the cycle of each alarm. The rules, profiles,
@@ -182,22 +181,10 @@ Weaknesses and limits
        RTL, the model and the unit testbench follow this reading, but no
        top-level test leaves such a bit set before a mode change.
    * - full-size timing margin
-     - ``make synth`` on the RTL of revision c8a1bd0 meets 2.56 ns by the
-       path report (worst slack +69.8 ps, in the 25G front end, ``d_slot_q``
-       to ``e_data8_q``, the first CRC step of a word) and by the synthesis
-       tool's layout estimate (+19 ps, the same path). Every unit is at +69.8
-       ps or better by the path report. The estimate's +19 ps on that path is
-       below 50 ps. Whole-design runs move paths that did not change by up to
-       230 ps, because the synthesis tool trades spare time for area. On
-       revision 08c2cf9, whose only RTL change from the run before was the
-       dealer's larger verdict queue and frame count, the parser fell to
-       -14.4 ps (``buf_wr_q`` to ``desc_bytes_q``, the payload buffer's full
-       check into the descriptor byte count, the path that design review
-       finding TR-17 warns against moving to a register without its write),
-       from +219.9 ps. The full check is now an equality of the write pointer
-       with the oldest frame's base one lap on instead of a subtraction, and
-       the parser is at +224.2 ps in the whole design and +339.8 ps alone.
-       Hold is not timed at full size.
+     - Whole-design runs of ``make synth`` move paths whose RTL did not change
+       by up to 230 ps, because the synthesis tool trades spare time for area,
+       so a unit's margin in one run does not hold for the next. Hold is not
+       timed at full size.
    * - alarm ring entry
      - An alarm record (``klt_alarm_t``, 300 bits) does not fit a 256-bit
        entry, so the entry leaves out the key and bits 79 to 64 of the time.
@@ -222,9 +209,10 @@ Weaknesses and limits
    * - front end limits
      - A gap below the 25G minimum with /S/ in lane 4 of the word that holds /T/
        ends the previous frame as truncated. A frame with no bytes is counted
-       as a runt and gives no verdict. An oversize frame is cut after the word
-       in which it passes the maximum, and its reported length saturates at
-       16,383.
+       as a runt and gives no verdict. A frame that passes the maximum is cut after
+       the word in which it passes it, unless it ends in that word or with its
+       ending character in lane 0 of the next, and its reported length
+       saturates at 16,383.
    * - time base limits
      - A PPS edge close to a clock edge can be captured one cycle late. A
        boundary within 133 cycles after a step, or after a new length takes
@@ -249,12 +237,7 @@ Weaknesses and limits
        cycles with one-byte messages (the register section derives the bounds
        from the parser's and merger's figures, and ``top_rule_hold_full``
        measures 2,497 cycles). The tracker's bound for full event queues is
-       3,220 cycles, and ``top_thresh_hold_full`` measures 2,587. The first
-       derivation, 2,350 cycles, left out
-       the frames still waiting in the parser's payload buffers, and the test
-       measured above it. The one-entry write buffer of each owner lets other
-       register writes pass one held write, but a second write to the same
-       owner holds the write channel.
+       3,220 cycles, and ``top_thresh_hold_full`` measures 2,587.
    * - FIFO size choice
      - The FIFO chooses flops or register files by its size. The proofs cover
        the flop forms and the register-file form (at a one-cycle and a
@@ -276,10 +259,9 @@ Weaknesses and limits
        traffic stays within rate, so a dealer that drops more than its rule
        requires once it is overloaded would pass them. top_wide_load_limit
        fills the payload buffer to 455 of its 512 words and checks the late
-       counter, not the wait against the skew. For the same reason the model
-       cannot name the parser that takes a frame that the level limit moves
-       off its first choice, so tests whose traffic can meet that limit
-       compare the frames dealt summed over the group's parsers.
+       counter, not the wait against the skew. The model also cannot name
+       the parser that takes a frame that the level limit moves (see the test
+       plan, 100G ports).
    * - 100G frames dropped by a parser
      - The dealer places a frame by the words queued for a parser and the
        parser's payload level, not by the parser's sixteen frame descriptors.
@@ -322,8 +304,7 @@ Weaknesses and limits
        group's mode changes, because that cycle is set by the wait for idle.
        What the dealer section (Modes) states for it, a lost frame and at a
        change to 25G a runt with ``err_char`` on port 4g when /S/ is in lane 0,
-       1 or 2, was found by reading the wide front end's RTL and its section.
-       The dealer section stated a frame with no byte for every lane before.
+       1 or 2, rests on reading the wide front end's RTL and its section.
    * - dealer input bounds
      - The dealer relies on the wide front end's bounds (a verdict within 12
        cycles of the last block, the first block within 49 cycles of /S/, the
@@ -337,19 +318,20 @@ Weaknesses and limits
        assertions only. Frames decided in the first 34 cycles after reset are dropped, as
        the dealer section states. The dealer's pairing queue of 16 verdicts is
        argued to hold at most 14 at once within those bounds, and an overrun
-       fires an assertion, but its depth is not proven. Of twelve faults
-       planted in the dealer by hand to try its testbench, one (the verdicts
-       owed to a parser kept as a flag instead of a count) was not caught, and
-       it is argued, not proven, to be unreachable within those bounds. The
-       dealer's simulation twin reaches two verdicts owed by one parser, and
-       the flag form passed it at 40 seeds.
+       fires an assertion, but its depth is not proven. A dealer that keeps the
+       verdicts owed to a parser as a flag instead of a count passes the unit
+       tests and the simulation twin at 40 seeds, although the twin reaches two
+       verdicts owed by one parser. That difference is argued, not proven, to
+       be unreachable within those bounds.
    * - FIFO drops and the two drop kinds
-     - The merger section gives fifo drops = event drops + frame drops, while
-       the parser section counts two drops in one cycle once, and the two
-       kinds share one counter. The top-level accounting check therefore
-       asserts only that the event drops (messages less records) are at most
-       the FIFO drops, together with the bounds from the frames that left part
-       or none of their records. The equality is not checked.
+     - Event drops and frame drops share the FIFO drops counter, and the
+       frames that a parser drops whole are not visible apart from it. The
+       top-level accounting check therefore takes the frame drops as the FIFO
+       drops less the event drops (messages less records), asserts that the
+       event drops are at most the FIFO drops, and bounds the messages of the
+       frames dropped whole by those of the frames that left no record. It
+       does not assert that the frame drops so taken are at most the frames
+       that left no record.
    * - marker misses of empty streams
      - A stream with no sample in an interval has exact bin 0 in its scan, so
        its miss flag is set whenever its marker stands above bin 1, and
@@ -363,21 +345,10 @@ Weaknesses and limits
        tests compare only the bins and counts of their snapshots and do not
        read ``CNT(448)``.
    * - hold margin after route
-     - The histogram engine's layout on the RTL of revision 694d4ba keeps
-       +1.7 ps of hold at BC after detailed routing, against the 15 ps that
-       its hold repair keeps after global routing. It is met, but the margin
-       that the repair aims at is lost in detailed routing.
-   * - tracker timing alone
-     - ``make synth-unit UNIT=klt_pct_tracker`` gives +170.4 ps by the path
-       report and +114 ps by the layout estimate on revision 694d4ba, +166.5
-       ps on revision 9cc1101, whose tracker RTL is that of c8a1bd0, and
-       +122.9 ps on the RTL of release 1.0. Forms of the probe's run-start
-       check that are equal in function gave from -27 to +170.4 ps, each time
-       with the worst path in an adder outside the probe, and the order of the
-       terms of the copy reader's word select moved the release RTL's figure
-       between +90.3 and +122.9 ps. The margin above +150 ps therefore follows
-       from how the synthesis tool treats the unit's expressions rather than
-       from the design, and the layout estimate is below it.
+     - The parser, the histogram engine and the frame dealer repair hold with
+       15 ps in hand after global routing, and detailed routing leaves them at
+       +7.6, +1.7 and +5.1 ps at BC (RTL of revision 694d4ba, see the README,
+       Layout). Hold is met, with less margin than the repair aims at.
    * - schedule lead
      - The time base's lead multiples are ready exactly two cycles before the
        length switch that uses them, and the prediction's 140 cycles after
@@ -391,21 +362,12 @@ Weaknesses and limits
    * - time base reference models
      - The time base's unit testbench keeps its own cycle-level reference
        beside the transaction-level model, and the two can drift apart.
-   * - parser margins after route
-     - The parser's hold repair keeps 15 ps in hand, but after detailed
-       routing its worst hold slack at the BC corner was +1.4 ps on revision
-       941e28f (the write data of the event register files) and is +7.7 ps on
-       revision c8a1bd0. Its worst setup slack at WC is +50.1 ps on revision
-       c8a1bd0 (``word_i[80]``, an input with 900 ps of input delay, into the
-       header checksum mask ``u_hdr.sum_mask_q``), against +226.4 ps in a
-       layout of revision 08c2cf9 whose parser RTL differs only in the payload
-       buffer's full check, which is not on that path.
    * - first cycle of the first reset
      - The simulators apply an asynchronous reset on an edge of its net only.
        The internal synchronized reset can start low at time zero from a
        random initial state, with no edge, so flops behind it keep their
        random values until the first clock edge, and from some initial states
-       (Verilator seeds 4, 8 and 9) the AXI4-Lite and AXI4 outputs were valid
+       (Verilator seeds 4, 8 and 9) the AXI4-Lite and AXI4 outputs can be valid
        in that one cycle. A flop with an asynchronous reset clears while its
        reset is low, so the harness samples the outputs from the first clock
        edge on, and the cycle before it is not checked.
