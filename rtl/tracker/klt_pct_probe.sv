@@ -86,13 +86,14 @@ module klt_pct_probe
   endfunction
 
   // per marker: a run of probes in one direction, the last word it asked for, the answers
-  // still owed, and a run started in the last cycle
+  // still owed, a run started in the last cycle, and a run whose first probe is not yet sent
   logic [NumStreams-1:0][NumPct-1:0] run_q;
   logic [NumStreams-1:0][NumPct-1:0] up_q;
   logic [NumStreams-1:0][NumPct-1:0] burst_q;
   word_t [NumStreams-1:0][NumPct-1:0] last_q;
   logic [NumStreams-1:0][NumPct-1:0][FlightW-1:0] flight_q;
   logic [NumStreams-1:0][NumPct-1:0] fresh_q;
+  logic [NumStreams-1:0][NumPct-1:0] first_q;
 
   logic pick_valid_q;
   logic [SlotW-1:0] pick_q;
@@ -369,6 +370,7 @@ module klt_pct_probe
       last_q <= '0;
       flight_q <= '0;
       fresh_q <= '0;
+      first_q <= '0;
     end else begin
       for (int s = 0; s < NumStreams; s++) begin
         for (int p = 0; p < NumPct; p++) begin
@@ -402,9 +404,13 @@ module klt_pct_probe
             up_q[s][p] <= wish_up_i[p];
             burst_q[s][p] <= 1'b0;
             last_q[s][p] <= wish_window_i[p];
+            first_q[s][p] <= 1'b1;
           end else begin
-            if (went_on) burst_q[s][p] <= 1'b1;
+            // a go ahead of the run's first probe is ignored, because it comes from an answer
+            // of the earlier run
+            if (went_on && !first_q[s][p]) burst_q[s][p] <= 1'b1;
             if (sent) last_q[s][p] <= target;
+            if (sent) first_q[s][p] <= 1'b0;
             if (stopped || empty || cancel_i[p]) run_q[s][p] <= 1'b0;
           end
         end
@@ -413,11 +419,14 @@ module klt_pct_probe
   end
 
 `ifndef SYNTHESIS
-  // answers match probes, and no marker has more than its share in flight
+  // answers match probes, no marker has more than its share in flight, and no burst comes
+  // before a run's first probe
   for (genvar s = 0; s < NumStreams; s++) begin : g_check
     for (genvar p = 0; p < NumPct; p++) begin : g_pct
       a_flight_limit :
       assert property (@(posedge clk_i) disable iff (!rst_ni) flight_q[s][p] <= FlightW'(InFlight));
+      a_first_no_burst :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) first_q[s][p] |-> !burst_q[s][p]);
     end
   end
 
@@ -463,7 +472,8 @@ module klt_pct_probe
   // a run starts with a single probe
   a_first_probe_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      send && !burst_q[sel_stream_q][32'(sel_pct_q)%NumPct] |->
+      send && (first_q[sel_stream_q][32'(sel_pct_q)%NumPct] ||
+      !burst_q[sel_stream_q][32'(sel_pct_q)%NumPct]) |->
       flight_q[sel_stream_q][32'(sel_pct_q)%NumPct] == '0);
   a_target_beyond :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
