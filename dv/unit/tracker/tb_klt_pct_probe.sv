@@ -21,6 +21,7 @@ module tb_klt_pct_probe;
   logic stop_valid;
   logic go_valid;
   logic [NumPct-1:0] cancel;
+  logic [WordIdxW-1:0] window = WordIdxW'(Window);
   logic probe_valid;
   klt_probe_t probe;
 
@@ -35,7 +36,7 @@ module tb_klt_pct_probe;
       .wish_stream_i  (IndexW'(Stream)),
       .wish_i         (wish),
       .wish_up_i      (wish_up),
-      .wish_window_i  ({NumPct{WordIdxW'(Window)}}),
+      .wish_window_i  ({NumPct{window}}),
       .answer_valid_i (answer_valid),
       .answer_stream_i(IndexW'(Stream)),
       .answer_pct_i   (PctIdxW'(Pct)),
@@ -199,6 +200,82 @@ module tb_klt_pct_probe;
     drain();
   endtask
 
+  // words 41 to 43 hold samples. Run 1 goes up from word 40 and ends on no word beyond 43 with
+  // the probes for 42 and 43 unanswered. Run 2 starts up from word 41, and the answers for 42
+  // (lag cycles after the start) and for 43 are taken with a go.
+  task automatic inherit_go(int lag);
+    int old_owed;
+    taken = 0;
+    occupied[Stream] = '0;
+    for (int word = 41; word <= 43; word++) occupied[Stream][word] = 1'b1;
+
+    // run 1
+    window = WordIdxW'(40);
+    start_run();
+    tick(30);
+    expect_taken(1, "run 1 before the answer");
+    answer_valid = 1'b1;
+    tick();
+    go_valid = 1'b1;
+    tick(30);
+    expect_taken(3, "run 1 after the first answer");
+    old_owed = 2;
+
+    // run 2, with the old answers coming in turn
+    window   = WordIdxW'(41);
+    if (lag < 0) begin
+      answer_valid = 1'b1;
+      old_owed--;
+      tick();
+      go_valid = 1'b1;
+    end
+    wish_valid  = 1'b1;
+    wish[Pct]   = 1'b1;
+    turn_cycle  = cycle;
+    old_pending = 1'b1;
+    after_turn  = 0;
+    first_word  = -1;
+    if (lag >= 0) begin
+      tick(lag);
+      answer_valid = 1'b1;
+      old_owed--;
+      tick();
+      go_valid = 1'b1;
+    end
+    tick(30);
+    if (after_turn != 0) begin
+      $error("lag %0d: %0d probes of run 2 with %0d of run 1 outstanding", lag, after_turn,
+             old_owed);
+      errors++;
+    end
+    answer_valid = 1'b1;
+    old_pending  = 1'b0;
+    tick();
+    go_valid = 1'b1;
+    tick(30);
+    if (after_turn != 1) begin
+      $error("lag %0d: %0d probes of run 2 after the old answers, one expected", lag, after_turn);
+      errors++;
+    end else if (first_word != 42) begin
+      $error("lag %0d: first probe of run 2 for word %0d, 42 expected", lag, first_word);
+      errors++;
+    end
+
+    // the answer of run 2's own probe goes on
+    answer_valid = 1'b1;
+    tick();
+    go_valid = 1'b1;
+    tick(30);
+    if (after_turn != 2) begin
+      $error("lag %0d: %0d probes of run 2 after its own answer, two expected", lag, after_turn);
+      errors++;
+    end
+    turn_cycle = -1;
+    drain();
+    occupied[Stream] = '1;
+    window = WordIdxW'(Window);
+  endtask
+
   task automatic finish_test();
     if (errors == 0) begin
       $display("TEST PASSED");
@@ -219,6 +296,12 @@ module tb_klt_pct_probe;
 
     if ($test$plusargs("test=turn")) begin
       for (int lag = 0; lag <= 2; lag++) turn_under_pick(lag);
+      finish_test();
+    end
+
+    if ($test$plusargs("test=inherit")) begin
+      for (int lag = -1; lag <= 2; lag++) inherit_go(lag);
+      inherit_go(10);
       finish_test();
     end
 
