@@ -69,9 +69,9 @@ For every stream the tracker also keeps one bit per word, which is set when a
 sample of the current interval lands in the word. Each probe of a run asks for
 the nearest word with its bit set beyond the last word asked for, so the words
 passed over hold no sample. A run starts with a single probe, which is sent
-only when every probe of the marker's earlier run has been answered. Once an
-answer has moved the window and the percentile still lies beyond it, up to four
-probes of the marker are outstanding.
+only when every probe of the marker's earlier run has been answered. Once the
+answer to a probe of the run has moved the window and the percentile still lies
+beyond it, up to four probes of the marker are outstanding.
 
 An answer is taken when the percentile lies beyond the window on the side of
 the answer's word, and no word between the window and that word holds a sample
