@@ -1132,18 +1132,36 @@ module tb_dealer;
   // them in its level, so the short frame exceeds the wait limit there and fits the others.
   task automatic test_long_short();
     int sof_slot;
+    int moved;
+    frame_c shorts[$];
     cfg.max_len = 14'd2040;
     wait_cycles(40);
     enter_wide();
     sof_slot = Lanes;
     for (int k = 0; k < 12; k++) begin
       add_frame(make_udp(2036), sof_slot - slot_frame.size() - 1);
-      add_frame(make_udp(66), sof_slot + Lanes * (215 + 7 * k) - slot_frame.size() - 1);
+      shorts.push_back(make_udp(66));
+      add_frame(shorts[k], sof_slot + Lanes * (215 + 7 * k) - slot_frame.size() - 1);
       sof_slot += Lanes * 500;
     end
     drain();
     check(placed_total == 24, $sformatf("%0d of 24 frames placed", placed_total));
     report_drops("a 66-byte frame 215 to 292 cycles after a 2,036-byte one", 0);
+
+    // short frames that the lowest held figure's parser refuses on the wait limit
+    moved = 0;
+    foreach (shorts[k]) begin
+      int lowest;
+      lowest = 0;
+      for (int i = 1; i < Lanes; i++) if (shorts[k].held[i] < shorts[k].held[lowest]) lowest = i;
+      if (shorts[k].decided && !shorts[k].wait_ok[lowest] && shorts[k].placed &&
+          shorts[k].parser != lowest) begin
+        $display("short frame %0d: parser %0d over the wait limit, placed on %0d", k, lowest,
+                 shorts[k].parser);
+        moved++;
+      end
+    end
+    check(moved > 0, "no short frame refused on the wait limit by the lowest held figure");
   endtask
 
   // spill: placement when the parser with the lowest held figure does not fit
