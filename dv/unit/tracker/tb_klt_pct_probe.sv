@@ -23,6 +23,7 @@ module tb_klt_pct_probe;
   logic [NumPct-1:0] cancel;
   logic [WordIdxW-1:0] window = WordIdxW'(Window);
   logic probe_valid;
+  logic probe_ready;
   klt_probe_t probe;
 
   klt_pct_probe #(
@@ -49,17 +50,22 @@ module tb_klt_pct_probe;
       .go_pct_i       (PctIdxW'(Pct)),
       .cancel_i       (cancel),
       .probe_valid_o  (probe_valid),
-      .probe_ready_i  (1'b1),
+      .probe_ready_i  (probe_ready),
       .probe_o        (probe)
   );
 
   // probes taken, answers owed and the last cycle a probe may still arrive
   int cycle = 0;
+  int stall_from = -1;
+  int stall_to = -1;
+  int stalled = 0;
   int taken = 0;
   int owed = 0;
   int most_owed = 0;
   int last_allowed = -1;
   int errors = 0;
+
+  assign probe_ready = !(cycle >= stall_from && cycle <= stall_to);
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -72,14 +78,28 @@ module tb_klt_pct_probe;
         $error("probe in cycle %0d after the run was withdrawn (last %0d)", cycle, last_allowed);
         errors++;
       end
-      taken++;
+      if (probe_ready) taken++;
+      else stalled++;
     end
-    if (rst_n) owed <= owed + int'(probe_valid) - int'(answer_valid);
+    if (rst_n) owed <= owed + int'(probe_valid && probe_ready) - int'(answer_valid);
     if (owed > most_owed) most_owed = owed;
     if (owed > InFlight) begin
       $error("%0d probes outstanding", owed);
       errors++;
     end
+  end
+
+  // a probe held by backpressure stays unchanged while it is presented
+  bit held = 1'b0;
+  klt_probe_t held_probe;
+
+  always @(posedge clk) begin
+    if (rst_n && held && probe_valid && probe != held_probe) begin
+      $error("probe changed in cycle %0d while held", cycle);
+      errors++;
+    end
+    held <= rst_n && probe_valid && !probe_ready;
+    held_probe <= probe;
   end
 
   task automatic quiet();
@@ -130,49 +150,96 @@ module tb_klt_pct_probe;
     end
   endfunction
 
-  // probes that arrive after a turn, and the cycle the last one came
+  // Probes of the new run from the turn on, and the old run's probes still unanswered. After a
+  // turn the new run goes down, so a probe above the window belongs to the old run.
   int turn_cycle = -1;
-  bit old_pending = 1'b0;
+  bit turn_down = 1'b0;
+  int old_left = 0;
   int after_turn = 0;
   int first_word = -1;
 
   always @(posedge clk) begin
-    if (rst_n && probe_valid && turn_cycle >= 0 && cycle > turn_cycle + 1) begin
-      if (old_pending) begin
-        $error("probe in cycle %0d while the old run's probes are outstanding", cycle);
-        errors++;
+    if (rst_n && probe_valid && turn_cycle >= 0 && cycle >= turn_cycle) begin
+      if (!turn_down || int'(probe.word) < Window) begin
+        if (old_left > 0) begin
+          $error("probe for word %0d in cycle %0d with %0d probes of the old run unanswered",
+                 probe.word, cycle, old_left);
+          errors++;
+        end
+        if (probe_ready) begin
+          if (after_turn == 0) first_word = int'(probe.word);
+          after_turn++;
+        end
+      end else begin
+        if (cycle > turn_cycle + 1 && !held) begin
+          $error("probe of the turned run for word %0d in cycle %0d", probe.word, cycle);
+          errors++;
+        end
+        if (probe_ready) old_left++;
       end
-      if (after_turn == 0) first_word = int'(probe.word);
-      after_turn++;
     end
+    if (rst_n && answer_valid && old_left > 0) old_left--;
   end
 
-  // a wish in the other direction, lag cycles after a pick made with two probes outstanding
-  // under a burst
-  task automatic turn_under_pick(int lag);
-    bit reached = 1'b0;
+  // no port shows the pick, so the trigger reads the unit's own pick state
+  function automatic bit burst_pick();
+    return dut.pick_valid && dut.pick == {IndexW'(Stream), PctIdxW'(Pct)} &&
+        dut.flight_q[Stream][Pct] == 2 && dut.burst_q[Stream][Pct];
+  endfunction
+
+  int pick_after = -1;
+  int pick_cycle = -1;
+  int answer_cycle = -1;
+
+  always @(posedge clk) begin
+    if (answer_cycle >= 0 && pick_cycle < 0 && burst_pick()) pick_cycle = cycle;
+  end
+
+  // A wish in the other direction lag cycles after a pick made with two probes outstanding under
+  // a burst, with probe_ready low for length cycles from start cycles after the wish. Once the
+  // pick's delay after the answer is known, the wish and the stall go by that delay, which lets
+  // them come before the pick.
+  task automatic turn_under_pick(int lag, int start = 0, int length = 0);
+    int turn_at;
     taken = 0;
+    stalled = 0;
     start_run();
     tick(30);
     expect_taken(1, "before the answer");
     answer_valid = 1'b1;
     go_valid = 1'b1;
-    for (int i = 0; i < 40 && !reached; i++) begin
+    answer_cycle = cycle;
+    pick_cycle = -1;
+    turn_at = -1;
+    if (pick_after >= 0) begin
+      turn_at = answer_cycle + pick_after + 1 + lag;
+      if (length > 0) begin
+        stall_from = turn_at + start;
+        stall_to   = stall_from + length - 1;
+      end
+    end
+    for (int i = 0; i < 40; i++) begin
       @(negedge clk);
       quiet();
-      reached = dut.pick_valid && dut.pick == {IndexW'(Stream), PctIdxW'(Pct)} &&
-          dut.flight_q[Stream][Pct] == 2 && dut.burst_q[Stream][Pct];
+      if (turn_at >= 0 ? cycle == turn_at : burst_pick()) break;
     end
-    if (!reached) begin
-      $error("lag %0d: no pick with two probes outstanding", lag);
+    if (turn_at < 0) begin
+      if (!burst_pick()) begin
+        $error("lag %0d: no pick with two probes outstanding", lag);
+        errors++;
+      end
+      pick_after = cycle - answer_cycle - 1;
+      tick(lag);
+    end else if (cycle != turn_at) begin
+      $error("lag %0d: turn in cycle %0d, %0d planned", lag, cycle, turn_at);
       errors++;
     end
-    tick(lag);
     wish_valid = 1'b1;
     wish[Pct] = 1'b1;
     wish_up[Pct] = 1'b0;
     turn_cycle = cycle;
-    old_pending = 1'b1;
+    turn_down = 1'b1;
+    old_left = owed;
     after_turn = 0;
     first_word = -1;
 
@@ -184,10 +251,21 @@ module tb_klt_pct_probe;
     end
     for (int left = owed; left > 0; left--) begin
       answer_valid = 1'b1;
-      if (left == 1) old_pending = 1'b0;
       tick(3);
     end
     tick(30);
+    $display("lag %2d, ready low %0d from %2d: pick %0d, turn %0d after the answer, %0d held", lag,
+             length, start, pick_cycle < 0 ? -1 : pick_cycle - answer_cycle,
+             turn_cycle - answer_cycle, stalled);
+    if (lag + (length > 0 ? start : 0) >= 0 && pick_cycle != answer_cycle + pick_after + 1) begin
+      $error("lag %0d: pick %0d cycles after the answer, %0d before", lag,
+             pick_cycle - answer_cycle, pick_after + 1);
+      errors++;
+    end
+    if (old_left != 0) begin
+      $error("lag %0d: %0d probes of the old run left unanswered", lag, old_left);
+      errors++;
+    end
     if (after_turn != 1) begin
       $error("lag %0d: %0d probes after the turn, one expected", lag, after_turn);
       errors++;
@@ -197,6 +275,10 @@ module tb_klt_pct_probe;
       errors++;
     end
     turn_cycle = -1;
+    turn_down = 1'b0;
+    answer_cycle = -1;
+    stall_from = -1;
+    stall_to = -1;
     drain();
   endtask
 
@@ -229,12 +311,12 @@ module tb_klt_pct_probe;
       tick();
       go_valid = 1'b1;
     end
-    wish_valid  = 1'b1;
-    wish[Pct]   = 1'b1;
-    turn_cycle  = cycle;
-    old_pending = 1'b1;
-    after_turn  = 0;
-    first_word  = -1;
+    wish_valid = 1'b1;
+    wish[Pct]  = 1'b1;
+    turn_cycle = cycle;
+    old_left   = old_owed;
+    after_turn = 0;
+    first_word = -1;
     if (lag >= 0) begin
       tick(lag);
       answer_valid = 1'b1;
@@ -249,7 +331,6 @@ module tb_klt_pct_probe;
       errors++;
     end
     answer_valid = 1'b1;
-    old_pending  = 1'b0;
     tick();
     go_valid = 1'b1;
     tick(30);
@@ -295,7 +376,24 @@ module tb_klt_pct_probe;
     tick(2);
 
     if ($test$plusargs("test=turn")) begin
+      int stalled_total;
       for (int lag = 0; lag <= 2; lag++) turn_under_pick(lag);
+      turn_under_pick(-1);
+
+      // backpressure from the cycle before the turn or from the turn itself
+      stalled_total = 0;
+      for (int lag = -1; lag <= 2; lag++) begin
+        for (int start = -1; start <= 0; start++) begin
+          for (int length = 1; length <= 3; length++) begin
+            turn_under_pick(lag, start, length);
+            stalled_total += stalled;
+          end
+        end
+      end
+      if (stalled_total == 0) begin
+        $error("no probe was held by backpressure around a turn");
+        errors++;
+      end
       finish_test();
     end
 
