@@ -19,6 +19,8 @@ DEAL_PAIRS = 12
 PAIR_CYCLES = 500
 FIRST_LEAD = 215
 LEAD_STEP = 7
+SWEEP_FIRST_LEAD = 255
+SWEEP_LAST_LEAD = 300
 
 ONE_BYTE_FEED_DPORT = 9300
 ONE_BYTE_FEED_MESSAGES = 1472
@@ -166,16 +168,22 @@ def cycle_ns(cycle):
 def case_wide_deal_long_short(case):
     # A long A frame, then a short B frame with the copy of one of its updates 215 + 7k cycles
     # after it, so that the short frames are decided while the long frame's parser still works.
+    # Pairs with leads of 255 to 300 cycles in steps of one follow, so the cycles in which the
+    # long frame's parser refuses a short frame are met for any commit delay in that range.
+    leads = [FIRST_LEAD + LEAD_STEP * k for k in range(DEAL_PAIRS)]
+    leads += range(SWEEP_FIRST_LEAD, SWEEP_LAST_LEAD + 1)
     seq = 1
-    for k in range(DEAL_PAIRS):
+    for k, lead in enumerate(leads):
         start = 100 + PAIR_CYCLES * k
         long_frame, count = sized_frame("A", 0, seq, LONG_FRAME_LEN)
+        assert k < count
         short_frame = feed_frame("B", update_msg(0, seq + k, length=SHORT_FRAME_LEN - 46))
         assert len(short_frame) + 4 == SHORT_FRAME_LEN
         case.add("g0", cycle_ns(start), long_frame)
-        case.add("g0", cycle_ns(start + FIRST_LEAD + LEAD_STEP * k), short_frame)
+        case.add("g0", cycle_ns(start + lead), short_frame)
         seq += count
     case.note("pairs", DEAL_PAIRS, "lead", FIRST_LEAD, LEAD_STEP)
+    case.note("sweep", SWEEP_FIRST_LEAD, SWEEP_LAST_LEAD)
 
 
 def case_event_queue_overflow(case):

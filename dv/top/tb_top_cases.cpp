@@ -28,6 +28,9 @@ constexpr unsigned LongFrameBytes = 2036;
 constexpr unsigned LongMaxLen = 2040;
 constexpr u64 FirstLead = 215;
 constexpr u64 LeadStep = 7;
+constexpr u64 SweepFirstLead = 255;
+constexpr u64 SweepLastLead = 300;
+constexpr unsigned AllPairs = DealPairs + (unsigned)(SweepLastLead - SweepFirstLead + 1);
 
 constexpr unsigned OneByteFeedDport = 9300;
 constexpr unsigned OneByteFeedProfile = 2;
@@ -327,19 +330,20 @@ void test_wide_deal_long_short(TopContext &context) {
   std::vector<const kltm::WireFrame *> long_frames, short_frames;
   for (const auto &frame : bench.h.sent)
     if (frame.wide && frame.port == 0) (frame.bytes.size() == LongFrameBytes ? long_frames : short_frames).push_back(&frame);
-  if (!c.check(long_frames.size() == DealPairs && short_frames.size() == DealPairs,
+  if (!c.check(long_frames.size() == AllPairs && short_frames.size() == AllPairs,
                "%zu long and %zu short frames sent, expected %u of each", long_frames.size(), short_frames.size(),
-               DealPairs))
+               AllPairs))
     return;
 
   // every short frame placed, its B copy measured against the long frame's A copy
   std::map<u64, const HostRecord *> copies;
   for (const HostRecord &r : host)
     if (r.port == 0 && r.line_b) copies[r.ident] = &r;
-  for (unsigned k = 0; k < DealPairs; k++) {
+  for (unsigned k = 0; k < AllPairs; k++) {
     u64 lead = short_frames[k]->cycle - long_frames[k]->cycle;
-    c.check(lead == FirstLead + LeadStep * k, "pair %u: short frame %llu cycles after the long one, planned %llu", k,
-            (unsigned long long)lead, (unsigned long long)(FirstLead + LeadStep * k));
+    u64 planned = k < DealPairs ? FirstLead + LeadStep * k : SweepFirstLead + (k - DealPairs);
+    c.check(lead == planned, "pair %u: short frame %llu cycles after the long one, planned %llu", k,
+            (unsigned long long)lead, (unsigned long long)planned);
     u64 seq = wire_field(short_frames[k]->bytes, 46, 8);
     auto found = copies.find(seq);
     bool measured = found != copies.end() && found->second->outcome == kltm::OutMeasured;
@@ -355,7 +359,7 @@ void test_wide_deal_long_short(TopContext &context) {
     std::printf("frames dealt to parser %u: %u\n", parser, count);
     dealt += count;
   }
-  c.check(dealt == 2 * DealPairs, "%llu frames dealt, %u sent", (unsigned long long)dealt, 2 * DealPairs);
+  c.check(dealt == 2 * AllPairs, "%llu frames dealt, %u sent", (unsigned long long)dealt, 2 * AllPairs);
 }
 
 // one frame of more one-byte messages than the event queue holds
