@@ -395,7 +395,7 @@ void test_event_queue_overflow(TopContext &context) {
   c.check(sent == OneByteFeedMessages && model_messages == sent, "%llu messages sent, model counts %llu",
           (unsigned long long)sent, (unsigned long long)model_messages);
 
-  // The frame's events stay invisible until its verdict, so the queue keeps the first
+  // The frame's events stay invisible until its commit, so the queue keeps the first
   // Cfg.EventFifoDepth of them and drops the rest.
   u64 depth = context.size.event_fifo_depth;
   std::vector<HostRecord> host;
@@ -419,6 +419,8 @@ void test_event_queue_overflow(TopContext &context) {
   check_message_accounting(bench.h, c, bench.model, host);
 
   // the records kept are the model's first ones
+  c.check(bench.model.records.size() >= released, "model has %zu records, %llu released", bench.model.records.size(),
+          (unsigned long long)released);
   u64 differ = 0;
   for (size_t i = 0; i < std::min<size_t>(host.size(), bench.model.records.size()); i++) {
     const HostRecord &got = host[i];
