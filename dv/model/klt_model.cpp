@@ -584,6 +584,9 @@ static bool tcp_ports_present(const std::vector<u8> &b, size_t delivered, u32 &s
 // start records and verdicts per parser, Cfg.PayloadBufDepth / 8
 constexpr u64 DealSlots = 64;
 
+// the wait limit, Cfg.PayloadBufDepth - 2
+constexpr u64 DealWaitLimit = 510;
+
 static unsigned fold2(u32 value, unsigned bits) {
   unsigned folded = 0;
   for (unsigned j = 0; j < bits; j += 2) folded ^= (value >> j) & 3;
@@ -592,7 +595,7 @@ static unsigned fold2(u32 value, unsigned bits) {
 
 // the dealer's parser for a frame (port number), -1 for a drop, -2 where it is not predicted.
 // Blocks of lane word c reach the dealer in cycle c + 5 and the verdict of a frame whose last word
-// is E in cycle E + 6, which fixes every figure of the placement rule.
+// is E in cycle E + 6, which fixes every figure of the placement rule except the parser's payload level.
 int Model::deal(const WireFrame &frame, size_t delivered) {
   unsigned group = frame.port / 4;
   auto &log = dealt_[group];
@@ -612,21 +615,27 @@ int Model::deal(const WireFrame &frame, size_t delivered) {
   unsigned source_port = 0, destination_port = 0;
   bool tcp = tcp_ports_present(frame.bytes, delivered, source, destination, source_port, destination_port);
 
-  // figures of each parser in the decision cycle. The wait limit also counts the parser's own payload
-  // level, which the model does not follow, so neither a drop by it nor a frame that it moves to
-  // another parser is predicted: a test that can reach it marks the frames it expects dropped
-  // (dealer_drop).
-  std::array<u64, 4> used{}, held{}, slots{};
+  // Figures of each parser in the decision cycle. The fit is checked against free space, slots and the
+  // wait figure plus R, which is the whole wait limit while the parser's payload level is 0. A drop or
+  // a move to another parser caused by a nonzero level is not predicted, because the model does not
+  // follow that level. A test that can reach it marks the frames it expects dropped (dealer_drop).
+  std::array<u64, 4> used{}, wait{}, held{}, slots{};
   for (const Dealt &old : log) {
     if (old.parser < 0 || old.decision >= d) continue;
     u64 started = old.first_start >= d ? 0 : std::min<u64>(old.words, (u64)(d - old.first_start));
-    used[old.parser] += (old.eof_arrival >= d ? old.reserved : old.words) - started;
+    u64 presented = old.first_start + 3 >= d ? 0 : std::min<u64>(old.words, (u64)(d - 3 - old.first_start));
+    u64 counted = old.eof_arrival >= d ? old.reserved : old.words;
+    used[old.parser] += counted - started;
+    wait[old.parser] += counted - presented;
     slots[old.parser] += old.verdict >= d;
     for (u64 j = started; j < old.words; j++) held[old.parser] += old.wire_cycle + (i64)((old.offset + 8 * j) / 32) + 5 <= d - 7;
   }
   // a tcp segment goes to parser h only, any other frame to the lowest held figure among the parsers
   // it fits, the lowest index on a tie
-  auto fits = [&](int i) { return cfg.deal_buffer_words >= used[i] + next.reserved && slots[i] < DealSlots; };
+  auto fits = [&](int i) {
+    return cfg.deal_buffer_words >= used[i] + next.reserved && wait[i] + next.reserved <= DealWaitLimit &&
+           slots[i] < DealSlots;
+  };
   int offered = -1;
   bool fit = false;
   if (tcp) {
