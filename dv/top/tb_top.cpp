@@ -1807,8 +1807,9 @@ void test_tcp_apply(Env &env) {
 }
 
 // Thirteen acks just ahead of a swap pull the order-to-ack p50 down through five occupied words, which
-// the tracked marker cannot follow in time. The marker is not predicted, so the case must give at
-// least one miss flag, and CNT(448) must count every flag of the snapshots.
+// the tracked marker cannot follow in time. The model does not predict markers. The p99 and p99.9 rest on
+// the largest sample, no other stream has samples and only interval 0 ends, so the one flag expected
+// is that p50's, with its marker above the scan's bin.
 void test_marker_miss(Env &env) {
   constexpr i128 BoundaryNs = 200000, TrafficNs = 100000;
   TrafficOptions options;
@@ -1855,22 +1856,28 @@ void test_marker_miss(Env &env) {
     auto beats = read_ring(*e.h, KLT_RING_SNAPSHOTS);
     size_t length = 2 + 133 * (size_t)e.cfg.num_streams;
     u64 flags = 0;
+    bool expected_flag = false;
     for (size_t at = 0; at + length <= beats.size(); at += length) {
       unsigned number = (unsigned)beats[at].field(0, 32);
       for (unsigned s = 0; s < e.cfg.num_streams; s++)
         for (unsigned p = 0; p < 3; p++) {
           const Beat &b = beats[at + 1 + 133 * s + 128 + 2 + p];
           bool miss = b.field(160, 1);
+          unsigned marker = (unsigned)b.field(144, 10), exact = (unsigned)b.field(128, 10);
           flags += miss;
+          expected_flag = expected_flag || (miss && number == 0 && s == StreamOrderAck && p == 0 && marker > exact);
           if (miss || (s == StreamOrderAck && p == 0))
-            std::printf("interval %u stream %u p%u: marker %u, exact bin %u, miss %d\n", number, s, p,
-                        (unsigned)b.field(144, 10), (unsigned)b.field(128, 10), miss);
+            std::printf("interval %u stream %u p%u: marker %u, exact bin %u, miss %d\n", number, s, p, marker, exact,
+                        miss);
         }
     }
     u32 counted = read_counter(*e.h, KLT_CNT_TRACKER_MISS);
-    e.check.check(flags > 0, "no miss flag in the snapshots, the case does not reach its point");
-    e.check.check(counted == flags, "CNT(%u) = %u, %llu miss flags in the snapshots", KLT_CNT_TRACKER_MISS, counted,
-                  (unsigned long long)flags);
+    e.check.check(flags == 1 && expected_flag,
+                  "%llu miss flags in the snapshots, expected one, at interval 0 stream %u p0 with the marker above "
+                  "the exact bin",
+                  (unsigned long long)flags, StreamOrderAck);
+    e.check.check(counted == 1 && counted == flags, "CNT(%u) = %u, %llu miss flags in the snapshots, expected 1",
+                  KLT_CNT_TRACKER_MISS, counted, (unsigned long long)flags);
   };
   traffic_test(env, "marker_miss", options);
 }
