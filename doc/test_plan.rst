@@ -194,6 +194,11 @@ Checks
        with marker and bin. The marker miss counter ``CNT(448)`` must equal the
        number of ``miss`` flags set in the trailers, empty streams included, and a run
        with a truncated snapshot or a dropped snapshot entry fails this check.
+       The whole check is made by the 100G random runs and by the tests of the
+       Tests table other than ``top_tcp_short_ip`` and
+       ``top_event_queue_overflow``. ``top_tcp_short_ip`` and the tests of the
+       100G ports compare only the bins, count and negative count of each
+       finished interval and do not check ``CNT(448)``.
    * - NumPy
      - ``dv/top/pct_check.py`` recomputes every exported bin and every
        percentile bin from the records with ``numpy.percentile`` (inverted CDF)
@@ -212,7 +217,9 @@ Checks
        samples is within one bin of the scan's bin at 99% or more of the
        interval ends of the run, and a run without an interval end fails. Each
        miss is printed with its interval, stream, percentile, marker bin and
-       scan bin.
+       scan bin. The start of a probe run while probes of the marker's earlier
+       run are unanswered is tested by the tracker's unit tests
+       ``klt_pct_tracker_probe_turn`` and ``klt_pct_tracker_probe_inherit``.
    * - transmit columns
      - in every cycle, each 4-byte column at 25G and each lane word at 100G
        equal to the model's, which is the partner's receive column of two
@@ -370,8 +377,11 @@ Tests
        P - 100 cycles of the boundary P, and one exchange frame with its /S/
        at P - 60 carries 34 acks of unknown orders and then their acks, so the
        p50 of the order-to-ack stream falls through the five words in the last
-       13 updates before the swap. The snapshot must hold at least one miss
-       flag, and ``CNT(448)`` must equal the number of flags.
+       13 updates before the swap. The p99 and p99.9 rest on the largest
+       sample, no other stream has samples and only interval 0 ends, so the
+       snapshots must hold exactly one miss flag, for the p50 of the
+       order-to-ack stream in interval 0 with its marker above the exact bin,
+       and ``CNT(448)`` must be 1. The model does not predict markers.
    * - ``top_time_wrap``
      - a step scheduled 20 us ahead that lands 40 us before the 2^64 ns wrap,
        a 100 us interval length requested after it, whose first multiple is the
@@ -472,10 +482,12 @@ Tests
    * - ``top_event_queue_overflow``
      - one 1,522-byte frame of 1,472 one-byte updates on port 0, sequence
        numbers taken from a 4-byte packet sequence, with the block otherwise
-       idle: the event queue keeps ``Cfg.EventFifoDepth`` events, and
-       ``messages`` = 1,472 (as in the model), ``fifo_drop`` = 1,472 less the
-       records of port 0, and the records kept match the model's first ones;
-       also at the reduced size
+       idle: port 0 has exactly ``Cfg.EventFifoDepth`` records, ``messages`` =
+       1,472 (as in the model), ``fifo_drop`` = 1,472 less the records of port
+       0, no frame is rolled back, and the records kept match the model's first
+       ones, of which the model must hold at least as many; also at the reduced
+       size. The parser's unit test ``parser_event_overflow`` checks the same
+       counts.
    * - ``top_reset_traffic``
      - reset in mid-traffic with the host memory reset alongside, an access in
        the first cycle after it, then new traffic compared in full
@@ -661,10 +673,11 @@ takes the cycle of the change from a probe of the dealer's mode output.
 
 The model follows the wide front end (delineation, checks, cut, verdicts,
 counters, keys K(S) + (b >= 2), block times and the offset of bytes 4 to 7)
-and the dealer (the decision bytes and cycle, the hash, the held and used
-figures, 64 frames per parser, the reader's spacing and the pairing of
+and the dealer (the decision bytes and cycle, the hash, the held, used and
+wait figures, 64 frames per parser, the reader's spacing and the pairing of
 verdicts), so the frames dealt to each parser and its counters are predicted
-exactly. It does not know the parsers' payload levels. A frame that is not a
+exactly. It does not know the parsers' payload levels and checks the wait
+limit as though each level were 0. A frame that is not a
 TCP segment and meets the level limit of one parser is placed on another, so
 where traffic can meet that limit the model cannot tell which parser takes such
 a frame, and a test then compares the frames dealt summed over the group's
@@ -758,13 +771,17 @@ counter against them.
      - a parser kept at its payload limit by segments of short messages:
        frames over the limit dropped and counted, and no late event (HG-8)
    * - ``top_wide_deal_long_short``
-     - port 0 at 100G with ``max_len`` 2,040 (R = 256): twelve 2,036-byte
-       A frames 500 cycles apart, each followed 215 + 7k cycles later
-       (k = 0 to 11) by a 66-byte B frame with the copy of one of its
-       updates, so that some short frames are decided while the long frame's
-       parser is too full for them: every frame placed, no dealer drop, every
-       B copy measured, and every record and counter as in the model with the
-       group's parsers summed; also at the reduced size
+     - port 0 at 100G with ``max_len`` 2,040 (R = 256): 58 2,036-byte A
+       frames 500 cycles apart, each followed by a 66-byte B frame with the
+       copy of one of its updates, 215 + 7k cycles later for k = 0 to 11 and
+       then 255 to 300 cycles later in steps of one. The cycles in which the
+       long frame's parser fails the wait limit for the short frame are
+       therefore met wherever they fall in that range, which the test does not
+       observe. Every frame must be placed
+       (no dealer drop, 116 frames dealt over the four parsers) and every B
+       copy measured. Records and counters are compared with the model, which
+       takes every frame as placed and sums the group's parsers. Also at the
+       reduced size.
 
 100G random runs
 ----------------
