@@ -420,8 +420,9 @@ both simulators, at full size unless named reduced.
    * - long_short
      - ``max_len`` 2,040 (R = 256), twelve pairs of a 2,036-byte UDP frame
        and a 66-byte UDP frame whose ``sof`` block follows 215 to 292 cycles
-       later in steps of 7, some while the long frame's parser holds its words
-       in its level, at both sizes: every frame placed, no drop
+       later in steps of 7, at both sizes: every frame placed, no drop, and at
+       least one short frame placed elsewhere because the parser with the
+       lowest held figure refuses it on the wait limit
    * - spill
      - the parser with the lowest held figure refusing a frame on the wait
        limit, on frame slots (64 one-word frames waiting), on free space and in
