@@ -25,7 +25,7 @@ Missed targets and steps not passed
    * - Item
      - Reason
    * - full-size timing
-     - ``make synth`` on the RTL of revision 694d4ba gives +30.0 ps by the
+     - ``make synth`` on the RTL of revision 7e046bb gives +30.0 ps by the
        path report but misses 2.56 ns by 1.0 ps by the synthesis tool's layout
        estimate. Both worst paths are in the 25G front end (``crc_q`` to
        ``crc_tail_q``, the eight-byte CRC step of a word), a one-cycle
@@ -33,25 +33,21 @@ Missed targets and steps not passed
        revision 05594c8 a higher synthesis effort gave +10 ps by the estimate
        but -227.2 ps by the path report, so the default effort is kept. This
        stands against release 1.2.
-   * - register block alone by the layout estimate
-     - ``make synth-unit UNIT=klt_regs`` on the RTL of revision 05594c8 gives
-       +244.8 ps by the path report and +125 ps by the layout estimate, below
-       the +150 ps set for a changed unit. The worst path is the counter write
-       decode from the AW valid input to the counter rows. The unit has not
-       been synthesized alone on the RTL of revision 694d4ba, which changes
-       the source of ``CNT(448)``.
-   * - tracker alone by the layout estimate
-     - ``make synth-unit UNIT=klt_pct_tracker`` on the RTL of revision
-       694d4ba gives +170.4 ps by the path report but +114 ps by the layout
-       estimate, below the +150 ps set for a changed unit. The worst path is
-       in an adder outside the probe. Forms of the unit's expressions that are
-       equal in function move this figure by up to 200 ps, so the margin
-       follows from how the synthesis tool treats them rather than from the
-       design.
+   * - changed units alone by the layout estimate
+     - ``make synth-unit`` on the RTL of revision 7e046bb meets the +150 ps
+       set for a changed unit by the path report in every unit changed since
+       release 1.1, but not by the layout estimate in three of them: the
+       parser at +76 ps (worst path from ``req_ptr_q`` to the output
+       ``lk_req_valid_o``), the histogram engine at +134 ps (``p2_q`` to
+       ``probe_q``) and the tracker at +67 ps (the marker rows' read pick to
+       the write data of their register files). Forms of the tracker's
+       expressions that are equal in function, and changes elsewhere in the
+       unit, move its figure by up to 200 ps, so its margin follows from how
+       the synthesis tool treats the unit rather than from the path itself.
    * - equivalence proof of the inline unit
-     - ``make pnr-unit UNIT=klt_inline`` on the RTL of revision 05594c8 meets
-       timing at the reduced configuration (9,105 cells, WC setup +1,254.9 ps,
-       BC hold +5.0 ps, no router DRC, every net routed). ``make eqcheck-unit
+     - ``make pnr-unit UNIT=klt_inline`` on the current RTL meets timing at
+       the reduced configuration (9,105 cells, WC setup +1,254.9 ps, BC hold
+       +5.0 ps, no router DRC, every net routed). ``make eqcheck-unit
        UNIT=klt_inline`` ends undecided (exit 2) for both netlists, because
        the equivalence checker's rule on reset and clock nets finds the output
        flop of the unit's own reset synchronizer without a partner of its own
@@ -63,11 +59,10 @@ Missed targets and steps not passed
      - The layout (``make pnr``) and equivalence proofs (``make eqcheck``) of
        the flow table and the wide front end, whose RTL changed after revision
        c8a1bd0, the netlist simulation with forwarding on, a formal proof of
-       the inline unit, ``make test SIM=poppy`` over the whole suite, and
-       ``make synth-unit`` of the parser, the histogram engine and the register
-       block have not been run on the current RTL. The other units changed
-       since release 1.1 are laid out and proven equal (see the README,
-       Layout). Release 1.2 is not declared until these hold.
+       the inline unit and ``make test SIM=poppy`` over the whole suite have
+       not been run on the current RTL. The other units changed since release
+       1.1 are laid out and proven equal (see the README, Layout). Release 1.2
+       is not declared until these hold.
    * - tracked markers in two short runs
      - Over the tracker's five random unit tests at seeds 1 to 5 under both
        simulators on revision 941e28f, 43,037 of 43,050 interval ends (99.97%)
@@ -80,7 +75,7 @@ Missed targets and steps not passed
        674). In the first, the percentile falls from about bin 448 to bin 141
        in the last updates before the swap, and the probe issued three cycles
        before it cannot return in time. The two runs give the same misses on
-       the RTL of revision 694d4ba. ``make test`` runs these tests at seed 1,
+       the RTL of revision 7e046bb. ``make test`` runs these tests at seed 1,
        where they pass.
    * - CI time on two cores
      - .ci/run on a clean clone of 3cd5270 with an empty HOME, pinned to two
@@ -347,7 +342,7 @@ Weaknesses and limits
    * - hold margin after route
      - The parser, the histogram engine and the frame dealer repair hold with
        15 ps in hand after global routing, and detailed routing leaves them at
-       +7.6, +1.7 and +5.1 ps at BC (RTL of revision 694d4ba, see the README,
+       +7.6, +1.7 and +5.1 ps at BC (RTL of revision 7e046bb, see the README,
        Layout). Hold is met, with less margin than the repair aims at.
    * - schedule lead
      - The time base's lead multiples are ready exactly two cycles before the
