@@ -367,8 +367,11 @@ added IL-6 to IL-12.
        outstanding count shows at the issue. The live request is checked at
        the issue, so a marker stopped or turned after its pick sends nothing.
      - klt_pct_tracker_probe_pick (one requester, a stop 1 to 6 cycles after
-       the run starts, at most four outstanding checked every cycle), the
-       assertion a_first_probe_alone
+       the run starts, at most four outstanding checked every cycle),
+       klt_pct_tracker_probe_turn (a turn around the pick, also under
+       backpressure), klt_pct_tracker_probe_inherit (a run started while the
+       earlier run's probes are outstanding), the assertions
+       a_first_probe_alone and a_first_no_burst
    * - TR-7
      - Two updates of one bin, an interval token, then a third update of that
        bin. A forwarding decision taken before the token could add the third

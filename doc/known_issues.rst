@@ -294,6 +294,10 @@ Weaknesses and limits
        a run covers about 412 us of traffic, so each run ends one interval.
        The target then rests on 12 to 15 markers, and a single miss fails it.
        The other 100G tests compare only the bins and counts of the snapshots.
+   * - 100G tests at the reduced size
+     - top_wide_compact, top_wide_tcp_options, top_wide_step and
+       top_wide_late_order are in ``make test`` at the full size only. Run at
+       the reduced size they fail, and their cause there was not looked into.
    * - frame at a mode change
      - No test sends a frame whose /S/ comes in the cycle at whose end a
        group's mode changes, because that cycle is set by the wait for idle.
