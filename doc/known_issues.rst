@@ -296,8 +296,14 @@ Weaknesses and limits
        The other 100G tests compare only the bins and counts of the snapshots.
    * - 100G tests at the reduced size
      - top_wide_compact, top_wide_tcp_options, top_wide_step and
-       top_wide_late_order are in ``make test`` at the full size only. Run at
-       the reduced size they fail, and their cause there was not looked into.
+       top_wide_late_order are in ``make test`` at the full size only, because
+       their expectations assume its figures. Run at the reduced size they
+       fail where the block does what the specification states for that size:
+       top_wide_compact and top_wide_step send frames of more messages than
+       the 64-event queue holds, top_wide_tcp_options more back-to-back
+       segments than a 2,048-byte dealer buffer takes, and top_wide_late_order
+       uses profile 4, which the reduced flow table does not have, as well as
+       frames of 100 messages.
    * - frame at a mode change
      - No test sends a frame whose /S/ comes in the cycle at whose end a
        group's mode changes, because that cycle is set by the wait for idle.
