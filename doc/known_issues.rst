@@ -9,7 +9,7 @@ and reports it without failing the suite.
 Failing tests
 -------------
 
-No test of ``make test`` fails at revision 3cd5270 under Verilator (386
+No test of ``make test`` fails at revision fa2e46c under Verilator (399
 passed in the coverage pass of .ci/run). The whole suite under the team's
 simulator was last run at revision 1cc1e9a (``make test SIM=poppy``, 355
 passed). Two of the tracker's random unit tests fail at
@@ -78,40 +78,16 @@ Missed targets and steps not passed
        the RTL of revision 7e046bb. ``make test`` runs these tests at seed 1,
        where they pass.
    * - CI time on two cores
-     - .ci/run on a clean clone of 3cd5270 with an empty HOME, pinned to two
-       cores, passed every step (386 passed, 0 failed, coverage 99.3% of lines
+     - .ci/run on a clean clone of fa2e46c with an empty HOME, pinned to two
+       cores, passed every step (399 passed, 0 failed, coverage 99.3% of lines
        and 99.2% of branches, 21 proof tasks and 10 simulation twins passed,
-       34 planted faults killed, 2 proven and 1 waived) in 44 minutes (2,620
-       s), still over the half hour. The figures below are of earlier
-       revisions.
-
-       .ci/run on a clean clone of 1cc1e9a with an empty HOME, pinned to two
-       cores of an eight-core machine whose other cores ran the team's
-       simulator and the netlist simulation, passed every step (355 passed, 0
-       failed, coverage 99.3% of lines and 99.3% of branches, 21 proof tasks
-       and 10 simulation twins passed, 32 planted faults killed, 2 proven and 1
-       waived) in 53 minutes (3,191 s), over the half hour that the
-       requirements aim at. By the proof tool's time stamps the proofs began
-       45 minutes after the start and took 6.5 minutes, and the planted faults
-       about one more. It was 65 minutes for 352 tests at revision c8a1bd0, 57
-       minutes for 345 tests at revision 9cc1101 and 54 minutes for 266 tests
-       at revision 3cff134. Two builds at a time, a compiler cache shared by
-       the builds, builds and tests sharing the workers, a shorter random run
-       at the reduced configuration, and since c8a1bd0 the model's run-once
-       code compiled unoptimized and coverage builds at -Og instead of -O0 are
-       in. No test, proof or planted fault was taken out of CI to shorten it.
-
-       In the run on c8a1bd0 the builds and tests of the test step added up to
-       6,786 s on two workers, of which the top-level tests took 3,281 s, the
-       unit tests 1,688 s and the two top-level builds 741 s. Timed pinned to
-       two cores with the other cores busy (CPU times), the new compile levels
-       took a top-level build from 332 s to 256 s with the same per-cycle code,
-       the time base and tracker testbenches' builds from 85 s to 132 s, and 79
-       unit tests of the time base, tracker, register block, binner, parser
-       and ring tables from 794 s to 137 s, with the same logs apart from the
-       simulator's timing lines and byte-identical coverage data files. The
-       top-level tests alone need about 27 minutes on two cores, so the half
-       hour is not reached without a faster top-level model.
+       34 planted faults killed, 2 proven and 1 waived) in 36 minutes (2,185
+       s), over the half hour that the requirements aim at. The builds share a
+       compiler cache and run two at a time beside the tests, and no test,
+       proof or planted fault is left out of CI to shorten it. The top-level
+       tests alone need about 27 minutes on two cores (measured on revision
+       c8a1bd0), so the half hour is not reached without a faster top-level
+       model.
    * - dealer storage
      - Each dealer buffer keeps every 8-byte word with its 80-bit time and
        flags in 150-bit entries, 600 Kbit for the eight buffers at full size
@@ -119,9 +95,9 @@ Missed targets and steps not passed
        budgets (design review finding HG-24). A time per frame with a
        per-word offset would save most of it and was not taken.
    * - whole block not laid out
-     - The reduced block synthesizes to 1,287,787 cells with 330 register-file
+     - The reduced block synthesizes to 1,288,481 cells with 330 register-file
        macros (``make UNIT=klt_top layout-synth`` on the RTL of revision
-       694d4ba), so layout and the equivalence of routed netlists are done unit
+       7e046bb), so layout and the equivalence of routed netlists are done unit
        by unit, and the netlist simulation runs on the synthesized netlist of
        the whole reduced block.
    * - area
