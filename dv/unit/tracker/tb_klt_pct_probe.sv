@@ -282,6 +282,13 @@ module tb_klt_pct_probe;
     drain();
   endtask
 
+  // an answer, and the go of the marker that takes it in the next cycle, as in the tracker
+  task automatic answer_with_go();
+    answer_valid = 1'b1;
+    tick();
+    go_valid = 1'b1;
+  endtask
+
   // words 41 to 43 hold samples. Run 1 goes up from word 40 and ends on no word beyond 43 with
   // the probes for 42 and 43 unanswered. Run 2 starts up from word 41, and the answers for 42
   // (lag cycles after the start) and for 43 are taken with a go.
@@ -296,9 +303,7 @@ module tb_klt_pct_probe;
     start_run();
     tick(30);
     expect_taken(1, "run 1 before the answer");
-    answer_valid = 1'b1;
-    tick();
-    go_valid = 1'b1;
+    answer_with_go();
     tick(30);
     expect_taken(3, "run 1 after the first answer");
     old_owed = 2;
@@ -306,10 +311,8 @@ module tb_klt_pct_probe;
     // run 2, with the old answers coming in turn
     window   = WordIdxW'(41);
     if (lag < 0) begin
-      answer_valid = 1'b1;
       old_owed--;
-      tick();
-      go_valid = 1'b1;
+      answer_with_go();
     end
     wish_valid = 1'b1;
     wish[Pct]  = 1'b1;
@@ -319,10 +322,8 @@ module tb_klt_pct_probe;
     first_word = -1;
     if (lag >= 0) begin
       tick(lag);
-      answer_valid = 1'b1;
       old_owed--;
-      tick();
-      go_valid = 1'b1;
+      answer_with_go();
     end
     tick(30);
     if (after_turn != 0) begin
@@ -330,9 +331,7 @@ module tb_klt_pct_probe;
              old_owed);
       errors++;
     end
-    answer_valid = 1'b1;
-    tick();
-    go_valid = 1'b1;
+    answer_with_go();
     tick(30);
     if (after_turn != 1) begin
       $error("lag %0d: %0d probes of run 2 after the old answers, one expected", lag, after_turn);
@@ -343,9 +342,7 @@ module tb_klt_pct_probe;
     end
 
     // the answer of run 2's own probe goes on
-    answer_valid = 1'b1;
-    tick();
-    go_valid = 1'b1;
+    answer_with_go();
     tick(30);
     if (after_turn != 2) begin
       $error("lag %0d: %0d probes of run 2 after its own answer, two expected", lag, after_turn);
