@@ -297,14 +297,7 @@ void test_wide_late_order(TopContext &context) {
   std::printf("simulated %llu cycles, %zu frames sent\n", (unsigned long long)bench.h.cycle, bench.h.sent.size());
 }
 
-
 // short frames decided while the long frame before them fills its parser
-
-u64 wire_field(const std::vector<u8> &bytes, size_t at, unsigned width) {
-  u64 value = 0;
-  for (unsigned i = 0; i < width; i++) value = (value << 8) | bytes[at + i];
-  return value;
-}
 
 void test_wide_deal_long_short(TopContext &context) {
   TopBench bench(context);

@@ -125,8 +125,7 @@ void test_keys(TopContext &context) {
   for (const auto &frame : h.sent) {
     u64 start = 2 * (frame.cycle - bench.model.cycle0);
     u64 key = frame.wide ? start + (frame.lane >= 2) : start + frame.lane4;
-    u64 seq = 0;
-    for (int i = 0; i < 8; i++) seq = (seq << 8) | frame.bytes[46 + i];
+    u64 seq = wire_field(frame.bytes, 46, 8);
     (frame.wide ? keys[seq].first : keys[seq].second) = key;
   }
   std::map<u64, std::pair<long, long>> position;

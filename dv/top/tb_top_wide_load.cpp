@@ -106,22 +106,18 @@ std::vector<unsigned> note_numbers(const std::vector<std::string> &words, size_t
 
 // dealer hash
 
-u32 be(const std::vector<u8> &bytes, size_t at, unsigned width) {
-  u32 value = 0;
-  for (unsigned i = 0; i < width; i++) value = (value << 8) | bytes[at + i];
-  return value;
-}
-
 int deal_parser(const std::vector<u8> &bytes) {
   size_t ip = 14;
-  while (ip <= 22 && bytes.size() > ip && (be(bytes, ip - 2, 2) == 0x8100 || be(bytes, ip - 2, 2) == 0x88A8)) ip += 4;
-  if (ip > 22 || be(bytes, ip - 2, 2) != 0x0800) return -1;
+  while (ip <= 22 && bytes.size() > ip &&
+         (wire_field(bytes, ip - 2, 2) == 0x8100 || wire_field(bytes, ip - 2, 2) == 0x88A8))
+    ip += 4;
+  if (ip > 22 || wire_field(bytes, ip - 2, 2) != 0x0800) return -1;
   unsigned ihl = bytes[ip] & 0xF;
   if ((bytes[ip] >> 4) != 4 || ihl < 5) return -1;
   if ((bytes[ip + 6] & 0x3F) || bytes[ip + 7] || bytes[ip + 9] != 6) return -1;
   size_t tcp = ip + 4 * ihl;
   if (tcp + 4 > 48 || tcp + 4 > bytes.size()) return -1;
-  u32 mix = be(bytes, ip + 12, 4) ^ be(bytes, ip + 16, 4) ^ be(bytes, tcp, 4);
+  u32 mix = wire_field(bytes, ip + 12, 4) ^ wire_field(bytes, ip + 16, 4) ^ wire_field(bytes, tcp, 4);
   int parser = 0;
   for (unsigned k = 0; k < 2; k++) {
     unsigned parity = 0;
@@ -135,7 +131,7 @@ int deal_parser(const std::vector<u8> &bytes) {
 std::vector<u64> segment_orders(const kltm::WireFrame &frame, size_t order_len) {
   std::vector<u64> ids;
   if (frame.bytes.size() < TcpPayload) return ids;
-  size_t end = 14 + be(frame.bytes, 16, 2);
+  size_t end = 14 + wire_field(frame.bytes, 16, 2);
   for (size_t at = TcpPayload; at + order_len <= end; at += order_len) {
     u64 id = 0;
     size_t field = order_len == 6 ? 4 : 12, width = order_len == 6 ? 2 : 8;
@@ -510,7 +506,7 @@ void test_sessions(TopContext &context) {
     if (!frame.wide || !is_syn(frame)) continue;
     int parser = deal_parser(frame.bytes);
     parsers.insert(parser);
-    parser_of[be(frame.bytes, 34, 2)] = parser;
+    parser_of[wire_field(frame.bytes, 34, 2)] = parser;
   }
   bench.check.check(parsers.size() == 4, "the four sessions hash to %zu parsers", parsers.size());
   u64 alone_start = bench.traffic_start + (80000 * 100 + 255) / 256;
@@ -566,11 +562,11 @@ bool cut_inside_order(const TopBench &bench) {
   const kltm::WireFrame *last = nullptr;
   for (const auto &frame : bench.h.sent) {
     if (frame.port != 0) continue;
-    if (is_syn(frame)) isn = be(frame.bytes, 38, 4);
+    if (is_syn(frame)) isn = wire_field(frame.bytes, 38, 4);
     last = &frame;
   }
   if (!last) return false;
-  u32 end = be(last->bytes, 38, 4) + (be(last->bytes, 16, 2) - 40) - (isn + 1);
+  u32 end = wire_field(last->bytes, 38, 4) + (wire_field(last->bytes, 16, 2) - 40) - (isn + 1);
   return end % OrderBytes != 0;
 }
 

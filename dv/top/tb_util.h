@@ -46,6 +46,13 @@ inline void set_bits64(u64 &word, unsigned lsb, unsigned width, u64 value) {
   word = (word & ~mask) | ((value << lsb) & mask);
 }
 
+// a field of a frame in network byte order
+inline u64 wire_field(const std::vector<u8> &bytes, size_t at, unsigned width) {
+  u64 value = 0;
+  for (unsigned i = 0; i < width; i++) value = (value << 8) | bytes[at + i];
+  return value;
+}
+
 // fields of a packed struct, declared msb first as in the package
 struct Layout {
   struct Entry {
