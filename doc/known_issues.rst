@@ -9,7 +9,7 @@ and reports it without failing the suite.
 Failing tests
 -------------
 
-No test of ``make test`` fails at revision fa2e46c under Verilator (399
+No test of ``make test`` fails at revision b184508 under Verilator (399
 passed in the coverage pass of .ci/run). The whole suite under the team's
 simulator was last run at revision 1cc1e9a (``make test SIM=poppy``, 355
 passed). Two of the tracker's random unit tests fail at
@@ -78,10 +78,10 @@ Missed targets and steps not passed
        the RTL of revision 7e046bb. ``make test`` runs these tests at seed 1,
        where they pass.
    * - CI time on two cores
-     - .ci/run on a clean clone of fa2e46c with an empty HOME, pinned to two
+     - .ci/run on a clean clone of b184508 with an empty HOME, pinned to two
        cores, passed every step (399 passed, 0 failed, coverage 99.3% of lines
        and 99.2% of branches, 21 proof tasks and 10 simulation twins passed,
-       34 planted faults killed, 2 proven and 1 waived) in 36 minutes (2,185
+       34 planted faults killed, 2 proven and 1 waived) in 34 minutes (2,070
        s), over the half hour that the requirements aim at. The builds share a
        compiler cache and run two at a time beside the tests, and no test,
        proof or planted fault is left out of CI to shorten it. The top-level
